@@ -1,0 +1,347 @@
+// Flufftail-AMO top. Requests enter at fabric ingress, wait in the
+// trackers until their line is owned, execute in the line buffer's
+// pipeline and leave through egress. The home interface takes and
+// gives back line ownership. HAS_FP selects variant F (1) or I (0).
+module fl_amo
+  import fl_pkg::*;
+#(
+  parameter bit HAS_FP = 1'b1
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // Fabric REQ
+  input  logic fab_req_valid_i,
+  input  req_flit_t fab_req_flit_i,
+  output logic fab_req_credit_o,
+
+  // Fabric DAT in
+  input  logic fab_dat_valid_i,
+  input  dat_flit_t fab_dat_flit_i,
+  output logic fab_dat_credit_o,
+
+  // Fabric RSP
+  output logic fab_rsp_valid_o,
+  output rsp_flit_t fab_rsp_flit_o,
+  input  logic fab_rsp_credit_i,
+
+  // Fabric DAT out
+  output logic fab_dato_valid_o,
+  output dato_flit_t fab_dato_flit_o,
+  input  logic fab_dato_credit_i,
+
+  // Fabric SNP
+  output logic fab_snp_valid_o,
+  output snp_flit_t fab_snp_flit_o,
+  input  logic fab_snp_credit_i,
+
+  // Home A
+  output logic home_a_valid_o,
+  output home_a_t home_a_o,
+  input  logic home_a_ready_i,
+
+  // Home B
+  input  logic home_b_valid_i,
+  input  home_b_t home_b_i,
+  output logic home_b_ready_o,
+
+  // Home C
+  output logic home_c_valid_o,
+  output home_c_t home_c_o,
+  input  logic home_c_ready_i,
+
+  // Home D
+  input  logic home_d_valid_i,
+  input  home_d_t home_d_i,
+  output logic home_d_ready_o,
+
+  // Home E
+  output logic home_e_valid_o,
+  output home_e_t home_e_o,
+  input  logic home_e_ready_i,
+
+  // APB4
+  input  logic apb_psel_i,
+  input  logic apb_penable_i,
+  input  logic apb_pwrite_i,
+  input  logic [11:0] apb_paddr_i,
+  input  logic [31:0] apb_pwdata_i,
+  input  logic [3:0] apb_pstrb_i,
+  input  logic [2:0] apb_pprot_i,
+  output logic [31:0] apb_prdata_o,
+  output logic apb_pready_o,
+  output logic apb_pslverr_o,
+
+  output logic irq_o
+);
+
+  logic rst_n;
+
+  // Ingress and tracker
+  logic ing_trk_alloc_valid;
+  alloc_t ing_trk_alloc;
+  logic [TRK_W:0] trk_ing_free_count;
+  logic ing_egr_rsp_valid;
+  rsp_flit_t ing_egr_rsp;
+  logic egr_ing_rsp_ready;
+  logic ing_egr_grant_valid;
+  req_id_t ing_egr_grant_rid;
+  logic egr_ing_grant_ready;
+  err_report_t ing_csr_err;
+  logic ing_csr_retry;
+
+  // Tracker and home interface
+  line_addr_t [NUM_SLOT-1:0] hif_trk_slot_line;
+  logic [NUM_SLOT-1:0] hif_trk_slot_owned;
+  logic [NUM_SLOT-1:0] hif_trk_slot_urgent;
+  logic [NUM_SLOT-1:0] trk_hif_slot_waiting;
+  logic trk_hif_acq_valid;
+  home_a_t trk_hif_acq;
+  logic hif_trk_grant_valid;
+  grant_note_t hif_trk_grant;
+  logic hif_trk_slot_lost_valid;
+  slot_idx_t hif_trk_slot_lost;
+
+  // Tracker and pipeline
+  logic [NUM_BANK-1:0] lb_trk_bank_block;
+  logic lb_trk_wb_free_int;
+  logic lb_trk_wb_free_fp;
+  logic egr_trk_rsp_avail;
+  logic trk_lb_issue_valid;
+  issue_t trk_lb_issue;
+  operand_t trk_lb_operand;
+  logic lb_trk_free_valid;
+  trk_idx_t lb_trk_free;
+
+  // Home interface and line buffer
+  logic hif_lb_fill_valid;
+  fill_t hif_lb_fill;
+  logic [NUM_BANK-1:0] lb_hif_bank_wr_free;
+  logic hif_lb_rd_valid;
+  slot_idx_t hif_lb_rd_slot;
+  logic lb_hif_rd_ready;
+  logic lb_hif_rd_data_valid;
+  drain_data_t lb_hif_rd_data;
+  logic [NUM_SLOT-1:0] lb_hif_slot_busy;
+  logic [NUM_SLOT-1:0] lb_hif_slot_dirty;
+  logic lb_hif_touch_valid;
+  slot_idx_t lb_hif_touch_slot;
+  err_report_t hif_csr_err;
+  logic hif_csr_acquire;
+  logic hif_csr_recall;
+  logic hif_csr_eviction;
+  logic hif_csr_notice;
+
+  // Pipeline and egress
+  logic lb_egr_rsp_valid;
+  pipe_rsp_t lb_egr_rsp;
+  err_report_t lb_csr_err;
+  logic lb_csr_commit;
+
+  // Registers
+  csr_cfg_t csr_cfg;
+  csr_events_t csr_events;
+
+  // Wake sources not present yet
+  logic egr_bar_wake_ready;
+  logic egr_mon_wake_ready;
+
+  fl_reset_sync u_reset_sync (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rst_sync_no(rst_n)
+  );
+
+  fl_fabric_ingress #(
+    .HAS_FP(HAS_FP)
+  ) u_ingress (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .fab_ing_req_valid_i  (fab_req_valid_i),
+    .fab_ing_req_flit_i   (fab_req_flit_i),
+    .ing_fab_req_credit_o (fab_req_credit_o),
+    .fab_ing_dat_valid_i  (fab_dat_valid_i),
+    .fab_ing_dat_flit_i   (fab_dat_flit_i),
+    .ing_fab_dat_credit_o (fab_dat_credit_o),
+    .ing_trk_alloc_valid_o(ing_trk_alloc_valid),
+    .ing_trk_alloc_o      (ing_trk_alloc),
+    .trk_ing_free_count_i (trk_ing_free_count),
+    .ing_egr_rsp_valid_o  (ing_egr_rsp_valid),
+    .ing_egr_rsp_o        (ing_egr_rsp),
+    .egr_ing_rsp_ready_i  (egr_ing_rsp_ready),
+    .ing_egr_grant_valid_o(ing_egr_grant_valid),
+    .ing_egr_grant_rid_o  (ing_egr_grant_rid),
+    .egr_ing_grant_ready_i(egr_ing_grant_ready),
+    .csr_ing_cfg_i        (csr_cfg),
+    .ing_csr_err_o        (ing_csr_err),
+    .ing_csr_retry_o      (ing_csr_retry)
+  );
+
+  fl_tracker u_tracker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .ing_trk_alloc_valid_i    (ing_trk_alloc_valid),
+    .ing_trk_alloc_i          (ing_trk_alloc),
+    .trk_ing_free_count_o     (trk_ing_free_count),
+    .hif_trk_slot_line_i      (hif_trk_slot_line),
+    .hif_trk_slot_owned_i     (hif_trk_slot_owned),
+    .hif_trk_slot_urgent_i    (hif_trk_slot_urgent),
+    .trk_hif_slot_waiting_o   (trk_hif_slot_waiting),
+    .trk_hif_acq_valid_o      (trk_hif_acq_valid),
+    .trk_hif_acq_o            (trk_hif_acq),
+    .hif_trk_grant_valid_i    (hif_trk_grant_valid),
+    .hif_trk_grant_i          (hif_trk_grant),
+    .hif_trk_slot_lost_valid_i(hif_trk_slot_lost_valid),
+    .hif_trk_slot_lost_i      (hif_trk_slot_lost),
+    .lb_trk_bank_block_i      (lb_trk_bank_block),
+    .lb_trk_wb_free_int_i     (lb_trk_wb_free_int),
+    .lb_trk_wb_free_fp_i      (lb_trk_wb_free_fp),
+    .egr_trk_rsp_avail_i      (egr_trk_rsp_avail),
+    .trk_lb_issue_valid_o     (trk_lb_issue_valid),
+    .trk_lb_issue_o           (trk_lb_issue),
+    .trk_lb_operand_o         (trk_lb_operand),
+    .lb_trk_free_valid_i      (lb_trk_free_valid),
+    .lb_trk_free_i            (lb_trk_free)
+  );
+
+  fl_home_if u_home_if (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .hif_home_a_valid_o       (home_a_valid_o),
+    .hif_home_a_o             (home_a_o),
+    .home_hif_a_ready_i       (home_a_ready_i),
+    .home_hif_b_valid_i       (home_b_valid_i),
+    .home_hif_b_i             (home_b_i),
+    .hif_home_b_ready_o       (home_b_ready_o),
+    .hif_home_c_valid_o       (home_c_valid_o),
+    .hif_home_c_o             (home_c_o),
+    .home_hif_c_ready_i       (home_c_ready_i),
+    .home_hif_d_valid_i       (home_d_valid_i),
+    .home_hif_d_i             (home_d_i),
+    .hif_home_d_ready_o       (home_d_ready_o),
+    .hif_home_e_valid_o       (home_e_valid_o),
+    .hif_home_e_o             (home_e_o),
+    .home_hif_e_ready_i       (home_e_ready_i),
+    .trk_hif_acq_valid_i      (trk_hif_acq_valid),
+    .trk_hif_acq_i            (trk_hif_acq),
+    .hif_trk_grant_valid_o    (hif_trk_grant_valid),
+    .hif_trk_grant_o          (hif_trk_grant),
+    .hif_trk_slot_lost_valid_o(hif_trk_slot_lost_valid),
+    .hif_trk_slot_lost_o      (hif_trk_slot_lost),
+    .hif_trk_slot_line_o      (hif_trk_slot_line),
+    .hif_trk_slot_owned_o     (hif_trk_slot_owned),
+    .hif_trk_slot_urgent_o    (hif_trk_slot_urgent),
+    .trk_hif_slot_waiting_i   (trk_hif_slot_waiting),
+    .hif_lb_fill_valid_o      (hif_lb_fill_valid),
+    .hif_lb_fill_o            (hif_lb_fill),
+    .lb_hif_bank_wr_free_i    (lb_hif_bank_wr_free),
+    .hif_lb_rd_valid_o        (hif_lb_rd_valid),
+    .hif_lb_rd_slot_o         (hif_lb_rd_slot),
+    .lb_hif_rd_ready_i        (lb_hif_rd_ready),
+    .lb_hif_rd_data_valid_i   (lb_hif_rd_data_valid),
+    .lb_hif_rd_data_i         (lb_hif_rd_data),
+    .lb_hif_slot_busy_i       (lb_hif_slot_busy),
+    .lb_hif_slot_dirty_i      (lb_hif_slot_dirty),
+    .lb_hif_touch_valid_i     (lb_hif_touch_valid),
+    .lb_hif_touch_slot_i      (lb_hif_touch_slot),
+    .hif_csr_err_o            (hif_csr_err),
+    .hif_csr_acquire_o        (hif_csr_acquire),
+    .hif_csr_recall_o         (hif_csr_recall),
+    .hif_csr_eviction_o       (hif_csr_eviction),
+    .hif_csr_notice_o         (hif_csr_notice)
+  );
+
+  fl_line_buffer u_line_buffer (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .trk_lb_issue_valid_i  (trk_lb_issue_valid),
+    .trk_lb_issue_i        (trk_lb_issue),
+    .trk_lb_operand_i      (trk_lb_operand),
+    .lb_trk_free_valid_o   (lb_trk_free_valid),
+    .lb_trk_free_o         (lb_trk_free),
+    .lb_trk_bank_block_o   (lb_trk_bank_block),
+    .lb_trk_wb_free_int_o  (lb_trk_wb_free_int),
+    .lb_trk_wb_free_fp_o   (lb_trk_wb_free_fp),
+    .hif_lb_fill_valid_i   (hif_lb_fill_valid),
+    .hif_lb_fill_i         (hif_lb_fill),
+    .lb_hif_bank_wr_free_o (lb_hif_bank_wr_free),
+    .hif_lb_rd_valid_i     (hif_lb_rd_valid),
+    .hif_lb_rd_slot_i      (hif_lb_rd_slot),
+    .lb_hif_rd_ready_o     (lb_hif_rd_ready),
+    .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid),
+    .lb_hif_rd_data_o      (lb_hif_rd_data),
+    .lb_hif_slot_busy_o    (lb_hif_slot_busy),
+    .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),
+    .lb_hif_touch_valid_o  (lb_hif_touch_valid),
+    .lb_hif_touch_slot_o   (lb_hif_touch_slot),
+    .lb_egr_rsp_valid_o    (lb_egr_rsp_valid),
+    .lb_egr_rsp_o          (lb_egr_rsp),
+    .lb_csr_err_o          (lb_csr_err),
+    .lb_csr_commit_o       (lb_csr_commit)
+  );
+
+  fl_egress u_egress (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .egr_fab_rsp_valid_o  (fab_rsp_valid_o),
+    .egr_fab_rsp_flit_o   (fab_rsp_flit_o),
+    .fab_egr_rsp_credit_i (fab_rsp_credit_i),
+    .egr_fab_dato_valid_o (fab_dato_valid_o),
+    .egr_fab_dato_flit_o  (fab_dato_flit_o),
+    .fab_egr_dato_credit_i(fab_dato_credit_i),
+    .egr_fab_snp_valid_o  (fab_snp_valid_o),
+    .egr_fab_snp_flit_o   (fab_snp_flit_o),
+    .fab_egr_snp_credit_i (fab_snp_credit_i),
+    .egr_trk_rsp_avail_o  (egr_trk_rsp_avail),
+    .trk_egr_reserve_i    (trk_lb_issue_valid),
+    .lb_egr_rsp_valid_i   (lb_egr_rsp_valid),
+    .lb_egr_rsp_i         (lb_egr_rsp),
+    .ing_egr_rsp_valid_i  (ing_egr_rsp_valid),
+    .ing_egr_rsp_i        (ing_egr_rsp),
+    .egr_ing_rsp_ready_o  (egr_ing_rsp_ready),
+    .ing_egr_grant_valid_i(ing_egr_grant_valid),
+    .ing_egr_grant_rid_i  (ing_egr_grant_rid),
+    .egr_ing_grant_ready_o(egr_ing_grant_ready),
+    .bar_egr_wake_valid_i (1'b0),
+    .bar_egr_wake_i       ('0),
+    .egr_bar_wake_ready_o (egr_bar_wake_ready),
+    .mon_egr_wake_valid_i (1'b0),
+    .mon_egr_wake_i       ('0),
+    .egr_mon_wake_ready_o (egr_mon_wake_ready)
+  );
+
+  // Status counter events
+  always_comb begin
+    csr_events = '0;
+    csr_events.commit = lb_csr_commit;
+    csr_events.retry = ing_csr_retry;
+    csr_events.acquire = hif_csr_acquire;
+    csr_events.recall = hif_csr_recall;
+    csr_events.eviction = hif_csr_eviction;
+    csr_events.notice = hif_csr_notice;
+  end
+
+  fl_csr #(
+    .HAS_FP(HAS_FP)
+  ) u_csr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .apb_psel_i   (apb_psel_i),
+    .apb_penable_i(apb_penable_i),
+    .apb_pwrite_i (apb_pwrite_i),
+    .apb_paddr_i  (apb_paddr_i),
+    .apb_pwdata_i (apb_pwdata_i),
+    .apb_pstrb_i  (apb_pstrb_i),
+    .apb_pprot_i  (apb_pprot_i),
+    .apb_prdata_o (apb_prdata_o),
+    .apb_pready_o (apb_pready_o),
+    .apb_pslverr_o(apb_pslverr_o),
+    .csr_cfg_o    (csr_cfg),
+    .ing_csr_err_i(ing_csr_err),
+    .lb_csr_err_i (lb_csr_err),
+    .hif_csr_err_i(hif_csr_err),
+    .csr_events_i (csr_events),
+    .csr_irq_o    (irq_o)
+  );
+
+endmodule
