@@ -1,29 +1,351 @@
+// APB4 control and status registers. Read data and the error response are
+// registered from the address while PSEL is high, so an access phase always
+// finds them ready and PREADY only drops in reset and the cycle after it.
+// The error log keeps the first error report and counts all of them.
 module fl_csr
   import fl_pkg::*;
 #(
-  parameter bit HAS_FP = 1'b1
+    parameter bit HAS_FP = 1'b1
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4
-  input  logic apb_psel_i,
-  input  logic apb_penable_i,
-  input  logic apb_pwrite_i,
-  input  logic [11:0] apb_paddr_i,
-  input  logic [31:0] apb_pwdata_i,
-  input  logic [3:0] apb_pstrb_i,
-  input  logic [2:0] apb_pprot_i,
-  output logic [31:0] apb_prdata_o,
-  output logic apb_pready_o,
-  output logic apb_pslverr_o,
+    // APB4
+    input logic apb_psel_i,
+    input logic apb_penable_i,
+    input logic apb_pwrite_i,
+    input logic [11:0] apb_paddr_i,
+    input logic [31:0] apb_pwdata_i,
+    input logic [3:0] apb_pstrb_i,
+    input logic [2:0] apb_pprot_i,
+    output logic [31:0] apb_prdata_o,
+    output logic apb_pready_o,
+    output logic apb_pslverr_o,
 
-  // Unit side
-  output csr_cfg_t csr_cfg_o,
-  input  err_report_t ing_csr_err_i,
-  input  err_report_t lb_csr_err_i,
-  input  err_report_t hif_csr_err_i,
-  input  csr_events_t csr_events_i,
-  output logic csr_irq_o
+    // Unit side
+    output csr_cfg_t csr_cfg_o,
+    input err_report_t ing_csr_err_i,
+    input err_report_t lb_csr_err_i,
+    input err_report_t hif_csr_err_i,
+    input csr_events_t csr_events_i,
+    output logic csr_irq_o
 );
+
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned FTZ_W = 4;
+  localparam int unsigned STICKY_SEL_W = REQ_W;
+  localparam int unsigned ERR_SOURCES = 3;
+  localparam int unsigned ERR_SOURCES_W = $clog2(ERR_SOURCES + 1);
+  localparam int unsigned LINE_LO_W = 32;
+  localparam int unsigned LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
+
+  typedef logic [DATA_W-1:0] word_t;
+
+  // ERR_STATUS bits
+  localparam int unsigned ERR_VALID_BIT = 0;
+  localparam int unsigned ERR_OVERFLOW_BIT = 1;
+
+  // APB phases
+  logic active_q;
+  logic access;
+  logic write_en;
+  word_t read_data;
+  logic addr_mapped;
+  logic addr_writable;
+  logic access_error;
+  word_t prdata_q;
+  logic error_q;
+
+  // Register storage
+  logic [HOLD_W-1:0] hold_window_q;
+  logic [FTZ_W-1:0] ftz_q;
+  logic [STICKY_SEL_W-1:0] sticky_sel_q;
+  logic irq_enable_q;
+  logic irq_q;
+
+  // Error log
+  logic err_valid_q;
+  logic err_overflow_q;
+  err_code_e err_code_q;
+  req_id_t err_rid_q;
+  txn_id_t err_txn_q;
+  line_addr_t err_line_q;
+  word_t err_count_q;
+  logic err_clear;
+  logic err_overflow_clear;
+  logic err_held;
+  logic [ERR_SOURCES-1:0] err_arrivals;
+  logic [ERR_SOURCES_W-1:0] err_arrival_count;
+  logic err_capture;
+  err_report_t err_first;
+  word_t err_count_base;
+  logic [DATA_W:0] err_count_sum;
+
+  // Status counters
+  word_t cnt_commit_q;
+  word_t cnt_retry_q;
+  word_t cnt_acquire_q;
+  word_t cnt_recall_q;
+  word_t cnt_evict_q;
+  word_t cnt_notice_q;
+
+  // Protection attributes are ignored, and no register field sits above
+  // bit 15, so these inputs are deliberately left unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [18:0] unused_apb;
+  assign unused_apb = {apb_pprot_i, apb_pwdata_i[31:16]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // PREADY is held low in reset and for one cycle after it, so that no
+  // transfer completes while the registers are still held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready_o = active_q;
+  assign access = apb_psel_i && apb_penable_i && active_q;
+  assign write_en = access && apb_pwrite_i && !error_q;
+
+  // Address decode and read mux
+  always_comb begin
+    read_data = '0;
+    addr_mapped = 1'b1;
+    addr_writable = 1'b0;
+    unique case (apb_paddr_i)
+      REG_ID: read_data = ID_VALUE;
+      REG_VERSION: read_data = VERSION_VALUE;
+      REG_FEATURES: begin
+        read_data[0] = HAS_FP;
+        read_data[1] = HAS_FP;
+      end
+      REG_CTRL: begin
+        read_data[HOLD_W-1:0] = hold_window_q;
+        addr_writable = 1'b1;
+      end
+      REG_FTZ: begin
+        read_data[FTZ_W-1:0] = ftz_q;
+        addr_writable = 1'b1;
+      end
+      REG_DRAIN_FLAGS, REG_STICKY: addr_writable = 1'b1;
+      REG_STICKY_SEL: begin
+        read_data[STICKY_SEL_W-1:0] = sticky_sel_q;
+        addr_writable = 1'b1;
+      end
+      REG_ERR_STATUS: begin
+        read_data[ERR_VALID_BIT] = err_valid_q;
+        read_data[ERR_OVERFLOW_BIT] = err_overflow_q;
+        addr_writable = 1'b1;
+      end
+      REG_ERR_INFO: begin
+        read_data[3:0]   = err_code_q;
+        read_data[15:8]  = err_rid_q;
+        read_data[25:16] = err_txn_q;
+      end
+      REG_ERR_LINE_LO: read_data = err_line_q[LINE_LO_W-1:0];
+      REG_ERR_LINE_HI: read_data[LINE_HI_W-1:0] = err_line_q[LINE_ADDR_W-1:LINE_LO_W];
+      REG_ERR_COUNT: read_data = err_count_q;
+      REG_IRQ_ENABLE: begin
+        read_data[0]  = irq_enable_q;
+        addr_writable = 1'b1;
+      end
+      REG_CNT_COMMIT: read_data = cnt_commit_q;
+      REG_CNT_RETRY: read_data = cnt_retry_q;
+      REG_CNT_ACQUIRE: read_data = cnt_acquire_q;
+      REG_CNT_RECALL: read_data = cnt_recall_q;
+      REG_CNT_EVICT: read_data = cnt_evict_q;
+      REG_CNT_NOTICE: read_data = cnt_notice_q;
+      default: addr_mapped = 1'b0;
+    endcase
+  end
+
+  assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != 4'hF)));
+
+  // Response registered ahead of the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q <= '0;
+      error_q  <= 1'b0;
+    end else if (apb_psel_i) begin
+      prdata_q <= read_data;
+      error_q  <= access_error;
+    end
+  end
+
+  assign apb_prdata_o  = prdata_q;
+  assign apb_pslverr_o = access && error_q;
+
+  // Control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_window_q <= HOLD_W'(HOLD_RESET);
+    end else if (write_en && (apb_paddr_i == REG_CTRL)) begin
+      hold_window_q <= apb_pwdata_i[HOLD_W-1:0];
+    end
+  end
+
+  // Variant I has no FP datapath, so FTZ writes are dropped and it reads 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ftz_q <= '0;
+    end else if (HAS_FP && write_en && (apb_paddr_i == REG_FTZ)) begin
+      ftz_q <= apb_pwdata_i[FTZ_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_sel_q <= '0;
+    end else if (write_en && (apb_paddr_i == REG_STICKY_SEL)) begin
+      sticky_sel_q <= apb_pwdata_i[STICKY_SEL_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= 1'b0;
+    end else if (write_en && (apb_paddr_i == REG_IRQ_ENABLE)) begin
+      irq_enable_q <= apb_pwdata_i[0];
+    end
+  end
+
+  always_comb begin
+    csr_cfg_o = '0;
+    csr_cfg_o.hold_window = hold_window_q;
+    csr_cfg_o.ftz = ftz_q;
+  end
+
+  // Error log clear
+  assign err_clear = write_en && (apb_paddr_i == REG_ERR_STATUS) && apb_pwdata_i[ERR_VALID_BIT];
+  assign err_overflow_clear = write_en && (apb_paddr_i == REG_ERR_STATUS)
+      && (apb_pwdata_i[ERR_VALID_BIT] || apb_pwdata_i[ERR_OVERFLOW_BIT]);
+
+  // Error capture
+  // A clear and a new error in the same cycle leave the new error captured,
+  // so software never loses a report by clearing the log.
+  assign err_held = err_valid_q && !err_clear;
+  assign err_arrivals = {hif_csr_err_i.valid, lb_csr_err_i.valid, ing_csr_err_i.valid};
+  assign err_arrival_count = ERR_SOURCES_W'(ing_csr_err_i.valid) + ERR_SOURCES_W'(lb_csr_err_i.valid)
+      + ERR_SOURCES_W'(hif_csr_err_i.valid);
+  assign err_capture = !err_held && err_first.valid;
+
+  always_comb begin
+    if (ing_csr_err_i.valid) begin
+      err_first = ing_csr_err_i;
+    end else if (lb_csr_err_i.valid) begin
+      err_first = lb_csr_err_i;
+    end else begin
+      err_first = hif_csr_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else if (err_clear || err_capture) begin
+      err_valid_q <= err_capture;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_code_q <= ERRC_NONE;
+      err_rid_q  <= '0;
+      err_txn_q  <= '0;
+      err_line_q <= '0;
+    end else if (err_capture) begin
+      err_code_q <= err_first.code;
+      err_rid_q  <= err_first.rid;
+      err_txn_q  <= err_first.txn;
+      err_line_q <= err_first.line;
+    end
+  end
+
+  // Two reports in the capture cycle also set overflow, because only one
+  // of them can be kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_overflow_q <= 1'b0;
+    end else if ((err_held && (err_arrivals != '0)) || (err_arrival_count > 1)) begin
+      err_overflow_q <= 1'b1;
+    end else if (err_overflow_clear) begin
+      err_overflow_q <= 1'b0;
+    end
+  end
+
+  // Saturating error count
+  assign err_count_base = err_clear ? '0 : err_count_q;
+  assign err_count_sum  = {1'b0, err_count_base} + (DATA_W + 1)'(err_arrival_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_count_q <= '0;
+    end else if (err_clear || (err_arrivals != '0)) begin
+      err_count_q <= err_count_sum[DATA_W] ? '1 : err_count_sum[DATA_W-1:0];
+    end
+  end
+
+  // Interrupt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq_enable_q && err_valid_q;
+    end
+  end
+
+  assign csr_irq_o = irq_q;
+
+  // Status counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_commit_q <= '0;
+    end else if (csr_events_i.commit) begin
+      cnt_commit_q <= cnt_commit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_retry_q <= '0;
+    end else if (csr_events_i.retry) begin
+      cnt_retry_q <= cnt_retry_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_acquire_q <= '0;
+    end else if (csr_events_i.acquire) begin
+      cnt_acquire_q <= cnt_acquire_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_recall_q <= '0;
+    end else if (csr_events_i.recall) begin
+      cnt_recall_q <= cnt_recall_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_evict_q <= '0;
+    end else if (csr_events_i.eviction) begin
+      cnt_evict_q <= cnt_evict_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_notice_q <= '0;
+    end else if (csr_events_i.notice) begin
+      cnt_notice_q <= cnt_notice_q + 1'b1;
+    end
+  end
+
 endmodule
