@@ -1,57 +1,671 @@
+// Home interface. We hold the ownership state of the 32 buffer slots and
+// run the five home channels: acquires wait in a table until no release of
+// their line is pending and leave on A, grants are written into a free slot
+// and acknowledged on E in the cycle D is taken, and recalls and evictions
+// stop a slot, let its ops commit and leave through one ordered C queue.
 module fl_home_if
   import fl_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Home channels
-  output logic hif_home_a_valid_o,
-  output home_a_t hif_home_a_o,
-  input  logic home_hif_a_ready_i,
-  input  logic home_hif_b_valid_i,
-  input  home_b_t home_hif_b_i,
-  output logic hif_home_b_ready_o,
-  output logic hif_home_c_valid_o,
-  output home_c_t hif_home_c_o,
-  input  logic home_hif_c_ready_i,
-  input  logic home_hif_d_valid_i,
-  input  home_d_t home_hif_d_i,
-  output logic hif_home_d_ready_o,
-  output logic hif_home_e_valid_o,
-  output home_e_t hif_home_e_o,
-  input  logic home_hif_e_ready_i,
+    // Home channels
+    output logic hif_home_a_valid_o,
+    output home_a_t hif_home_a_o,
+    input logic home_hif_a_ready_i,
+    input logic home_hif_b_valid_i,
+    input home_b_t home_hif_b_i,
+    output logic hif_home_b_ready_o,
+    output logic hif_home_c_valid_o,
+    output home_c_t hif_home_c_o,
+    input logic home_hif_c_ready_i,
+    input logic home_hif_d_valid_i,
+    input home_d_t home_hif_d_i,
+    output logic hif_home_d_ready_o,
+    output logic hif_home_e_valid_o,
+    output home_e_t hif_home_e_o,
+    input logic home_hif_e_ready_i,
 
-  // Trackers
-  input  logic trk_hif_acq_valid_i,
-  input  home_a_t trk_hif_acq_i,
-  output logic hif_trk_grant_valid_o,
-  output grant_note_t hif_trk_grant_o,
-  output logic hif_trk_slot_lost_valid_o,
-  output slot_idx_t hif_trk_slot_lost_o,
-  output line_addr_t [NUM_SLOT-1:0] hif_trk_slot_line_o,
-  output logic [NUM_SLOT-1:0] hif_trk_slot_owned_o,
-  output logic [NUM_SLOT-1:0] hif_trk_slot_urgent_o,
-  input  logic [NUM_SLOT-1:0] trk_hif_slot_waiting_i,
+    // Trackers
+    input logic trk_hif_acq_valid_i,
+    input home_a_t trk_hif_acq_i,
+    output logic hif_trk_grant_valid_o,
+    output grant_note_t hif_trk_grant_o,
+    output logic hif_trk_slot_lost_valid_o,
+    output slot_idx_t hif_trk_slot_lost_o,
+    output line_addr_t [NUM_SLOT-1:0] hif_trk_slot_line_o,
+    output logic [NUM_SLOT-1:0] hif_trk_slot_owned_o,
+    output logic [NUM_SLOT-1:0] hif_trk_slot_urgent_o,
+    input logic [NUM_SLOT-1:0] trk_hif_slot_waiting_i,
 
-  // Line buffer
-  output logic hif_lb_fill_valid_o,
-  output fill_t hif_lb_fill_o,
-  input  logic [NUM_BANK-1:0] lb_hif_bank_wr_free_i,
-  output logic hif_lb_rd_valid_o,
-  output slot_idx_t hif_lb_rd_slot_o,
-  input  logic lb_hif_rd_ready_i,
-  input  logic lb_hif_rd_data_valid_i,
-  input  drain_data_t lb_hif_rd_data_i,
-  input  logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
-  input  logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,
-  input  logic lb_hif_touch_valid_i,
-  input  slot_idx_t lb_hif_touch_slot_i,
+    // Line buffer
+    output logic hif_lb_fill_valid_o,
+    output fill_t hif_lb_fill_o,
+    input logic [NUM_BANK-1:0] lb_hif_bank_wr_free_i,
+    output logic hif_lb_rd_valid_o,
+    output slot_idx_t hif_lb_rd_slot_o,
+    input logic lb_hif_rd_ready_i,
+    // The read data returns a fixed two cycles after the read, so its valid
+    // and slot are only checked in the bound checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic lb_hif_rd_data_valid_i,
+    input drain_data_t lb_hif_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
+    input logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,
+    input logic lb_hif_touch_valid_i,
+    input slot_idx_t lb_hif_touch_slot_i,
 
-  // Registers
-  output err_report_t hif_csr_err_o,
-  output logic hif_csr_acquire_o,
-  output logic hif_csr_recall_o,
-  output logic hif_csr_eviction_o,
-  output logic hif_csr_notice_o
+    // Registers
+    output err_report_t hif_csr_err_o,
+    output logic hif_csr_acquire_o,
+    output logic hif_csr_recall_o,
+    output logic hif_csr_eviction_o,
+    output logic hif_csr_notice_o
 );
+
+  // Cycles a recall waits for the first op after a grant before it goes
+  // ahead anyway. Without the limit an egress stall would leave the recall
+  // unbounded. Evictions wait as long as it takes.
+  localparam int unsigned FIRST_OP_WAIT = 8;
+  localparam int unsigned WAIT_W = $clog2(FIRST_OP_WAIT + 1);
+
+  // Entries of the C queue, counted from the read to the home handshake
+  localparam int unsigned C_DEPTH = 4;
+  localparam int unsigned C_CNT_W = $clog2(C_DEPTH + 1);
+  localparam int unsigned NOTHELD_DEPTH = 4;
+
+  localparam int unsigned COUNT_W = $clog2(NUM_SLOT + 1);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE  = 3'd0,
+    SLOT_OWNED = 3'd1,
+    SLOT_STOP  = 3'd2,
+    SLOT_DRAIN = 3'd3,
+    SLOT_SEND  = 3'd4
+  } slot_state_e;
+
+  typedef struct packed {
+    logic      notheld;
+    slot_idx_t slot;
+  } rack_ref_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       from_slot;
+    slot_idx_t  slot;
+    line_addr_t line;
+    logic       with_data;
+  } c_stage_t;
+
+  typedef struct packed {
+    logic         from_slot;
+    slot_idx_t    slot;
+    line_addr_t   line;
+    logic         with_data;
+    line_data_t   data;
+    line_poison_t poison;
+  } c_entry_t;
+
+  slot_state_e slot_state_q[NUM_SLOT];
+  slot_state_e slot_state_d[NUM_SLOT];
+  line_addr_t [NUM_SLOT-1:0] slot_line_q;
+  logic [NUM_SLOT-1:0] slot_recall_q;
+  logic [NUM_SLOT-1:0] slot_recall_d;
+  logic [NUM_SLOT-1:0] slot_first_q;
+  logic [NUM_SLOT-1:0] slot_fresh_q;
+  logic [NUM_SLOT-1:0] slot_owned_q;
+  logic [WAIT_W-1:0] slot_wait_q[NUM_SLOT];
+  logic active_q;
+  epoch_t epoch_q;
+
+  logic [NUM_SLOT-1:0] is_free;
+  logic [NUM_SLOT-1:0] is_owned;
+  logic [NUM_SLOT-1:0] is_stop;
+  logic [NUM_SLOT-1:0] is_drain;
+  logic [NUM_SLOT-1:0] bank_odd;
+
+  // Slot state decode
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      is_free[s]  = (slot_state_q[s] == SLOT_FREE);
+      is_owned[s] = (slot_state_q[s] == SLOT_OWNED);
+      is_stop[s]  = (slot_state_q[s] == SLOT_STOP);
+      is_drain[s] = (slot_state_q[s] == SLOT_DRAIN);
+      bank_odd[s] = s[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Acquires
+
+  logic [NUM_SLOT-1:0] acq_hit;
+  logic acq_blocked;
+  slot_idx_t acq_slot;
+  logic c_release;
+  slot_idx_t c_release_slot;
+  logic d_fire;
+  line_addr_t grant_line;
+  logic [TRK_W:0] acq_outstanding;
+
+  // Line match against every slot not yet free
+  always_comb begin
+    acq_slot = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      acq_hit[s] = !is_free[s] && (slot_line_q[s] == trk_hif_acq_i.line);
+      if (acq_hit[s]) begin
+        acq_slot = SLOT_W'(s);
+      end
+    end
+    acq_blocked = (acq_hit != '0);
+  end
+
+  fl_home_acq u_acq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .insert_valid_i  (trk_hif_acq_valid_i),
+      .insert_i        (trk_hif_acq_i),
+      .insert_blocked_i(acq_blocked),
+      .insert_slot_i   (acq_slot),
+      .release_valid_i (c_release),
+      .release_slot_i  (c_release_slot),
+      .grant_valid_i   (d_fire),
+      .grant_id_i      (home_hif_d_i.id),
+      .grant_line_o    (grant_line),
+      .outstanding_o   (acq_outstanding),
+      .a_valid_o       (hif_home_a_valid_o),
+      .a_o             (hif_home_a_o),
+      .a_ready_i       (home_hif_a_ready_i)
+  );
+
+  // Grants
+
+  logic [NUM_SLOT-1:0] fill_candidate;
+  logic fill_avail;
+  slot_idx_t fill_slot;
+  logic grant_ok;
+  logic grant_err;
+  epoch_t epoch_next;
+
+  // Lowest free slot in a bank whose write port is free
+  always_comb begin
+    fill_avail = 1'b0;
+    fill_slot  = '0;
+    for (int s = NUM_SLOT - 1; s >= 0; s--) begin
+      fill_candidate[s] = is_free[s] && lb_hif_bank_wr_free_i[bank_odd[s]];
+      if (fill_candidate[s]) begin
+        fill_avail = 1'b1;
+        fill_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign hif_home_d_ready_o = active_q && home_hif_e_ready_i && (home_hif_d_i.err || fill_avail);
+  assign d_fire = home_hif_d_valid_i && hif_home_d_ready_o;
+  assign grant_ok = d_fire && !home_hif_d_i.err;
+  assign grant_err = d_fire && home_hif_d_i.err;
+  assign epoch_next = epoch_q + 1'b1;
+
+  assign hif_home_e_valid_o = d_fire;
+  assign hif_home_e_o.id = home_hif_d_i.id;
+
+  assign hif_lb_fill_valid_o = grant_ok;
+  assign hif_lb_fill_o.slot = fill_slot;
+  assign hif_lb_fill_o.data = home_hif_d_i.data;
+  assign hif_lb_fill_o.poison = home_hif_d_i.poison;
+  assign hif_lb_fill_o.epoch = epoch_next;
+
+  assign hif_trk_grant_valid_o = d_fire;
+  assign hif_trk_grant_o.id = home_hif_d_i.id;
+  assign hif_trk_grant_o.slot = grant_err ? '0 : fill_slot;
+  assign hif_trk_grant_o.err = home_hif_d_i.err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (grant_ok) begin
+      epoch_q <= epoch_next;
+    end
+  end
+
+  // Recalls and notices
+
+  logic notheld_full;
+  logic notheld_empty;
+  line_addr_t notheld_line;
+  logic notheld_pop;
+  logic b_fire;
+  logic recall_fire;
+  logic notice_fire;
+  logic [NUM_SLOT-1:0] recall_take;
+  logic recall_notheld;
+  logic select_fire;
+  logic select_from_slot;
+  slot_idx_t select_slot;
+  logic c_head_release;
+  slot_idx_t c_head_slot;
+
+  assign hif_home_b_ready_o = active_q && ((home_hif_b_i.kind == HB_NOTICE) || !notheld_full);
+  assign b_fire = home_hif_b_valid_i && hif_home_b_ready_o;
+  assign recall_fire = b_fire && (home_hif_b_i.kind == HB_RECALL);
+  assign notice_fire = b_fire && (home_hif_b_i.kind == HB_NOTICE);
+
+  // A recall turns a release that is not yet valid on C into its ack, even
+  // from inside the C queue, because the kind is applied as the message
+  // leaves. A release already valid on C stays as it is and the recall gets
+  // a not-held ack behind it.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      recall_take[s] = recall_fire && !is_free[s] && !slot_recall_q[s] &&
+          (slot_line_q[s] == home_hif_b_i.line) && !(c_head_release && (c_head_slot == SLOT_W'(s)));
+    end
+    recall_notheld = recall_fire && (recall_take == '0);
+  end
+
+  fl_fifo #(
+      .WIDTH($bits(line_addr_t)),
+      .DEPTH(NOTHELD_DEPTH)
+  ) u_notheld (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (recall_notheld),
+      .push_data_i(home_hif_b_i.line),
+      .pop_i      (notheld_pop),
+      .head_o     (notheld_line),
+      .empty_o    (notheld_empty),
+      .full_o     (notheld_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Evictions
+
+  logic [NUM_SLOT-1:0] protect;
+  logic [NUM_SLOT-1:0] evict_candidate;
+  logic [NUM_SLOT-1:0] evict_pool;
+  logic [NUM_SLOT-1:0] leaving;
+  logic [COUNT_W-1:0] leaving_count;
+  logic [TRK_W:0] slots_needed;
+  logic [NUM_BANK-1:0] bank_short;
+  logic [NUM_SLOT-1:0] pool_even;
+  logic [NUM_SLOT-1:0] pool_odd;
+  logic evict_start;
+  slot_idx_t evict_slot;
+
+  // A slot whose first op since the grant can issue is protected from
+  // eviction until that op has issued, so every grant makes progress. The
+  // cycle after the grant counts as waiting because the trackers see the
+  // grant one cycle late.
+  assign protect = slot_first_q & (trk_hif_slot_waiting_i | slot_fresh_q);
+  assign evict_candidate = is_owned & ~lb_hif_slot_busy_i & ~protect;
+  assign leaving = ~is_owned;
+
+  always_comb begin
+    leaving_count = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      leaving_count += COUNT_W'(leaving[s]);
+    end
+  end
+
+  // Keep as many slots free or on their way out as there are acquires
+  // outstanding, and one in each bank so a busy write port cannot hold D.
+  assign slots_needed = (acq_outstanding > (TRK_W + 1)'(NUM_SLOT)) ?
+      (TRK_W + 1)'(NUM_SLOT) : acq_outstanding;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANK; b++) begin
+      bank_short[b] = (acq_outstanding != '0) &&
+          ((leaving & ((b == 0) ? ~bank_odd : bank_odd)) == '0);
+    end
+  end
+
+  assign pool_even = evict_candidate & ~bank_odd;
+  assign pool_odd  = evict_candidate & bank_odd;
+
+  always_comb begin
+    if (bank_short[0] && (pool_even != '0)) begin
+      evict_pool = pool_even;
+    end else if (bank_short[1] && (pool_odd != '0)) begin
+      evict_pool = pool_odd;
+    end else if ((TRK_W + 1)'(leaving_count) < slots_needed) begin
+      evict_pool = evict_candidate;
+    end else begin
+      evict_pool = '0;
+    end
+  end
+
+  fl_home_lru u_lru (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .touch_valid_i (lb_hif_touch_valid_i),
+      .touch_slot_i  (lb_hif_touch_slot_i),
+      .fill_valid_i  (grant_ok),
+      .fill_slot_i   (fill_slot),
+      .candidate_i   (evict_pool),
+      .victim_valid_o(evict_start),
+      .victim_slot_o (evict_slot)
+  );
+
+  // Stop issue
+
+  logic [NUM_SLOT-1:0] wait_expired;
+  logic [NUM_SLOT-1:0] stop_ready;
+  logic [NUM_SLOT-1:0] stop_request;
+  logic [NUM_SLOT-1:0] stop_onehot;
+  logic stop_fire;
+  slot_idx_t stop_slot;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      wait_expired[s] = (slot_wait_q[s] == WAIT_W'(FIRST_OP_WAIT));
+    end
+  end
+
+  assign stop_ready = is_stop & (~protect | (wait_expired & slot_recall_q));
+  assign stop_request = ((stop_ready & slot_recall_q) != '0) ? (stop_ready & slot_recall_q) :
+      stop_ready;
+
+  fl_arb_rr #(
+      .N(NUM_SLOT)
+  ) u_stop_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (stop_request),
+      .advance_i    (1'b1),
+      .grant_o      (stop_onehot),
+      .grant_idx_o  (stop_slot),
+      .grant_valid_o(stop_fire)
+  );
+
+  assign hif_trk_slot_lost_valid_o = stop_fire;
+  assign hif_trk_slot_lost_o = stop_slot;
+
+  // C queue
+
+  logic [NUM_SLOT-1:0] send_ready;
+  logic [NUM_SLOT-1:0] evict_ready;
+  logic take_stopped;
+  slot_idx_t take_slot;
+  rack_ref_t rack_stop;
+  rack_ref_t rack_arrive;
+  rack_ref_t rack_head;
+  logic rack_head_valid;
+  logic rack_due;
+  slot_idx_t evict_pick;
+  logic evict_valid;
+  logic select_valid;
+  logic select_dirty;
+  logic c_credit;
+  logic [C_CNT_W-1:0] c_count;
+  c_stage_t select_head;
+  c_stage_t c_stage1_q;
+  c_stage_t c_stage2_q;
+  c_entry_t c_push_entry;
+  c_entry_t c_head_entry;
+  logic c_empty;
+  logic c_pop;
+
+  // Recall acks, not-held acks included, leave in the order they became
+  // due and go ahead of evictions. Keeping that order means every other ack
+  // costs a recall at most one cycle. A release that enters the C queue in
+  // the cycle its recall arrives is converted there and takes no place in
+  // the order. Data is read only from a slot whose ops have all passed WB.
+  assign send_ready  = is_drain & ~lb_hif_slot_busy_i;
+  assign evict_ready = send_ready & ~slot_recall_q;
+
+  always_comb begin
+    take_stopped = 1'b0;
+    take_slot = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (recall_take[s] && (is_stop[s] ? stop_onehot[s] :
+          (is_drain[s] && !(select_fire && select_from_slot && (select_slot == SLOT_W'(s)))))) begin
+        take_stopped = 1'b1;
+        take_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign rack_stop.notheld = 1'b0;
+  assign rack_stop.slot = stop_slot;
+  assign rack_arrive.notheld = recall_notheld;
+  assign rack_arrive.slot = take_slot;
+
+  fl_home_rack_order #(
+      .DEPTH(NUM_SLOT + NOTHELD_DEPTH)
+  ) u_rack_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_valid_i (stop_fire && slot_recall_q[stop_slot]),
+      .first_i       (rack_stop),
+      .second_valid_i(recall_notheld || take_stopped),
+      .second_i      (rack_arrive),
+      .pop_i         (select_fire && rack_due),
+      .head_valid_o  (rack_head_valid),
+      .head_o        (rack_head)
+  );
+
+  assign rack_due = rack_head_valid && (rack_head.notheld ? !notheld_empty :
+      (is_drain[rack_head.slot] && !lb_hif_slot_busy_i[rack_head.slot]));
+
+  fl_arb_rr #(
+      .N(NUM_SLOT)
+  ) u_evict_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (evict_ready),
+      .advance_i    (select_fire && !rack_due),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o  (evict_pick),
+      .grant_valid_o(evict_valid)
+  );
+
+  assign select_valid = rack_due || evict_valid;
+  assign select_from_slot = !(rack_due && rack_head.notheld);
+  assign select_slot = rack_due ? rack_head.slot : evict_pick;
+  assign select_dirty = select_from_slot && lb_hif_slot_dirty_i[select_slot];
+  assign c_credit = (C_CNT_W'(c_stage1_q.valid) + C_CNT_W'(c_stage2_q.valid) + c_count) <
+      C_CNT_W'(C_DEPTH);
+
+  assign hif_lb_rd_valid_o = select_valid && c_credit && select_dirty;
+  assign hif_lb_rd_slot_o = select_slot;
+  assign select_fire = select_valid && c_credit && (!select_dirty || lb_hif_rd_ready_i);
+  assign notheld_pop = select_fire && !select_from_slot;
+
+  always_comb begin
+    select_head.valid = select_fire;
+    select_head.from_slot = select_from_slot;
+    select_head.slot = select_slot;
+    select_head.with_data = select_dirty;
+    select_head.line = select_from_slot ? slot_line_q[select_slot] : notheld_line;
+  end
+
+  // Two stages cover the line buffer read latency, so every message keeps
+  // its place in the queue whether or not it carries data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_stage1_q <= '0;
+      c_stage2_q <= '0;
+    end else begin
+      c_stage1_q <= select_head;
+      c_stage2_q <= c_stage1_q;
+    end
+  end
+
+  always_comb begin
+    c_push_entry.from_slot = c_stage2_q.from_slot;
+    c_push_entry.slot = c_stage2_q.slot;
+    c_push_entry.line = c_stage2_q.line;
+    c_push_entry.with_data = c_stage2_q.with_data;
+    c_push_entry.data = c_stage2_q.with_data ? lb_hif_rd_data_i.data : '0;
+    c_push_entry.poison = c_stage2_q.with_data ? lb_hif_rd_data_i.poison : '0;
+  end
+
+  fl_fifo #(
+      .WIDTH($bits(c_entry_t)),
+      .DEPTH(C_DEPTH)
+  ) u_c_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (c_stage2_q.valid),
+      .push_data_i(c_push_entry),
+      .pop_i      (c_pop),
+      .head_o     (c_head_entry),
+      .empty_o    (c_empty),
+      // The credit count keeps the queue from filling
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (c_count)
+  );
+
+  // Kind of the message at the head
+  always_comb begin
+    hif_home_c_o.line   = c_head_entry.line;
+    hif_home_c_o.data   = c_head_entry.data;
+    hif_home_c_o.poison = c_head_entry.poison;
+    if (!c_head_entry.from_slot) begin
+      hif_home_c_o.kind = HC_RACK_NOTHELD;
+    end else if (slot_recall_q[c_head_entry.slot]) begin
+      hif_home_c_o.kind = c_head_entry.with_data ? HC_RACK_DATA : HC_RACK_CLEAN;
+    end else begin
+      hif_home_c_o.kind = c_head_entry.with_data ? HC_WB_DIRTY : HC_EVICT_CLEAN;
+    end
+  end
+
+  assign hif_home_c_valid_o = !c_empty;
+  assign c_head_release = !c_empty && c_head_entry.from_slot;
+  assign c_head_slot = c_head_entry.slot;
+  assign c_pop = hif_home_c_valid_o && home_hif_c_ready_i;
+  assign c_release = c_pop && c_head_entry.from_slot;
+  assign c_release_slot = c_head_entry.slot;
+
+  // Slot state
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      slot_state_d[s]  = slot_state_q[s];
+      slot_recall_d[s] = slot_recall_q[s] || recall_take[s];
+      unique case (slot_state_q[s])
+        SLOT_FREE: begin
+          if (grant_ok && (fill_slot == SLOT_W'(s))) begin
+            slot_state_d[s]  = SLOT_OWNED;
+            slot_recall_d[s] = 1'b0;
+          end
+        end
+        SLOT_OWNED: begin
+          if (recall_take[s] || (evict_start && (evict_slot == SLOT_W'(s)))) begin
+            slot_state_d[s] = SLOT_STOP;
+          end
+        end
+        SLOT_STOP: begin
+          if (stop_onehot[s]) begin
+            slot_state_d[s] = SLOT_DRAIN;
+          end
+        end
+        SLOT_DRAIN: begin
+          if (select_fire && select_from_slot && (select_slot == SLOT_W'(s))) begin
+            slot_state_d[s] = SLOT_SEND;
+          end
+        end
+        SLOT_SEND: begin
+          if (c_release && (c_release_slot == SLOT_W'(s))) begin
+            slot_state_d[s] = SLOT_FREE;
+          end
+        end
+        default: begin
+          slot_state_d[s] = SLOT_FREE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        slot_state_q[s] <= SLOT_FREE;
+        slot_wait_q[s]  <= '0;
+      end
+      slot_recall_q <= '0;
+      slot_first_q  <= '0;
+      slot_fresh_q  <= '0;
+      slot_owned_q  <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        slot_state_q[s]  <= slot_state_d[s];
+        slot_recall_q[s] <= slot_recall_d[s];
+        slot_owned_q[s]  <= (slot_state_d[s] == SLOT_OWNED) || (slot_state_d[s] == SLOT_STOP);
+        slot_fresh_q[s]  <= grant_ok && (fill_slot == SLOT_W'(s));
+
+        // First op since the grant
+        if (grant_ok && (fill_slot == SLOT_W'(s))) begin
+          slot_first_q[s] <= 1'b1;
+        end else if (lb_hif_touch_valid_i && (lb_hif_touch_slot_i == SLOT_W'(s))) begin
+          slot_first_q[s] <= 1'b0;
+        end
+
+        // Cycles spent waiting for it
+        if (!is_stop[s]) begin
+          slot_wait_q[s] <= '0;
+        end else if (!wait_expired[s]) begin
+          slot_wait_q[s] <= slot_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot tags
+  always_ff @(posedge clk_i) begin
+    if (grant_ok) begin
+      slot_line_q[fill_slot] <= grant_line;
+    end
+  end
+
+  assign hif_trk_slot_line_o   = slot_line_q;
+  assign hif_trk_slot_owned_o  = slot_owned_q;
+  assign hif_trk_slot_urgent_o = is_stop & slot_first_q;
+
+  // Error log and counters
+
+  err_report_t err_q;
+  logic acquire_q;
+  logic recall_q;
+  logic eviction_q;
+  logic notice_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+      acquire_q <= 1'b0;
+      recall_q <= 1'b0;
+      eviction_q <= 1'b0;
+      notice_q <= 1'b0;
+    end else begin
+      err_q.valid <= grant_err;
+      err_q.code <= grant_err ? ERRC_HOME_GRANT : ERRC_NONE;
+      err_q.rid <= '0;
+      err_q.txn <= '0;
+      err_q.line <= grant_err ? grant_line : '0;
+      acquire_q <= hif_home_a_valid_o && home_hif_a_ready_i;
+      recall_q <= recall_fire;
+      eviction_q <= c_pop && (hif_home_c_o.kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN});
+      notice_q <= notice_fire;
+    end
+  end
+
+  assign hif_csr_err_o = err_q;
+  assign hif_csr_acquire_o = acquire_q;
+  assign hif_csr_recall_o = recall_q;
+  assign hif_csr_eviction_o = eviction_q;
+  assign hif_csr_notice_o = notice_q;
+
 endmodule
