@@ -142,9 +142,11 @@ module fl_amo
   csr_cfg_t csr_cfg;
   csr_events_t csr_events;
 
-  // Wake sources not present yet
+  // Wake sources not present yet, so their ready goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic egr_bar_wake_ready;
   logic egr_mon_wake_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fl_reset_sync u_reset_sync (
     .clk_i      (clk_i),

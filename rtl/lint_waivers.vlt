@@ -1,0 +1,11 @@
+`verilator_config
+
+// The package also holds sizes and fields of units that later builds add
+lint_off -rule UNUSEDPARAM -file "*rtl/fl_pkg.sv"
+
+// req_beats() takes the whole flit so callers stay simple, but reads two fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_pkg.sv" -match "*'flit'*"
+
+// The synchronizer flops are reset asynchronously on purpose and their output
+// is the synchronous release of every other flop's asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/prim/fl_reset_sync.sv"
