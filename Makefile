@@ -1,0 +1,74 @@
+# Flufftail-AMO build and test targets
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := rtl/fl_amo_f.f
+RTL_I := rtl/fl_amo_i.f
+CHK_F := rtl/chk/fl_chk.f
+VARIANT_I := -GHAS_FP=0
+
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+          -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab model synth clean
+
+all: lint test elab
+
+# Verilator and slang on each shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module fl_amo
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_I) --top-module fl_amo $(VARIANT_I)
+	$(SLANG) -q -f $(RTL_F) --top fl_amo
+	$(SLANG) -q -f $(RTL_I) --top fl_amo $(VARIANT_I)
+	@echo "lint: clean"
+
+# Simulation builds
+$(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f \
+	  --top-module fl_tb --Mdir $(BUILD)/top_f -o Vfl_tb
+
+$(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
+	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
+
+UNITS := $(notdir $(wildcard dv/unit/*))
+UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
+
+define unit_rule
+$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
+	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+# Unit and top-level tests, measured targets
+test: $(UNIT_BINS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	$(YOSYS) -q -l $(BUILD)/elab_f.log -p "read_slang -f $(RTL_F) --top fl_amo; \
+	  hierarchy -top fl_amo; proc; flatten; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(YOSYS) -q -l $(BUILD)/elab_i.log -p "read_slang -f $(RTL_I) --top fl_amo -G HAS_FP=0; \
+	  hierarchy -top fl_amo; proc; flatten; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: clean"
+
+# Murphi models of the home protocol and the execute pipeline (outside CI)
+model:
+	mkdir -p $(BUILD)/model
+	command -v rumur >/dev/null || { echo "rumur missing: apt-get install rumur"; exit 1; }
+	for m in messages pipeline; do \
+	  rumur --threads 2 --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread && \
+	  timeout 300 $(BUILD)/model/$$m || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,492 @@
+Protocol models
+===============
+
+The ownership, recall and retry-credit protocol of Flufftail-AMO and the
+execute pipeline that reads and writes the owned lines are each checked in a
+small Murphi model before their RTL is written. The models are run with rumur
+at the smallest size at which requests collide. Each model has a few rules
+that can be switched off, and every switch gives a counterexample that shows
+why the rule is there. Those counterexamples are listed below as step lists,
+and each one is a directed test for the top-level testbench.
+
+Message model
+-------------
+
+``model/messages.m`` contains the unit, the home, one core and two
+requesters. The unit has two trackers and one line slot, and there are two
+lines, so a grant for one line must wait while the unit evicts the other. Each
+requester sends two requests, and each request picks either line. Requester 0
+sends ordered requests and requester 1 unordered ones. The core reads and
+writes line 0 through the home, so the home recalls that line from the unit.
+Every write adds one to the line value, and the model keeps the latest value
+of each line to compare against.
+
+The channels are modelled as follows.
+
+========= ================================================= ==========================================
+Channel   Messages                                          Order in the model
+========= ================================================= ==========================================
+REQ       request header with the uses-granted-credit bit    one FIFO of depth 2 shared by both requesters
+RSP       RETRY and credit grant                             RETRY in order per requester, credit grants unordered
+A         acquire (line, tracker id)                         one FIFO
+D         grant with data, grant error                       unordered, one per tracker id
+E         grant ack                                          transferred in the step that accepts D
+B         recall, home-write notice                          one FIFO of depth 2
+C         WB_DIRTY, EVICT_CLEAN, RACK_DATA, RACK_CLEAN,      FIFO per line, lines independent
+          RACK_NOTHELD
+========= ================================================= ==========================================
+
+Because the C queues of the two lines are independent, the model covers every
+order between lines, including recall acks going ahead of writebacks of other
+lines.
+
+The unit follows the specified ownership rules. The chain head of a line
+acquires it when no slot holds the line and no release of it is still waiting
+to leave on C. The tracker id is the acquire id. A grant takes a free slot, or
+waits on D until the unit evicts a line. A grant error marks every tracker of
+that line, and they then complete without touching a line. An op issues and
+commits in one step, once it is the head of its line chain and its ordered
+predecessor has committed. The unit may evict any held line at any step,
+except a line whose first op since the grant is still waiting (the grant-
+first-op rule). A recall of a held line is answered at once with RACK_DATA or
+RACK_CLEAN, or right after that first op. A recall that finds the line's
+eviction still waiting in the unit turns it into the recall ack. A recall of a
+line the unit does not hold gets RACK_NOTHELD behind any release already sent.
+Notices are accepted in any state.
+
+Ingress follows the specified retry rules. A newcomer is retried at once when
+any requester is owed a credit, or when it is ordered and its requester has
+retried requests not yet resent. A newcomer that finds no free unreserved
+tracker may wait or be retried at any step, which stands for every length of
+the hold window. A credit is granted to the head of the owed queue whenever a
+free unreserved tracker exists, and it reaches that requester only. A
+requester resends its oldest retried request when it holds a credit.
+
+The home serves one transaction per line at a time. An acquire of a line that
+the home records as owned by the unit waits at the head of A until the
+release arrives on C. An acquire of a line held by the core takes the core's
+copy first. A core access to a line owned by the unit sends a recall and
+waits for the recall ack. A core write-back sends a notice on B.
+
+Any message that arrives in a state that does not expect it stops the run
+with an error. The properties checked are these.
+
+=========================================== ===============================================================
+Property                                    How it is checked
+=========================================== ===============================================================
+Exclusive ownership                         The unit and the core never hold one line at once. When nothing
+                                            is in flight for a line, the home's owner record matches
+                                            the holders.
+Line data                                   A held copy always equals the latest value. Every grant and every
+                                            core access sees the latest value. When nothing is in flight and
+                                            nobody holds the line, home memory equals the latest value.
+                                            From every state, a state is reachable where every line is back
+                                            at the home with its latest value.
+Per-line order                              Ops on one line commit in the order ingress accepted them.
+Ordered-stream order                        An ordered request commits only after every earlier request of
+                                            its stream. A request is accepted once and commits once.
+Retry credits                               Reserved trackers are free, and a requester never holds or has
+                                            in flight more credits than it has retried requests.
+Deadlock freedom                            No state is stuck, and from every state a state is reachable
+                                            where every request has completed.
+Grant-first-op                              After a grant to a head that has no ordering hold, the next
+                                            grant of that line comes only after an op on it has committed.
+=========================================== ===============================================================
+
+The last row is how we express that an atomic cannot starve under continual
+core reads. A line granted twice to a ready atomic without the atomic
+executing stops the run.
+
+Left out of the message model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Pipeline timing. An op issues and commits in one step, so the wait for
+  issued ops before a recall ack is checked by the pipeline model instead.
+* Barrier and monitor requests, poison, accumulate mode and READ.
+* Cycle counts. The recall bound and the hold window length are not modelled.
+* Link credits on REQ and RSP beyond the depth-2 REQ FIFO, and the COMP
+  response itself (a commit completes the request directly).
+* Home fairness between lines, and reset.
+* Recalls and notices of line 1. The core works on line 0 only. Requests
+  pick either line, so every recall scenario is still reached with the
+  recalled line as the first or the second of an ordered pair. A first
+  version with the core on both lines, line values modulo 3 and a B queue of
+  depth 3 had explored 17 million states when it was stopped at five
+  minutes.
+* Larger sizes. The model has one slot, two trackers, two requesters with
+  two requests each, and line values modulo 2.
+
+Message counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample is produced by setting one rule constant at the top of
+``messages.m`` to false. The specification keeps every one of these rules, so
+each list below is a test that the design must pass, not a fault in it. X and
+Y are two lines, and R0 sends ordered requests.
+
+**M1. Grant ack after the release** (``E_SAME_CYCLE`` and
+``HOME_TAKES_EARLY_RELEASE`` false, error "release arrives before the grant
+ack").
+
+1. R0 sends an add to X. The unit acquires X and the home grants it.
+2. The unit accepts D, but the grant ack is still on its way.
+3. The add commits and the unit evicts X with WB_DIRTY.
+4. WB_DIRTY reaches the home before the grant ack.
+
+**M2. One acquire id for two grants** (``E_SAME_CYCLE`` false, error "grant
+ack matches two grants").
+
+1. R0 sends an add to X and an add to Y. Tracker 0 takes the add to X.
+2. The unit acquires X with id 0 and accepts the grant. Its E is delayed.
+3. The add to X commits and frees tracker 0, which takes the add to Y.
+4. The unit acquires Y with id 0 and the home grants it.
+5. The delayed E (id 0) arrives, and the home has two grants waiting for it.
+
+As a test, the home model holds E ready low for a few cycles while a grant is
+valid on D, and then evicts the line at once. The unit must not accept D
+while E is not ready, and the home must log E before any C message of that
+line and before any second grant with the same id.
+
+**M3. Recall before the first op** (``RECALL_WAITS_FOR_FIRST_OP`` false,
+error "line granted twice to a ready atomic without progress").
+
+1. R0 sends an add to X. The unit acquires X and accepts the grant.
+2. Before the add issues, the line is taken away. In the shortest trace this
+   is an eviction. With the core it is a core read that recalls X in the
+   cycle after E.
+3. The add acquires X again and the home grants it again. Repeating step 2
+   starves the add.
+
+As a test, the core model reads X in the cycle after every grant ack of X.
+Each time, the add waiting on X must commit before the recall ack leaves on
+C, and the recall bound must hold.
+
+**M4. Ordered request passes its retried predecessor**
+(``RETRY_ORDERED_WHILE_UNSENT`` false, error "ordered stream commits out of
+order"). This is case DR-7 of the design review.
+
+1. R1 sends two adds to X, which take both trackers.
+2. R0 sends ordered requests r0 and r1 to X. r0 finds no tracker and gets
+   RETRY, so R0 is owed a credit.
+3. R1's first add commits. Ingress grants R0 a credit and reserves the
+   tracker.
+4. R1's second add commits, so two trackers are free and one is reserved.
+5. r1 reaches ingress without the credit bit. Nothing is owed any more and a
+   free unreserved tracker exists, so it is accepted and commits before r0.
+
+With the rule, r1 gets RETRY in step 5 because R0 has a retried request not
+yet resent, and the test checks that r0 commits before r1.
+
+**M5. Not-held ack overtakes the writeback** (``C_LINE_ORDER`` false, error
+"not-held ack overtakes the release of the line"). This is case DR-12 of the
+design review.
+
+1. R0 sends an add to X. The unit acquires X and the add commits.
+2. The unit evicts X, and WB_DIRTY leaves on C.
+3. The core reads X, so the home recalls X.
+4. The unit no longer holds X and sends RACK_NOTHELD.
+5. RACK_NOTHELD reaches the home first, and the home would give the core
+   stale data.
+
+As a test, the recall of X is sent at every cycle offset from the start of
+the eviction of X (stop, release read, queueing on C, sending), once with C
+ready high and once with it held low. The home must see either WB_DIRTY
+before RACK_NOTHELD, or a single RACK_DATA in place of the writeback, and the
+core must read the added value.
+
+**M6. Retries reach the requester out of order** (``RETRY_IN_ORDER`` false,
+error "ordered stream commits out of order").
+
+1. R1 sends adds to X and Y, which take both trackers.
+2. R0 sends ordered r0 and r1. Both get RETRY, r0 for want of a tracker and
+   r1 because a credit is owed.
+3. The RETRY of r1 reaches R0 first.
+4. R1's add to X commits and ingress grants R0 a credit.
+5. R0 resends the only retried request it knows of, r1, which is accepted
+   and commits before r0.
+
+The test sends RETRY to one requester in bursts under egress backpressure and
+checks that they leave the unit in the order ingress decided them.
+
+**M7. Credit grant reaches the wrong requester** (``CREDIT_TO_OWNER`` false,
+error "credits never exceed retried requests").
+
+1. R0 sends two adds to X, which take both trackers.
+2. R1 sends an add to X, which gets RETRY.
+3. R0's first add commits, and ingress grants R1 a credit.
+4. The grant rides on the next RSP flit, which goes to R0. R0 now holds a
+   credit it has no use for, R1 never gets one, and a tracker stays
+   reserved.
+
+As a test, R1 is retried while R0 has a stream of completions in flight, and
+R1 must receive its grant on a flit addressed to R1, either a COMP or RETRY
+of its own or a separate RSP_CREDIT flit.
+
+Pipeline model
+--------------
+
+``model/pipeline.m`` follows the execute pipeline one clock cycle per rule
+firing. It has three trackers and two lines in two slots, and both slots sit
+in one RAM bank so that they share its read and write ports. In every cycle a
+new request may arrive for either line, as an integer or an FP op, ordered or
+not. Any of the cycles may also bring a recall of an open line or a grant of a
+released one. Every op adds one to its line, and each op is numbered in
+acceptance order per line, so the value an op writes back must equal its
+number plus one.
+
+An op that issues in cycle 0 reads the line at cycle 1 (RD). An integer op
+executes at cycle 2 (EX) and writes back at cycle 3. An FP op goes through F1
+to F4 at cycles 2 to 5 and writes back at cycle 6. The model has only the
+stalls and bypasses that the architecture states, as listed below.
+
+================================= ===============================================================
+Rule                              Behaviour in the model
+================================= ===============================================================
+Issue order                       IS picks the oldest ready tracker. An op waits for every older
+                                  unissued op of its line, and an ordered op for every older
+                                  unissued ordered op.
+WB slot reservation (DR-2)        IS keeps a vector of reserved writeback cycles and holds an op
+                                  whose cycle is taken.
+Forwarding by tag (DR-1)          EX and F1 take the result of the youngest older op of the same
+                                  line when that op is in WB in the same cycle. RD takes the WB
+                                  write data when the rows match.
+Behind an FP op                   An integer or FP op issues at least four cycles after the
+                                  youngest in-flight FP op of its line (``FP_GAP``).
+Ordered writeback                 IS holds an ordered op until its writeback cycle falls after
+                                  that of the youngest in-flight ordered op.
+Recall                            The slot stops taking issues from the cycle after the recall.
+                                  The home interface then waits for the registered busy bit to
+                                  clear, and the release read blocks issue to its bank in the
+                                  cycle it is accepted. The RAM is read one cycle later.
+Fill                              A grant writes the line only in a cycle with no writeback to
+                                  its bank.
+================================= ===============================================================
+
+The properties checked are these.
+
+=========================================== ===============================================================
+Property                                    How it is checked
+=========================================== ===============================================================
+Exactly once, in issue order                At WB the written value equals the sequential reference, and ops
+                                            of one line commit in acceptance order.
+One writeback per cycle                     At most one op is in WB in any cycle, and the reservation vector
+                                            matches the pipeline.
+Ordered commits                             Ordered ops commit in acceptance order.
+Recall                                      The release read finds no issued op of its line in flight, and
+                                            it reads the value that includes every issued op.
+RAM ports                                   A release read and an RD never read one bank in the same cycle.
+Deadlock freedom                            From every state, a state with no waiting or in-flight op is
+                                            reachable.
+=========================================== ===============================================================
+
+Cover points show that integer ops issue back to back on one line, that an
+integer op takes an FP result four cycles after the FP op issued, that an
+ordered integer op is held behind an ordered FP op, and that release reads
+happen.
+
+Left out of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Byte masks. Every op on a line is taken to overlap every other, which is
+  the worst case for the hazard rules.
+* Accumulate mode, its partials and the F4 to F1 forwarding between
+  partials, READ, DRAIN, and err_home pass-through ops.
+* The grant-first-op priority at IS, the egress slot reservation and the
+  operand RAM.
+* Two banks. With one bank the model exercises every port conflict between
+  the two slots.
+* More than three trackers. Four trackers give 2,257,432 states, which the
+  safety checks pass in about 70 s, but the liveness check then runs past
+  five minutes.
+
+Pipeline counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample comes from one rule constant at the top of
+``pipeline.m``. Cycles are counted from the first issue. X and Y are two
+lines in one bank. Every list is a directed test whose expected values come
+from a per-line replay.
+
+**P1. RD misses the write in its own cycle** (``RD_TAKES_WB`` false). This
+is the first case of DR-1 in the design review.
+
+1. Integer add A to X issues at cycle 0 and writes back at cycle 3.
+2. Integer add C to X issues at cycle 2 and reads the RAM at cycle 3.
+3. Without the row-match bypass, C reads X without A's update, and A is lost.
+
+**P2. Back-to-back integer ops** (``EX_FORWARD`` false).
+
+1. Integer add A to X issues at cycle 0, integer add C to X at cycle 1.
+2. C is in EX at cycle 3 while A is in WB, so C must take A's result from
+   the EX output register.
+
+**P3. FP ops three cycles apart** (``FP_GAP`` set to 3).
+
+1. FP add A to X issues at cycle 0. Its F4 is at cycle 5 and its WB at 6.
+2. FP add C to X issues at cycle 3, so its F1 is at cycle 5, when A has no
+   result yet. C loses A's update.
+
+**P4. Two writebacks in one cycle** (``WB_RESERVE`` false). This is DR-2 in
+the design review.
+
+1. FP op to X issues at cycle 0 and is due in WB at cycle 6.
+2. Integer op to Y issues at cycle 3 and is also due at cycle 6.
+
+**P5. Ordered integer op overtakes an ordered FP op** (``ORDERED_WB_RULE``
+false).
+
+1. Ordered FP op to X issues at cycle 0 and writes back at cycle 6.
+2. Ordered integer op to Y issues at cycle 1 and writes back at cycle 4.
+3. With the rule, the integer op is held until cycle 4 and writes back at 7.
+
+**P6. Busy bit misses the op issued in the recall cycle**
+(``BUSY_COUNTS_ISSUE`` false).
+
+1. Integer add to X issues at cycle 0, and the recall of X arrives in the
+   same cycle. The slot stops taking issues from cycle 1.
+2. If busy at cycle 1 leaves out the op issued at cycle 0, the home
+   interface accepts the release read at cycle 1 and reads the RAM at
+   cycle 2.
+3. The add writes back at cycle 3, after the read, so RACK_DATA carries the
+   old value.
+
+As a test, the home model raises a recall of a hot line in the cycle a new
+op issues to it, and RACK_DATA must carry that op's result.
+
+**P7. Release read and RD share a bank** (``BANK_BLOCK`` false).
+
+1. The recall of Y has stopped it and its busy bit is clear. The release
+   read of Y is accepted at cycle 0.
+2. An op to X, in the same bank, issues at cycle 0, so its RD and the
+   release read both use the bank's read port at cycle 1.
+
+Results
+-------
+
+Neither model found a fault in the specified rules. Every counterexample
+below comes from switching one rule off. Both models were run with two
+verifier threads on the shared build machine while other jobs ran, so run
+times vary by about a factor of two.
+
+================= ============ ============== ============ ======== ========
+Model             States       Rules fired    Time         Memory   Result
+================= ============ ============== ============ ======== ========
+``messages.m``    4,156,150    17,964,412     60 to 140 s  300 MB   pass
+``pipeline.m``    309,944      1,303,224      32 to 43 s   20 MB    pass
+================= ============ ============== ============ ======== ========
+
+Every property in the two property tables passes, and every cover point is
+hit. In the message model the cover points include a recall that waits for
+the first op, a recall that turns a queued eviction into its ack, a recall
+that finds the line gone, a release crossing a recall, a grant waiting for a
+free slot, a grant error, a resend using a reserved tracker and an ordered
+request retried behind its own requester's retry.
+
+The counterexample runs use one thread and stop at the first error.
+
+==== ============================================== ======= =====================================================
+Case Switch                                         States  Error
+==== ============================================== ======= =====================================================
+M1   ``E_SAME_CYCLE``, ``HOME_TAKES_EARLY_RELEASE`` 8,114   release arrives before the grant ack
+M2   ``E_SAME_CYCLE``                               27,981  grant ack matches two grants
+M3   ``RECALL_WAITS_FOR_FIRST_OP``                  33,248  line granted twice to a ready atomic without progress
+M4   ``RETRY_ORDERED_WHILE_UNSENT``                 306,246 ordered stream commits out of order
+M5   ``C_LINE_ORDER``                               55,064  not-held ack overtakes the release of the line
+M6   ``RETRY_IN_ORDER``                             967,518 ordered stream commits out of order
+M7   ``CREDIT_TO_OWNER``                            24,819  credits never exceed retried requests
+P1   ``RD_TAKES_WB``                                122,843 op result differs from the sequential reference
+P2   ``EX_FORWARD``                                 47,225  op result differs from the sequential reference
+P3   ``FP_GAP`` set to 3                            421,448 op result differs from the sequential reference
+P4   ``WB_RESERVE``                                 274,892 two writebacks in one cycle
+P5   ``ORDERED_WB_RULE``                            109,075 ordered ops commit out of order
+P6   ``BUSY_COUNTS_ISSUE``                          12,866  release read while an issued op has not committed
+P7   ``BANK_BLOCK``                                 1,703   release read and RD share a bank read port
+==== ============================================== ======= =====================================================
+
+We also ran the message model with credits granted only in the step in which
+a tracker frees, instead of whenever a free unreserved tracker exists. It
+passed with 3,374,662 states, so at this size the model does not show why the
+wider rule is needed. The wider rule passes as well and is kept.
+
+Running the models
+------------------
+
+rumur comes from the Debian package ``rumur``. Each model is turned into C,
+compiled and run from the repository root. The verifier exits with a nonzero
+status when it finds an error, including a cover point that was never hit,
+so a run passes only when it exits with 0 and prints "No error found".
+
+.. code-block:: sh
+
+   mkdir -p build/model
+   for m in messages pipeline; do
+     rumur --threads 2 --deadlock-detection stuck model/$m.m --output build/model/$m.c
+     cc -O2 -mcx16 -o build/model/$m build/model/$m.c -lpthread
+     build/model/$m || exit 1
+   done
+
+A counterexample is reproduced by turning one rule constant off in a copy of
+the model, for example:
+
+.. code-block:: sh
+
+   sed 's/^  C_LINE_ORDER: true;/  C_LINE_ORDER: false;/' model/messages.m > build/model/c_order.m
+   rumur --threads 1 --deadlock-detection stuck build/model/c_order.m --output build/model/c_order.c
+   cc -O2 -mcx16 -o build/model/c_order build/model/c_order.c -lpthread
+   build/model/c_order
+
+With one thread the traces come out short, as in the step lists above.
+
+Decisions for the specification
+-------------------------------
+
+The models needed the rules below, and the specification must state each
+one.
+
+#. The grant ack on E is transferred in the cycle that D is accepted. The
+   home therefore sees E before any C message of that ownership, and a
+   tracker id can be used for a new acquire as soon as its grant is accepted
+   (counterexamples M1 and M2).
+#. The home accepts WB_DIRTY or EVICT_CLEAN from the unit in any state in
+   which it records the unit as owner, including while a recall of that line
+   is outstanding. It then waits for the recall ack, which will be
+   RACK_NOTHELD.
+#. The home serves one transaction per line at a time. An acquire for a line
+   that the home still records as owned by the unit waits at the head of A
+   until the release arrives on C. This cannot deadlock because C never waits
+   for A, B or D.
+#. The grant-first-op rule covers the unit's own evictions as well as
+   recalls (counterexample M3). A line granted to a head that is held by its
+   ordered predecessor can be evicted or recalled at once, and the head
+   acquires it again.
+#. RETRY flits for one requester leave the unit in the order ingress decided
+   them, and the fabric keeps that order to the requester. A credit grant sent
+   as its own RSP_CREDIT flit may overtake a RETRY. A requester that holds a
+   credit but knows of no retried request keeps the credit until the RETRY
+   arrives, and it always resends its oldest retried request first
+   (counterexample M6).
+#. Home-write notices are accepted in every state of the line, including
+   while the unit holds it, because a notice sent before a grant can arrive
+   after it (B and D are independent).
+#. The home never has two recalls of one line outstanding, so a not-held
+   ack needs at most one queue entry per line. The model gives every line its
+   own entry and never holds B. A shared not-held queue that fills up, where
+   B may be held, is not modelled.
+#. Forwarding into EX and F1 comes only from the op in WB, which holds the
+   EX output of an integer op or the F4 output of an FP op. The source is
+   chosen by tag as the youngest older op of the same line. Together with
+   the RD bypass this is enough, because under the issue rules that op is
+   always in WB at the consumer's EX or F1, in WB at its RD, or already
+   written back.
+#. An integer or FP op issues at least four cycles after the youngest
+   in-flight FP op of its line. Its RD then meets the producer's F4 and its
+   EX or F1 meets the producer's WB. This is how we read "waits until the FP
+   result reaches F4". A gap of three loses the update (counterexample P3).
+#. IS holds an ordered op while its depth is not greater than the number of
+   cycles left before the youngest in-flight ordered op writes back.
+#. The busy bit of a slot is a register that includes an op issued in the
+   previous cycle (counterexample P6). A recall stops issue to the slot from
+   the next cycle. The home interface accepts the release read only for a
+   stopped slot whose busy bit is clear, and the read blocks issue to its
+   bank in the cycle it is accepted (counterexample P7).
+#. A grant fills its slot only in a cycle with no writeback to that bank.
