@@ -1,0 +1,193 @@
+=============
+Design Review
+=============
+
+The plan was reviewed before any design work by working concrete cases
+through it, and a second review added the R2 rows. Each row below is a fault
+shown with a failing case, the fix that is now part of the design, and the
+test or run that covers it. Tests marked planned do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - Add A to line L issues at *t* and writes at *t* + 3. Add C to L
+       issues at *t* + 2 and reads the RAM after A has left EX but before
+       its write lands, so A's update is lost. Accumulate add n + 4 issued
+       a cycle late, an integer op right behind an FP op on the same bytes
+       and an FP op right behind an integer op fail the same way.
+     - High
+     - Forwarding by tag from the EX result, the F4 result and the WB write
+       data, a RAM bypass on a row match, and integer ops behind FP ops on
+       the same bytes wait for F4
+     - ``dr01_same_line_gaps`` (gaps 0 to 7 for every pair and triple of
+       integer, FP, accumulate and READ), ``dr01_same_line_random``,
+       planned. Pipeline model counterexamples P1 to P3.
+   * - DR-2
+     - An FP op issued at *c* and an integer op to another line issued at
+       *c* + 3 both reach WB at *c* + 6, and one write, commit or response
+       is lost.
+     - High
+     - IS reserves a WB cycle per op and holds an op whose cycle is taken
+     - ``dr02_wb_slot_collision`` and a checker assertion of one WB per
+       cycle, planned. Pipeline model counterexample P4.
+   * - DR-3
+     - Holding D until the first op issues deadlocks. Ordered O1 to line Y
+       and O2 to line X, the grant of X arrives first and waits for O2, O2
+       waits for O1, and O1 waits for the grant of Y behind it.
+     - High
+     - A grant is written into the line RAM when D is accepted, and
+       accepting D never waits for an op
+     - ``dr03_reverse_grants``, ``dr03_grant_under_hot_line``, planned.
+       The message model's deadlock check (Protocol models) passes.
+   * - DR-4
+     - Partials seeded with -0 turn an exact +0 sum into -0 under RDN, and a
+       combine rewrites elements no mask covered (an integer word
+       0xFFFF_FFFF in an FP32 line comes back as 0x7FC0_0000).
+     - High
+     - P0 is the widened line, P1 to P3 start empty and are passed through,
+       and only touched elements are written
+     - ``dr04_acc_foreign_bytes`` in every rounding mode,
+       ``dr04_acc_signed_zero``, planned
+   * - DR-5
+     - Nine lines take turns in eight accumulate slots. Each slot eviction
+       rounds a line with no trace in the commit numbers, so a replay cannot
+       tell which partial later adds used.
+     - High
+     - Every drain takes a commit index, so a gap marks it
+     - ``dr05_acc_slot_rotation`` with per-line replay, planned
+   * - DR-6
+     - At 0.55 offered load on distinct lines the trackers fill in bursts.
+       After the first RETRY every newcomer is retried, each accepted op
+       costs two headers and three RSP flits, and throughput falls to 0.33
+       per cycle with no way out of retry.
+     - High
+     - Headers wait a hold window before RETRY, and grants ride on RSP flits
+       to the same requester
+     - ``dr06_distinct_line_rate`` at a 100-cycle home with saturating
+       requesters, reporting rate and retries, planned
+   * - DR-7
+     - Ordered r1 from B is retried and B is granted a credit. Ordered r2
+       arrives while nothing is owed and takes a free tracker, so r2
+       commits before r1.
+     - High
+     - Count of retried requests not yet resent per requester, and ordered
+       requests without the credit bit are retried while it is nonzero
+     - ``dr07_ordered_retry``, ``dr07_ordered_saturation``, planned.
+       Message model counterexample M4.
+   * - DR-8
+     - Waiting for the ordered predecessor to commit caps one ordered
+       requester at 0.25 integer ops per cycle on a hot line, and the second
+       of two ordered buffer-hit fetches takes 9 to 10 cycles.
+     - High
+     - An ordered op issues once its predecessor has issued. Barrier and
+       monitor requests still wait for commit.
+     - ``dr08_ordered_hot_line`` (rate and latency, ordered and unordered),
+       planned
+   * - DR-9
+     - ARM(X) waits in the monitor queue while X's grant lands. The set
+       still looks empty, so X is not marked watched, the next atomic makes
+       no lookup and the waiter never wakes.
+     - High
+     - A set counts as occupied from the moment an ARM enters the queue
+     - ``dr09_arm_during_grant``, planned
+   * - DR-10
+     - With SNP credits withheld the monitor queue fills. A commit on a
+       watched line cannot queue its lookup and the wake is missed, and
+       notices held on B block the recalls behind them, so no recall bound
+       holds.
+     - High
+     - A full queue sets a pending broadcast, B is never held for a notice,
+       and the recall bound counts from B valid
+     - ``dr10_snp_stall_watched`` with recall bounds checked, planned
+   * - DR-11
+     - The last ARRIVE reads the barrier at *t* and the sweeper reads it at
+       *t* + 1, and both write. The generation closes twice, with a
+       completed and a timed-out wake.
+     - Medium
+     - Every read-modify-write of a barrier entry, the sweeper's included,
+       blocks other accesses to it until the write lands
+     - ``dr11_arrival_vs_timeout``, sweeping the last arrival across the
+       deadline cycle by cycle, planned
+   * - DR-12
+     - Recall acks go first on C. A RACK_NOTHELD for X overtakes X's queued
+       dirty writeback, and the home serves stale data.
+     - Medium
+     - C messages of one line keep their order, and a recall turns a
+       queued writeback of its line into the recall ack
+     - ``dr12_recall_vs_queued_evict`` with C backpressured, planned.
+       Message model counterexample M5.
+   * - DR-13
+     - The block alone is reset while it owns lines. The home still records
+       it as owner, and the next acquire of such a line waits for a release
+       that never comes.
+     - High
+     - The home link and the fabric interface are reset with the block, and
+       the specification says what every port does in reset
+     - ``dr13_reset_mid_traffic``, ``dr13_first_cycle_access``, planned
+   * - DR-14
+     - The one-cycle EX loop (128-bit add, element segmentation, min and max
+       select, forwarding mux) is estimated at 2.1 to 2.4 ns against 2.5 ns.
+     - Low
+     - Synthesize the ALU with its forwarding path early and restructure it
+       if it misses
+     - Early synthesis of ``fl_int_alu`` with the forwarding mux at the slow
+       corner, planned
+   * - R2-1
+     - The home recalls each line right after granting it. The recall stops
+       issue before the acquiring request can issue, the request acquires
+       again, and the same happens for ever.
+     - High
+     - Grant-first-op rule. The acquiring head issues with priority before
+       the recall stops issue, unless its ordered stream holds it. The
+       recall bound includes this wait.
+     - ``r21_recall_after_grant`` with a home model that recalls on every
+       E, planned. Message model counterexample M3.
+
+   * - R2-2
+     - A credit grant rides on whatever RSP flit leaves next, so it reaches
+       a requester that was not owed it. That requester resends nothing and
+       the owed one waits for ever.
+     - High
+     - A grant rides only on a flit to the same requester, otherwise it
+       leaves as a CREDIT flit, which the RSP bandwidth budget counts
+     - ``r22_grant_routing`` with several requesters retried at once,
+       planned. Message model counterexample M7.
+   * - R2-3
+     - An ordered integer op issues one cycle after its ordered FP
+       predecessor. The FP op reaches WB six cycles after IS and the integer
+       op three, so the integer op commits first.
+     - High
+     - IS holds an ordered op until its WB cycle falls after its
+       predecessor's, whatever the lines
+     - ``r23_ordered_fp_then_int``, planned. Pipeline model counterexample
+       P5.
+
+   * - R2-4
+     - A set has overflowed and an ARM for it is still in the queue. A
+       lookup clears the set and its occupancy, the ARM is written later
+       into a set that looks empty, and its waiter is never woken.
+     - High
+     - Queued ARMs are counted apart from stored entries. Clearing a set
+       removes only stored entries and the overflow flag, and a set is
+       occupied while either count is nonzero.
+     - ``r24_overflow_clear_queued_arm``, planned
+   * - R2-5
+     - Credits are granted only when a tracker frees, one per cycle. When
+       two trackers free in one cycle, one of them gets no grant and stays
+       idle, because newcomers are retried while anyone is owed. After
+       enough such cycles one tracker carries all traffic while 63 are
+       idle.
+
+     - High
+     - Grant an owed credit in every cycle in which a free unreserved
+       tracker exists
+     - ``r25_retry_idle_trackers``, and the requirement's case of 64
+       trackers pinned by one hot line while another requester retries,
+       planned
