@@ -610,8 +610,9 @@ an accumulate line was combined and rounded. Responses that never reached a
 line (ingress errors, RETRY, CREDIT, ST_ERR_HOME, barrier and monitor
 requests) carry (0, 0).
 
-Both parts wrap modulo ``2^width``. After 2^24 grants an epoch can be 0
-again, so only the status tells whether a request executed. The testbench can
+The epoch counts from 1 and skips 0 when it wraps (after 0xFFFFFF comes 1),
+so epoch 0 always means the request never reached a line. ``cidx`` wraps
+modulo 2^16. The testbench can
 unwrap ``cidx`` because far fewer than 2^15 operations of one line are in
 flight at once.
 

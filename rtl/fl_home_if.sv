@@ -211,7 +211,8 @@ module fl_home_if
   assign d_fire = home_hif_d_valid_i && hif_home_d_ready_o;
   assign grant_ok = d_fire && !home_hif_d_i.err;
   assign grant_err = d_fire && home_hif_d_i.err;
-  assign epoch_next = epoch_q + 1'b1;
+  // Epoch 0 marks responses that never reached a line, so the count skips it
+  assign epoch_next = (epoch_q == '1) ? epoch_t'(1) : epoch_q + 1'b1;
 
   assign hif_home_e_valid_o = d_fire;
   assign hif_home_e_o.id = home_hif_d_i.id;
