@@ -669,8 +669,8 @@ Where requests meet
        current epoch and their results are in the released data. Later ones
        commit in a later epoch after a new grant.
    * - The first request after a grant and a recall or eviction of that line
-     - If it can issue, it commits in that epoch (see the grant-first-op
-       rule)
+     - If it can issue within 8 cycles of the recall, it commits in that
+       epoch (see the grant-first-op rule)
    * - A grant error and a request for that line
      - Requests accepted before the D transfer get ST_ERR_HOME. A request
        whose header arrives within two cycles of it can get either outcome.
@@ -1212,7 +1212,11 @@ can issue (it is not held by its ordered stream), a recall or eviction of the
 line waits until that request has issued, and the request gets priority over
 other work. If it is held by ordering, the line can be recalled or evicted
 at once, and the request acquires it again later. This keeps a home that
-recalls right after every grant from starving an atomic for ever.
+recalls right after every grant from starving an atomic for ever. A recall
+waits at most 8 cycles for that first issue, because the request can also be
+held by egress when the fabric stops returning RSP credits. After 8 cycles the
+recall goes ahead and the request acquires the line again. An eviction waits
+for as long as it takes.
 
 Home-write notices need no answer. The unit accepts a notice whenever it is
 out of reset and in every state of the line, including a line it holds,
@@ -1227,10 +1231,8 @@ At most RECALL_BOUND = 32 cycles pass from the cycle a recall is valid on B
 to the cycle its acknowledge is valid on C, provided that:
 
 
-- C is ready whenever it is valid,
-- no other recall acknowledge is waiting to leave, and
-- the fabric keeps returning RSP and DAT out credits, so the request covered
-  by the grant-first-op rule can issue.
+- C is ready whenever it is valid, and
+- no other recall acknowledge is waiting to leave.
 
 Each other recall acknowledge waiting ahead adds at most one cycle. The bound
 covers recalls of lines that are idle, lines under a stream of issues, lines
