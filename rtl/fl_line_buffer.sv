@@ -1,39 +1,586 @@
+// The line buffer holds the owned lines and runs the integer execute
+// pipeline on them. An op issued by the trackers (IS) reads its line from the
+// data RAM into RD, goes through the ALU in EX and writes the line back in WB,
+// three cycles after issue. Ops on one line can issue back to back because we
+// forward the line by slot tag from the WB register into EX, and from the WB
+// write data or the write that landed during the RAM read into RD.
 module fl_line_buffer
   import fl_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Issue from the trackers
-  input  logic trk_lb_issue_valid_i,
-  input  issue_t trk_lb_issue_i,
-  input  operand_t trk_lb_operand_i,
-  output logic lb_trk_free_valid_o,
-  output trk_idx_t lb_trk_free_o,
-  output logic [NUM_BANK-1:0] lb_trk_bank_block_o,
-  output logic lb_trk_wb_free_int_o,
-  output logic lb_trk_wb_free_fp_o,
+    // Issue from the trackers
+    input logic trk_lb_issue_valid_i,
+    input issue_t trk_lb_issue_i,
+    input operand_t trk_lb_operand_i,
+    output logic lb_trk_free_valid_o,
+    output trk_idx_t lb_trk_free_o,
+    output logic [NUM_BANK-1:0] lb_trk_bank_block_o,
+    output logic lb_trk_wb_free_int_o,
+    output logic lb_trk_wb_free_fp_o,
 
-  // Home interface
-  input  logic hif_lb_fill_valid_i,
-  input  fill_t hif_lb_fill_i,
-  output logic [NUM_BANK-1:0] lb_hif_bank_wr_free_o,
-  input  logic hif_lb_rd_valid_i,
-  input  slot_idx_t hif_lb_rd_slot_i,
-  output logic lb_hif_rd_ready_o,
-  output logic lb_hif_rd_data_valid_o,
-  output drain_data_t lb_hif_rd_data_o,
-  output logic [NUM_SLOT-1:0] lb_hif_slot_busy_o,
-  output logic [NUM_SLOT-1:0] lb_hif_slot_dirty_o,
-  output logic lb_hif_touch_valid_o,
-  output slot_idx_t lb_hif_touch_slot_o,
+    // Home interface
+    input logic hif_lb_fill_valid_i,
+    input fill_t hif_lb_fill_i,
+    output logic [NUM_BANK-1:0] lb_hif_bank_wr_free_o,
+    input logic hif_lb_rd_valid_i,
+    input slot_idx_t hif_lb_rd_slot_i,
+    output logic lb_hif_rd_ready_o,
+    output logic lb_hif_rd_data_valid_o,
+    output drain_data_t lb_hif_rd_data_o,
+    output logic [NUM_SLOT-1:0] lb_hif_slot_busy_o,
+    output logic [NUM_SLOT-1:0] lb_hif_slot_dirty_o,
+    output logic lb_hif_touch_valid_o,
+    output slot_idx_t lb_hif_touch_slot_o,
 
-  // Responses
-  output logic lb_egr_rsp_valid_o,
-  output pipe_rsp_t lb_egr_rsp_o,
+    // Responses
+    output logic lb_egr_rsp_valid_o,
+    output pipe_rsp_t lb_egr_rsp_o,
 
-  // Registers
-  output err_report_t lb_csr_err_o,
-  output logic lb_csr_commit_o
+    // Registers
+    output err_report_t lb_csr_err_o,
+    output logic lb_csr_commit_o
 );
+
+  localparam int unsigned ROWS = NUM_SLOT / NUM_BANK;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned INFLIGHT_W = $clog2(FP_WB_DEPTH + 1);
+  localparam int unsigned CHUNK_BYTES = CHUNK_W / 8;
+
+  typedef logic [ROW_W-1:0] row_idx_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_count_t;
+
+  // Op in RD
+  typedef struct packed {
+    logic      on_line;
+    trk_idx_t  trk;
+    slot_idx_t slot;
+    req_desc_t desc;
+  } rd_stage_t;
+
+  // Op in EX
+  typedef struct packed {
+    logic         on_line;
+    logic         forward_wb;
+    logic         poisoned;
+    opcode_e      alu_opcode;
+    trk_idx_t     trk;
+    slot_idx_t    slot;
+    req_desc_t    desc;
+    line_poison_t poison;
+    operand_t     operand;
+  } ex_stage_t;
+
+  // Op in WB
+  typedef struct packed {
+    logic         on_line;
+    logic         write;
+    slot_idx_t    slot;
+    trk_idx_t     trk;
+    req_id_t      rid;
+    txn_id_t      txn;
+    line_addr_t   line;
+    status_e      status;
+    logic [1:0]   beats;
+    line_poison_t poison;
+  } wb_stage_t;
+
+  function automatic line_data_t bytes_to_bits(byte_mask_t mask);
+    line_data_t bits;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      bits[8*b+:8] = {8{mask[b]}};
+    end
+    return bits;
+  endfunction
+
+  logic port_ready_q;
+
+  // Per-slot state
+  logic [NUM_SLOT-1:0] slot_dirty_q;
+  line_poison_t [NUM_SLOT-1:0] slot_poison_q;
+  epoch_t [NUM_SLOT-1:0] slot_epoch_q;
+  cidx_t [NUM_SLOT-1:0] slot_cidx_q;
+  inflight_count_t [NUM_SLOT-1:0] slot_inflight_q;
+  logic [NUM_SLOT-1:0] slot_busy_q;
+  logic [NUM_SLOT-1:0] slot_fill;
+  logic [NUM_SLOT-1:0] slot_commit;
+  logic [NUM_SLOT-1:0] slot_issue;
+
+  // The watched bit has no reader until the monitor table exists. It is
+  // kept reset and cleared on every fill so the grant path is already in place.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SLOT-1:0] slot_watched_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // WB slot reservations
+  logic [FP_WB_DEPTH:1] wb_reserved_q;
+  logic [FP_WB_DEPTH:1] wb_reserved_d;
+  logic issue_int_is;
+  logic issue_fp_is;
+
+  // Data RAM ports
+  logic [NUM_BANK-1:0] ram_rd_en;
+  row_idx_t [NUM_BANK-1:0] ram_rd_row;
+  line_data_t [NUM_BANK-1:0] ram_rd_data;
+  logic [NUM_BANK-1:0] ram_wr_en;
+  row_idx_t [NUM_BANK-1:0] ram_wr_row;
+  line_data_t [NUM_BANK-1:0] ram_wr_data;
+
+  // Release reads
+  logic release_accept;
+  logic release_valid_q;
+  slot_idx_t release_slot_q;
+  logic release_data_valid_q;
+  drain_data_t release_data_q;
+
+  // IS
+  logic issue_on_line_is;
+
+  // RD
+  logic rd_valid_q;
+  rd_stage_t rd_q;
+  logic wb_hit_rd;
+  logic landed_hit_rd;
+  line_data_t line_rd;
+  line_poison_t poison_rd;
+  logic [LINE_POISON_W-1:0] chunk_touched_rd;
+  logic poisoned_rd;
+  logic forward_wb_rd;
+  ex_stage_t ex_d;
+
+  // EX
+  logic ex_valid_q;
+  ex_stage_t ex_q;
+  line_data_t ex_line_q;
+  logic fp_forward_valid_ex;
+  slot_idx_t fp_forward_slot_ex;
+  line_data_t fp_forward_line_ex;
+  logic wb_hit_ex;
+  logic fp_hit_ex;
+  line_data_t line_ex;
+  line_data_t alu_result_ex;
+  logic alu_cas_fail_ex;
+  logic [OFFSET_W:0] rsp_bytes_ex;
+  logic returns_data_ex;
+  byte_mask_t rsp_byte_keep_ex;
+  line_poison_t rsp_chunk_keep_ex;
+  line_data_t rsp_data_ex;
+  line_poison_t rsp_poison_ex;
+  wb_stage_t wb_d;
+
+  // WB
+  logic wb_valid_q;
+  wb_stage_t wb_q;
+  line_data_t wb_line_q;
+  line_data_t wb_data_q;
+  logic commit_wb;
+  logic write_wb;
+  rsp_flit_t rsp_wb;
+
+  // Last landed write
+  logic landed_valid_q;
+  slot_idx_t landed_slot_q;
+  line_data_t landed_line_q;
+
+  // Port readiness
+  // Ready and free indications stay low until the first cycle out of reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ready_q <= 1'b0;
+    end else begin
+      port_ready_q <= 1'b1;
+    end
+  end
+
+  // Release read accept
+  assign lb_hif_rd_ready_o = port_ready_q;
+  assign release_accept = hif_lb_rd_valid_i && port_ready_q;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      lb_trk_bank_block_o[b] = release_accept && (hif_lb_rd_slot_i[0] == 1'(b));
+    end
+  end
+
+  // Issue
+  assign issue_on_line_is = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home;
+  assign lb_hif_touch_valid_o = issue_on_line_is;
+  assign lb_hif_touch_slot_o = trk_lb_issue_i.slot;
+
+  // WB slot reservations
+  // Integer ops never collide with each other, so only an FP op can hold the
+  // WB slot an integer op needs. The FP issue point is tied off and FP issue
+  // is refused until the FP lanes exist.
+  assign issue_int_is = trk_lb_issue_valid_i;
+  assign issue_fp_is = 1'b0;
+
+  always_comb begin
+    for (int k = 1; k < FP_WB_DEPTH; k++) begin
+      wb_reserved_d[k] = wb_reserved_q[k+1];
+    end
+    wb_reserved_d[FP_WB_DEPTH] = 1'b0;
+    wb_reserved_d[INT_WB_DEPTH-1] = wb_reserved_d[INT_WB_DEPTH-1] | issue_int_is;
+    wb_reserved_d[FP_WB_DEPTH-1] = wb_reserved_d[FP_WB_DEPTH-1] | issue_fp_is;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_reserved_q <= '0;
+    end else begin
+      wb_reserved_q <= wb_reserved_d;
+    end
+  end
+
+  assign lb_trk_wb_free_int_o = port_ready_q && !wb_reserved_q[INT_WB_DEPTH];
+  assign lb_trk_wb_free_fp_o  = 1'b0;
+
+  // Data RAM banks
+  // WB writes the whole line image, the same one it forwards, so the RAM
+  // never disagrees with the forwarding paths.
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      logic release_here;
+      logic issue_here;
+      logic wb_here;
+      logic fill_here;
+      release_here = release_accept && (hif_lb_rd_slot_i[0] == 1'(b));
+      issue_here = issue_on_line_is && (trk_lb_issue_i.slot[0] == 1'(b));
+      ram_rd_en[b] = release_here || issue_here;
+      ram_rd_row[b] = release_here ? hif_lb_rd_slot_i[SLOT_W-1:1] : trk_lb_issue_i.slot[SLOT_W-1:1];
+
+      wb_here = write_wb && (wb_q.slot[0] == 1'(b));
+      fill_here = hif_lb_fill_valid_i && (hif_lb_fill_i.slot[0] == 1'(b));
+      ram_wr_en[b] = wb_here || fill_here;
+      ram_wr_row[b] = wb_here ? wb_q.slot[SLOT_W-1:1] : hif_lb_fill_i.slot[SLOT_W-1:1];
+      ram_wr_data[b] = wb_here ? wb_line_q : hif_lb_fill_i.data;
+      lb_hif_bank_wr_free_o[b] = port_ready_q && !wb_here;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
+    fl_ram_1r1w #(
+        .WIDTH(LINE_W),
+        .DEPTH(ROWS)
+    ) u_data_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (ram_rd_en[b]),
+        .rd_addr_i(ram_rd_row[b]),
+        .rd_data_o(ram_rd_data[b]),
+        .wr_en_i  (ram_wr_en[b]),
+        .wr_addr_i(ram_wr_row[b]),
+        .wr_data_i(ram_wr_data[b]),
+        .wr_mask_i('1)
+    );
+  end
+
+  // Release read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_data_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= release_accept;
+      release_data_valid_q <= release_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_accept) begin
+      release_slot_q <= hif_lb_rd_slot_i;
+    end
+    if (release_valid_q) begin
+      release_data_q.slot   <= release_slot_q;
+      release_data_q.data   <= ram_rd_data[release_slot_q[0]];
+      release_data_q.poison <= slot_poison_q[release_slot_q];
+    end
+  end
+
+  assign lb_hif_rd_data_valid_o = release_data_valid_q;
+  assign lb_hif_rd_data_o = release_data_q;
+
+  // IS to RD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= trk_lb_issue_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trk_lb_issue_valid_i) begin
+      rd_q.on_line <= !trk_lb_issue_i.err_home;
+      rd_q.trk <= trk_lb_issue_i.trk;
+      rd_q.slot <= trk_lb_issue_i.slot;
+      rd_q.desc <= trk_lb_issue_i.desc;
+    end
+  end
+
+  // RD line select
+  // The RAM returns old data when it is written in the cycle it is read, so
+  // the WB of the previous cycle is taken from the landed register instead.
+  assign wb_hit_rd = wb_valid_q && wb_q.on_line && rd_q.on_line && (wb_q.slot == rd_q.slot);
+  assign landed_hit_rd = landed_valid_q && rd_q.on_line && (landed_slot_q == rd_q.slot);
+
+  always_comb begin
+    if (wb_hit_rd) begin
+      line_rd = wb_line_q;
+    end else if (landed_hit_rd) begin
+      line_rd = landed_line_q;
+    end else begin
+      line_rd = ram_rd_data[rd_q.slot[0]];
+    end
+  end
+
+  // RD poison check
+  assign poison_rd = slot_poison_q[rd_q.slot];
+
+  always_comb begin
+    for (int c = 0; c < LINE_POISON_W; c++) begin
+      chunk_touched_rd[c] = |trk_lb_operand_i.mask[CHUNK_BYTES*c+:CHUNK_BYTES];
+    end
+  end
+
+  assign poisoned_rd   = rd_q.on_line && |(chunk_touched_rd & poison_rd);
+
+  // EX forwarding select
+  // The op now in EX moves to WB together with this one, so the slot
+  // compare is made here and EX sees only a flop on its mux select.
+  assign forward_wb_rd = ex_valid_q && ex_q.on_line && rd_q.on_line && (ex_q.slot == rd_q.slot);
+
+  // Ops that must leave the line alone enter the ALU as READ, which passes
+  // the line through. This keeps the poison decision off the EX path.
+  always_comb begin
+    ex_d.on_line = rd_q.on_line;
+    ex_d.forward_wb = forward_wb_rd;
+    ex_d.poisoned = poisoned_rd;
+    ex_d.alu_opcode = OP_READ;
+    if (rd_q.on_line && !poisoned_rd && is_int_op(rd_q.desc.opcode)) begin
+      ex_d.alu_opcode = rd_q.desc.opcode;
+    end
+    ex_d.trk = rd_q.trk;
+    ex_d.slot = rd_q.slot;
+    ex_d.desc = rd_q.desc;
+    ex_d.poison = poison_rd;
+    ex_d.operand = trk_lb_operand_i;
+  end
+
+  // RD to EX
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_valid_q <= 1'b0;
+    end else begin
+      ex_valid_q <= rd_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      ex_q <= ex_d;
+      ex_line_q <= line_rd;
+    end
+  end
+
+  // EX line select
+  // FP results will join here from F4. Until the FP lanes exist the point is
+  // tied off and synthesis removes it.
+  assign fp_forward_valid_ex = 1'b0;
+  assign fp_forward_slot_ex = '0;
+  assign fp_forward_line_ex = '0;
+
+  assign wb_hit_ex = ex_q.forward_wb;
+  assign fp_hit_ex = fp_forward_valid_ex && ex_q.on_line && (fp_forward_slot_ex == ex_q.slot);
+
+  always_comb begin
+    if (wb_hit_ex) begin
+      line_ex = wb_line_q;
+    end else if (fp_hit_ex) begin
+      line_ex = fp_forward_line_ex;
+    end else begin
+      line_ex = ex_line_q;
+    end
+  end
+
+  // ALU
+  fl_int_alu u_int_alu (
+      .alu_opcode_i  (ex_q.alu_opcode),
+      .alu_size_i    (ex_q.desc.size),
+      .alu_offset_i  (ex_q.desc.offset),
+      .alu_line_i    (line_ex),
+      .alu_operand_i (ex_q.operand),
+      .alu_result_o  (alu_result_ex),
+      .alu_cas_fail_o(alu_cas_fail_ex)
+  );
+
+  // Response data
+  // Scalars and short READs come back shifted down to byte 0. Whole-line
+  // results keep their place, so beat 0 holds line bytes 0 to 31.
+  assign rsp_bytes_ex = ex_q.desc.vec ? (OFFSET_W + 1)'(LINE_BYTES) :
+      (OFFSET_W + 1)'(1) << ex_q.desc.size;
+  assign returns_data_ex = ex_q.on_line && (ex_q.desc.fetch || (ex_q.desc.opcode == OP_READ));
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      rsp_byte_keep_ex[b] = returns_data_ex && ((OFFSET_W + 1)'(b) < rsp_bytes_ex);
+    end
+    for (int c = 0; c < LINE_POISON_W; c++) begin
+      rsp_chunk_keep_ex[c] = rsp_byte_keep_ex[CHUNK_BYTES*c];
+    end
+  end
+
+  assign rsp_data_ex   = (line_ex >> {ex_q.desc.offset, 3'b000}) & bytes_to_bits(rsp_byte_keep_ex);
+  assign rsp_poison_ex = (ex_q.poison >> ex_q.desc.offset[OFFSET_W-1:3]) & rsp_chunk_keep_ex;
+
+  // EX status
+  always_comb begin
+    wb_d.on_line = ex_q.on_line;
+    wb_d.write = ex_q.on_line && is_int_op(ex_q.alu_opcode) && !alu_cas_fail_ex;
+    wb_d.slot = ex_q.slot;
+    wb_d.trk = ex_q.trk;
+    wb_d.rid = ex_q.desc.rid;
+    wb_d.txn = ex_q.desc.txn;
+    wb_d.line = ex_q.desc.line;
+    wb_d.poison = rsp_poison_ex;
+    wb_d.beats = 2'd0;
+    if (returns_data_ex) begin
+      wb_d.beats = (rsp_bytes_ex > (OFFSET_W + 1)'(BEAT_BYTES)) ? 2'd2 : 2'd1;
+    end
+    if (!ex_q.on_line) begin
+      wb_d.status = ST_ERR_HOME;
+    end else if (ex_q.poisoned) begin
+      wb_d.status = ST_ERR_POISON;
+    end else if (alu_cas_fail_ex) begin
+      wb_d.status = ST_CAS_FAIL;
+    end else begin
+      wb_d.status = ST_OK;
+    end
+  end
+
+  // EX to WB
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= ex_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_valid_q) begin
+      wb_q <= wb_d;
+      wb_line_q <= alu_result_ex;
+      wb_data_q <= rsp_data_ex;
+    end
+  end
+
+  // WB commit
+  assign commit_wb = wb_valid_q && wb_q.on_line;
+  assign write_wb  = wb_valid_q && wb_q.write;
+
+  always_comb begin
+    rsp_wb = '0;
+    rsp_wb.kind = RSP_COMP;
+    rsp_wb.rid = wb_q.rid;
+    rsp_wb.txn = wb_q.txn;
+    rsp_wb.status = wb_q.status;
+    rsp_wb.beats = wb_q.beats;
+    if (wb_q.on_line) begin
+      rsp_wb.epoch = slot_epoch_q[wb_q.slot];
+      rsp_wb.cidx  = slot_cidx_q[wb_q.slot];
+    end
+  end
+
+  assign lb_egr_rsp_valid_o = wb_valid_q;
+  assign lb_egr_rsp_o.rsp = rsp_wb;
+  assign lb_egr_rsp_o.data = wb_data_q;
+  assign lb_egr_rsp_o.poison = wb_q.poison;
+
+  assign lb_trk_free_valid_o = wb_valid_q;
+  assign lb_trk_free_o = wb_q.trk;
+  assign lb_csr_commit_o = commit_wb;
+
+  always_comb begin
+    lb_csr_err_o = '0;
+    if (wb_valid_q && (wb_q.status == ST_ERR_POISON)) begin
+      lb_csr_err_o.valid = 1'b1;
+      lb_csr_err_o.code  = ERRC_POISON_LINE;
+      lb_csr_err_o.rid   = wb_q.rid;
+      lb_csr_err_o.txn   = wb_q.txn;
+      lb_csr_err_o.line  = wb_q.line;
+    end
+  end
+
+  // Landed write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_valid_q <= 1'b0;
+    end else begin
+      landed_valid_q <= commit_wb;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_wb) begin
+      landed_slot_q <= wb_q.slot;
+      landed_line_q <= wb_line_q;
+    end
+  end
+
+  // Per-slot state
+  always_comb begin
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      slot_fill[s]   = hif_lb_fill_valid_i && (hif_lb_fill_i.slot == SLOT_W'(s));
+      slot_commit[s] = commit_wb && (wb_q.slot == SLOT_W'(s));
+      slot_issue[s]  = issue_on_line_is && (trk_lb_issue_i.slot == SLOT_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_dirty_q <= '0;
+      slot_poison_q <= '0;
+      slot_epoch_q <= '0;
+      slot_cidx_q <= '0;
+      slot_watched_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (slot_fill[s]) begin
+          slot_dirty_q[s] <= 1'b0;
+          slot_poison_q[s] <= hif_lb_fill_i.poison;
+          slot_epoch_q[s] <= hif_lb_fill_i.epoch;
+          slot_cidx_q[s] <= '0;
+          slot_watched_q[s] <= 1'b0;
+        end else if (slot_commit[s]) begin
+          slot_cidx_q[s] <= slot_cidx_q[s] + 1'b1;
+          if (wb_q.write) begin
+            slot_dirty_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign lb_hif_slot_dirty_o = slot_dirty_q;
+
+  // In-flight scoreboard
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_inflight_q <= '0;
+      slot_busy_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        inflight_count_t count;
+        count = slot_inflight_q[s];
+        if (slot_issue[s] != slot_commit[s]) begin
+          count = slot_issue[s] ? count + 1'b1 : count - 1'b1;
+        end
+        slot_inflight_q[s] <= count;
+        slot_busy_q[s] <= (count != '0);
+      end
+    end
+  end
+
+  assign lb_hif_slot_busy_o = slot_busy_q;
+
 endmodule
