@@ -254,7 +254,13 @@ module fl_line_buffer
       ram_wr_en[b] = wb_here || fill_here;
       ram_wr_row[b] = wb_here ? wb_q.slot[SLOT_W-1:1] : hif_lb_fill_i.slot[SLOT_W-1:1];
       ram_wr_data[b] = wb_here ? wb_line_q : hif_lb_fill_i.data;
-      lb_hif_bank_wr_free_o[b] = port_ready_q && !wb_here;
+    end
+  end
+
+  // Kept apart from the write mux, because the fill depends on it
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      lb_hif_bank_wr_free_o[b] = port_ready_q && !(write_wb && (wb_q.slot[0] == 1'(b)));
     end
   end
 
