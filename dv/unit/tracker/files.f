@@ -1,0 +1,6 @@
+rtl/fl_pkg.sv
+rtl/prim/fl_ram_1r1w.sv
+rtl/fl_tracker.sv
+rtl/chk/fl_tracker_chk.sv
+rtl/chk/fl_tracker_bind.sv
+dv/unit/tracker/fl_tracker_tb.sv
