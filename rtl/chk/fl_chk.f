@@ -1,0 +1,12 @@
+rtl/chk/fl_csr_bind.sv
+rtl/chk/fl_csr_chk.sv
+rtl/chk/fl_egress_bind.sv
+rtl/chk/fl_egress_chk.sv
+rtl/chk/fl_fabric_ingress_bind.sv
+rtl/chk/fl_fabric_ingress_chk.sv
+rtl/chk/fl_home_if_bind.sv
+rtl/chk/fl_home_if_chk.sv
+rtl/chk/fl_line_buffer_bind.sv
+rtl/chk/fl_line_buffer_chk.sv
+rtl/chk/fl_tracker_bind.sv
+rtl/chk/fl_tracker_chk.sv
