@@ -75,6 +75,10 @@ module fl_amo
   output logic irq_o
 );
 
+  // Feature bits read by software: FP datapath, accumulate mode, barriers,
+  // monitors. None of these units is instantiated in this build yet.
+  localparam logic [3:0] BUILD_FEATURES = 4'b0000;
+
   logic rst_n;
 
   // Ingress and tracker
@@ -324,7 +328,8 @@ module fl_amo
   end
 
   fl_csr #(
-    .HAS_FP(HAS_FP)
+    .HAS_FP  (HAS_FP),
+    .FEATURES(BUILD_FEATURES)
   ) u_csr (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),

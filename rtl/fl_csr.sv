@@ -5,7 +5,8 @@
 module fl_csr
   import fl_pkg::*;
 #(
-    parameter bit HAS_FP = 1'b1
+    parameter bit HAS_FP = 1'b1,
+    parameter logic [3:0] FEATURES = 4'b0000
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -118,10 +119,7 @@ module fl_csr
     unique case (apb_paddr_i)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
-      REG_FEATURES: begin
-        read_data[0] = HAS_FP;
-        read_data[1] = HAS_FP;
-      end
+      REG_FEATURES: read_data[3:0] = FEATURES;
       REG_CTRL: begin
         read_data[HOLD_W-1:0] = hold_window_q;
         addr_writable = 1'b1;

@@ -1,6 +1,7 @@
 // Checker binding for fl_csr
 bind fl_csr fl_csr_chk #(
-    .HAS_FP(HAS_FP)
+    .HAS_FP  (HAS_FP),
+    .FEATURES(FEATURES)
 ) u_fl_csr_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

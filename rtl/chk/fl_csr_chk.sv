@@ -2,7 +2,8 @@
 module fl_csr_chk
   import fl_pkg::*;
 #(
-    parameter bit HAS_FP = 1'b1
+    parameter bit HAS_FP = 1'b1,
+    parameter logic [3:0] FEATURES = 4'b0000
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -112,7 +113,7 @@ module fl_csr_chk
                    |-> apb_prdata_o == 32'h464C_414D);
   a_features_value :
   assert property (access && !apb_pwrite_i && apb_paddr_i == 12'h008
-                   |-> apb_prdata_o == {28'd0, 2'b00, HAS_FP, HAS_FP});
+                   |-> apb_prdata_o == {28'd0, FEATURES});
 
   // Configuration outputs
   a_ftz_write :
