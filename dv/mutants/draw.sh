@@ -1,0 +1,185 @@
+#!/usr/bin/env bash
+# Draw a unit's share of the RTL mutants and append it to table.tsv
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+usage() {
+  echo "usage: dv/mutants/draw.sh [-n] UNIT [TOP_TEST]" >&2
+  echo "  -n        print the draw without adding it to the table" >&2
+  echo "  TOP_TEST  test from dv/tests/top_tests.txt, needed when UNIT has no unit testbench" >&2
+  exit 2
+}
+
+dry_run=0
+if [[ ${1:-} == -n ]]; then
+  dry_run=1
+  shift
+fi
+(($# >= 1 && $# <= 2)) || usage
+unit=fl_${1#fl_}
+short=${unit#fl_}
+table=dv/mutants/table.tsv
+
+# Shares of the 30 mutants, fixed by unit size
+declare -A share=(
+  [fl_fabric_ingress]=4 [fl_tracker]=4 [fl_home_if]=4 [fl_line_buffer]=3
+  [fl_int_alu]=2 [fl_egress]=2 [fl_csr]=1 [fl_fp_datapath]=4
+  [fl_acc_manager]=2 [fl_barrier]=2 [fl_monitor]=2
+)
+[[ -n ${share[$unit]:-} ]] || { echo "unknown unit $unit" >&2; exit 2; }
+
+case $unit in
+  fl_fabric_ingress) files=(rtl/fl_fabric_ingress.sv rtl/fl_ingress_*.sv) ;;
+  fl_home_if) files=(rtl/fl_home_*.sv) ;;
+  *) files=(rtl/"$unit".sv) && shopt -s nullglob && files+=(rtl/"$unit"_*.sv) ;;
+esac
+for file in "${files[@]}"; do
+  [[ -f $file ]] || { echo "missing RTL file $file" >&2; exit 1; }
+done
+
+# Test that must catch the unit's mutants
+if [[ -f dv/unit/$short/files.f ]]; then
+  test=unit.$short
+else
+  test=${2:-}
+  [[ -n $test ]] || { echo "$unit has no unit testbench, name a top-level test" >&2; exit 2; }
+  grep -q "^$test " dv/tests/top_tests.txt || { echo "$test is not in top_tests.txt" >&2; exit 2; }
+fi
+
+if [[ -f $table ]] && awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
+  echo "$unit already has rows in $table, later draws only add other units" >&2
+  exit 1
+fi
+
+# Fault operators as pattern and replacement. A pattern never matches a
+# nonblocking assignment, a shift or part of a longer operator.
+read -r -d '' operators <<'EOF' || true
+(?<![=!<>])==(?!=)	!=
+!=(?!=)	==
+&&	||
+\|\|	&&
+(?<![<=])<(?![<=])	<=
+(?<![<>=!])>=	>
+(?<![<>=-])>(?![>=])	>=
+\+ 1'b1	- 1'b1
+- 1'b1	+ 1'b1
+(?<![\w'])1'b1\b	1'b0
+(?<![\w'])1'b0\b	1'b1
+~	
+!(?!=)	
+(?<!&)&(?![&=])	|
+(?<!\|)\|(?![|=])	&
+\^	&
+EOF
+
+# Seeded byte stream for shuf, so that a rerun draws the same lines
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:"$1" -nosalt </dev/zero 2>/dev/null
+}
+
+# Candidate lines as file, line, class and text. Comments, port lists,
+# declarations and loop headers are skipped, and so is the reset test of a
+# flop, because a flipped reset holds the block in reset and any test sees
+# it. Conditions and flags named as control are control, statements that
+# touch data words are datapath, and the rest (enables, state, pointers,
+# counters, selects) are control. A continuation line takes the class of
+# its statement.
+list_candidates() {
+  OPERATORS=$operators perl -ne '
+    BEGIN {
+      $control = qr/valid|ready|fire|_en\b|enable|state|ptr|count|cnt|hit|returns|poisoned|on_line|take|less|equal|fail|status/;
+      $data = qr/data|(?<!on_)line(?!less)|(?<![a-z])sum|byte|bits|operand|addend|result|(?<![a-z])gen(?![a-z])|(?<![a-z])prop(?![a-z])|carry|poison|desc_q\[|issue_desc|value|size|touched|beats|partial|mantissa|exponent|frac/;
+      $declaration = qr/^\s*(logic|wire|reg|bit|byte|int|integer|input|output|inout|localparam|parameter|typedef|genvar|import|function|task)\b|^\s*\w+_[te]\s+[\w\[]/;
+      $operator = join "|", map { "(?:" . (split /\t/)[0] . ")" } split /\n/, $ENV{OPERATORS};
+    }
+    if ($ARGV ne $file) { ($file, $number, $block, $header, $open, $skip) = ($ARGV, 0, 0, 0, 0, 0) }
+    $number++;
+    chomp($text = $_);
+    $code = $text;
+    if ($block) { if ($code =~ s/^.*?\*\///) { $block = 0 } else { next } }
+    $code =~ s/\/\*.*?\*\///g;
+    $block = 1 if $code =~ s/\/\*.*//;
+    $code =~ s/\/\/.*//;
+    next unless $code =~ /\S/;
+    if ($code =~ /^\s*module\b/) { $header = 1 }
+    if ($header) { $header = 0 if $code =~ /^\s*\)\s*;/; next }
+
+    unless ($open) {
+      $skip = ($code =~ $declaration || $code =~ /^\s*for\s*\(/);
+      $body = $code;
+      $body =~ s/^\s*(\w+\s*:(?!=)\s*)?//;
+      if ($body =~ /\b(if|case|while)\s*\(/) {
+        $class = "control";
+      } elsif ($body =~ /^(?:assign\s+)?([\w.\[\]+:*\x27 -]+?)\s*(?:<=|\|=|=(?!=))/ && $1 =~ $control) {
+        $class = "control";
+      } else {
+        $class = ($body =~ $data) ? "datapath" : "control";
+      }
+    }
+    $open = ($code !~ /(;|\b(begin|end\w*)(\s*:\s*\w+)?|\belse|\bcase\s*\(.*\))\s*$/);
+    next if $skip || $code !~ $operator || $code =~ /^\s*if\s*\(\s*!\s*rst_ni\s*\)/;
+    ($trimmed = $text) =~ s/^\s+|\s+$//g;
+    print "$file\t$number\t$class\t$trimmed\n";' "$@"
+}
+
+# First operator that applies, in an order shuffled per line
+mutate() {
+  local text=$1 seed=$2 pattern replacement
+  while IFS=$'\t' read -r pattern replacement; do
+    if perl -se 'exit !($text =~ /$pattern/)' -- -text="$text" -pattern="$pattern"; then
+      perl -se '$text =~ s/$pattern/$replacement/; print $text' -- \
+        -text="$text" -pattern="$pattern" -replacement="$replacement"
+      return 0
+    fi
+  done < <(shuf --random-source=<(random_source "$seed") <<<"$operators")
+  return 1
+}
+
+candidates=$(list_candidates "${files[@]}")
+if grep -q $'\t.*\t.*\t.*\t' <<<"$candidates"; then
+  echo "a candidate line contains a tab" >&2
+  exit 1
+fi
+
+# Half from each pool, the odd one to control. A unit with too few lines in
+# one pool takes the rest from the other, and we say so.
+control=$(grep -P '^[^\t]*\t[^\t]*\tcontrol\t' <<<"$candidates" |
+  shuf --random-source=<(random_source "$unit/control") || true)
+datapath=$(grep -P '^[^\t]*\t[^\t]*\tdatapath\t' <<<"$candidates" |
+  shuf --random-source=<(random_source "$unit/datapath") || true)
+have_control=$(grep -c . <<<"$control" || true)
+have_datapath=$(grep -c . <<<"$datapath" || true)
+total=${share[$unit]}
+want_control=$(((total + 1) / 2))
+want_datapath=$((total - want_control))
+if ((have_datapath < want_datapath)); then
+  want_datapath=$have_datapath
+  want_control=$((total - have_datapath))
+  echo "note: $unit has $have_datapath datapath lines, $want_control mutants come from control" >&2
+elif ((have_control < want_control)); then
+  want_control=$have_control
+  want_datapath=$((total - have_control))
+  echo "note: $unit has $have_control control lines, $want_datapath mutants come from datapath" >&2
+fi
+((want_control <= have_control && want_datapath <= have_datapath)) ||
+  { echo "$unit has too few candidate lines" >&2; exit 1; }
+picked=$( (head -n "$want_control" <<<"$control"; head -n "$want_datapath" <<<"$datapath") | grep .)
+
+# Rows
+if [[ ! -f $table ]]; then
+  next_id=1
+else
+  next_id=$(($(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1))
+fi
+
+rows=""
+while IFS=$'\t' read -r file line class text; do
+  new=$(mutate "$text" "$unit/$file:$line") || { echo "no operator applies to $file:$line" >&2; exit 1; }
+  rows+=$(printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s' "$next_id" "$unit" "$file" "$line" "$class" "$text" "$new" "$test")$'\n'
+  next_id=$((next_id + 1))
+done <<<"$picked"
+
+printf '%s' "$rows"
+if ((!dry_run)); then
+  printf '%s' "$rows" >>"$table"
+fi

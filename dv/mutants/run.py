@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+"""Plants each mutant of table.tsv in a copy of the repository and runs its test."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv/mutants/table.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.txt"
+RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
+MAX_WAIVERS = 2
+
+
+def read_table():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 8:
+            sys.exit(f"bad row in {TABLE.name}: {line}")
+        keys = ("id", "unit", "file", "line", "class", "old", "new", "test")
+        rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            mutant, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"waiver {mutant} has no reason")
+            waivers[mutant] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+def read_list(path):
+    rows = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(line.split())
+    return rows
+
+
+def test_plan(test):
+    """Make target, binary and run arguments of a test column."""
+    if test.startswith("unit."):
+        unit = test[len("unit."):]
+        binary = f"build/unit_{unit}/Vfl_{unit}_tb"
+        seeds = [row[0] for row in read_list(ROOT / f"dv/unit/{unit}/seeds.txt")] or ["1"]
+        return binary, [[f"+seed={seed}"] for seed in seeds]
+    rows = [row for row in read_list(ROOT / "dv/tests/top_tests.txt") if row[0] == test]
+    if not rows:
+        sys.exit(f"test {test} is not in top_tests.txt")
+    # The F build carries every unit, so we run it unless the test is I only
+    variant = "f" if any("F" in row[2] for row in rows) else "i"
+    runs = [[f"+test={test}", f"+seed={row[1]}"] + row[3:] for row in rows
+            if variant.upper() in row[2]]
+    return f"build/top_{variant}/Vfl_tb", runs
+
+
+def plant(row, copy):
+    """Replaces the old text by the new one, or says why it cannot."""
+    path = copy / row["file"]
+    if not path.exists():
+        return "file gone"
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    where = ""
+    # Spacing is compared loosely so that a reformatted line still counts
+    old = " ".join(row["old"].split())
+    if not (0 < number <= len(lines) and " ".join(lines[number - 1].split()) == old):
+        # A line that only moved is still the same fault, as long as its text is unique
+        matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
+        where = f"moved to line {number}"
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    path.write_text("\n".join(lines))
+    return where or None
+
+
+def run_mutant(row, args):
+    """Builds and runs one mutant, or the unchanged design when row has no old text."""
+    copy = ROOT / "build/mutants" / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    skip = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(ROOT, copy, symlinks=True,
+                    ignore=lambda folder, names: skip(folder, names) if folder == str(ROOT) else [])
+
+    note = ""
+    if "old" in row:
+        problem = plant(row, copy)
+        if problem in ("file gone", "line gone"):
+            return "line gone", problem
+        note = f"{problem}, " if problem else ""
+
+    # Build
+    binary, runs = test_plan(row["test"])
+    (copy / "build").mkdir(exist_ok=True)
+    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary]
+    try:
+        build = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
+    except subprocess.TimeoutExpired:
+        return "no-build", f"{note}build ran past {args.build_timeout} s"
+    (copy / "build.log").write_text(build.stdout + build.stderr)
+    if build.returncode != 0:
+        return "no-build", f"{note}see build/mutants/{row['id']}/build.log"
+
+    # Runs, stopping at the first failure
+    timed_out = unparsed = None
+    for number, extra in enumerate(runs):
+        label = " ".join(extra)
+        command = [str(copy / binary), "+verilator+rand+reset+2", "+verilator+seed+1"] + extra
+        try:
+            proc = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                  timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            timed_out = timed_out or label
+            continue
+        output = proc.stdout + proc.stderr
+        (copy / f"run{number}.log").write_text(output)
+        results = [RESULT.match(line.strip()) for line in output.splitlines()]
+        results = [match for match in results if match]
+        failures = [f"{m.group(1)}{m.group(3)}" for m in results if m.group(2) == "FAIL"]
+        if failures:
+            return "killed", f"{note}{label}: {failures[0]}"
+        if proc.returncode != 0:
+            return "killed", f"{note}{label}: exit code {proc.returncode}"
+        if not results:
+            unparsed = unparsed or label
+
+    if timed_out:
+        return "time-out", f"{note}{timed_out} ran past {args.timeout} s"
+    if unparsed:
+        return "unparsed", f"{note}{unparsed} printed no TEST line"
+    return "survived", f"{note}{len(runs)} runs passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", default="", help="only this unit's rows")
+    parser.add_argument("--id", action="append", default=[], help="only these rows")
+    parser.add_argument("--jobs", type=int, default=4, help="mutants built at once")
+    parser.add_argument("--make-jobs", type=int, default=1, help="threads per build")
+    parser.add_argument("--timeout", type=int, default=300, help="wall clock per run, s")
+    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    args = parser.parse_args()
+
+    rows = read_table()
+    waivers = read_waivers()
+    if args.unit:
+        unit = "fl_" + args.unit.removeprefix("fl_")
+        rows = [row for row in rows if row["unit"] == unit]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    if not rows:
+        sys.exit("no mutant selected")
+    (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
+
+    # Every test must pass on the unchanged design first, or its kills mean nothing
+    tests = sorted({row["test"] for row in rows})
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_mutant, {"id": f"base.{test}", "test": test}, args): test
+                   for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            verdict, detail = future.result()
+            baseline[futures[future]] = verdict == "survived"
+            result = "passes" if verdict == "survived" else f"does not pass ({verdict}, {detail})"
+            print(f"baseline  {futures[future]} {result}", flush=True)
+
+    passed = failed = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_mutant, row, args): row
+                   for row in rows if baseline[row["test"]]}
+        for row in rows:
+            if not baseline[row["test"]]:
+                failed += 1
+                print(f"{'untested':9} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                      f"{row['test']} fails without the mutant", flush=True)
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, detail = future.result()
+            if verdict == "killed":
+                passed += 1
+                if not args.keep:
+                    shutil.rmtree(ROOT / "build/mutants" / row["id"] / "build", ignore_errors=True)
+            elif verdict == "survived" and row["id"] in waivers:
+                waived += 1
+                verdict = "waived"
+                detail += f" (waived: {waivers[row['id']]})"
+            else:
+                failed += 1
+            place = f"{row['file']}:{row['line']}"
+            print(f"{verdict:9} {row['id']} {row['unit']} {place} {row['test']} {detail}",
+                  flush=True)
+
+    print(f"waived: {waived}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
