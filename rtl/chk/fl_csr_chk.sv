@@ -36,6 +36,16 @@ module fl_csr_chk
 );
 
   logic active_q;
+
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
   logic access;
   logic write_done;
   logic mapped;
@@ -57,7 +67,7 @@ module fl_csr_chk
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q);
+  default disable iff (!active_q || !reset_seen_q);
 
   assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign write_done = access && apb_pwrite_i && !apb_pslverr_o;

@@ -68,6 +68,16 @@ module fl_egress_chk
   // because Verilator reports a sampled async reset as SYNCASYNCNET.
   logic active_q;
 
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -78,7 +88,7 @@ module fl_egress_chk
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q);
+  default disable iff (!active_q || !reset_seen_q);
 
   // Fabric's view of the credits
   // Credits returned before a cycle, less flits sent before it, must be

@@ -134,8 +134,10 @@ module fl_fabric_ingress_chk
   // Quiet in reset. This check samples the reset as data on purpose, so
   // the mixed use of rst_ni is waived here.
   /* verilator lint_off SYNCASYNCNET */
+  // Checked from the second cycle in reset, because the first edge can still
+  // see random initial values in simulation
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(posedge clk_i) (!rst_ni ##1 !rst_ni) |->
                    !ing_fab_req_credit_o && !ing_fab_dat_credit_o && !ing_trk_alloc_valid_o &&
                    !ing_egr_rsp_valid_o && !ing_egr_grant_valid_o && !ing_csr_err_o.valid &&
                    !ing_csr_retry_o);

@@ -55,6 +55,16 @@ module fl_home_if_chk
   localparam int unsigned FIRST_OP_WAIT = 8;
 
   logic active_q;
+
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
   epoch_t epoch_q;
   line_addr_t [NUM_TRK-1:0] acq_line_q;
   logic [NUM_TRK-1:0] acq_sent_q;
@@ -286,9 +296,11 @@ module fl_home_if_chk
 
   // Nothing moves in reset
   /* verilator lint_off SYNCASYNCNET */
+  // Checked from the second cycle in reset, because the first edge can still
+  // see random initial values in simulation
   a_reset_quiet :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !hif_home_a_valid_o && !hif_home_b_ready_o && !hif_home_c_valid_o &&
+    (!rst_ni ##1 !rst_ni) |-> !hif_home_a_valid_o && !hif_home_b_ready_o && !hif_home_c_valid_o &&
     !hif_home_d_ready_o && !hif_home_e_valid_o && !hif_lb_fill_valid_o &&
     !hif_trk_grant_valid_o && !hif_trk_slot_lost_valid_o && (hif_trk_slot_owned_o == '0));
   /* verilator lint_on SYNCASYNCNET */
@@ -327,7 +339,7 @@ module fl_home_if_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) hif_lb_fill_valid_o |-> !fill_line_dup);
   a_grant_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
+    active_q && reset_seen_q && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
     |-> hif_home_d_ready_o);
 
   // Acquires
@@ -388,7 +400,7 @@ module fl_home_if_chk
   // Recalls and notices
   a_notice_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
+    active_q && reset_seen_q && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
   a_one_recall_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     recall_fire |-> !rec_line_pending && !rec_full);

@@ -49,6 +49,16 @@ module fl_line_buffer_chk
 
   logic active_q;
 
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   // Assertions are disabled through a flop, because Verilator reports an
   // asynchronous reset used in disable iff as SYNCASYNCNET.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,7 +71,7 @@ module fl_line_buffer_chk
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q);
+  default disable iff (!active_q || !reset_seen_q);
 
   assign issue_on_line  = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home;
   assign release_accept = hif_lb_rd_valid_i && lb_hif_rd_ready_i;
