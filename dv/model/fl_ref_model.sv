@@ -1,0 +1,529 @@
+// Transaction-level reference model of the atomic unit
+package fl_ref_pkg;
+  import fl_pkg::*;
+
+  // Class members get explicit initial values, because under +verilator+rand+reset+2 an
+  // uninitialized member starts with a random value.
+
+  // One request as the fabric sent it, with its final response
+  class fl_req;
+    req_flit_t flit = '0;
+    beat_data_t data[2];
+    beat_poison_t poison[2];
+    int unsigned id = 0;
+    int unsigned port_seq = 0;
+    int unsigned era = 0;
+    int unsigned sends = 0;
+    int unsigned retries = 0;
+    longint t_first = 0;
+    longint t_sent = 0;
+    longint t_done = 0;
+    longint t_retry = 0;
+    bit sent = 0;
+    bit done = 0;
+    bit lost = 0;
+    bit credit_forged = 0;
+    rsp_flit_t rsp = '0;
+    beat_data_t rsp_data[2];
+    beat_poison_t rsp_poison[2];
+    int unsigned beats_seen = 0;
+  endclass
+
+  // One ownership epoch of one line, from grant to release
+  class fl_epoch;
+    int unsigned era = 0;
+    epoch_t epoch = '0;
+    line_addr_t line = '0;
+    line_data_t start_data = '0;
+    line_poison_t start_poison = '0;
+    longint t_grant = 0;
+    bit released = 0;
+    home_c_kind_e release_kind = HC_WB_DIRTY;
+    line_data_t release_data = '0;
+    line_poison_t release_poison = '0;
+    fl_req ops[int];
+  endclass
+
+  class fl_grant_error;
+    int unsigned era = 0;
+    line_addr_t line = '0;
+    longint t = 0;
+  endclass
+
+  // Ingress verdicts
+  typedef enum int {
+    IV_EXECUTE,
+    IV_UNSUPPORTED,
+    IV_POISON,
+    IV_UNMODELED
+  } ingress_verdict_e;
+
+  class fl_ref_model;
+    // Build and feature bits, set by the testbench
+    bit has_fp = 1'b1;
+    bit fp_present = 0;
+    bit acc_present = 0;
+    bit bar_present = 0;
+    bit mon_present = 0;
+
+    int unsigned errors = 0;
+    int unsigned max_messages = 40;
+    string first_error;
+    int unsigned era = 0;
+    bit flushed = 0;
+    bit era_cut[int unsigned];
+    bit lost_line[longint];
+
+    fl_epoch epochs[longint];
+    fl_grant_error grant_errors[$];
+    int unsigned last_ordered_seq[int];
+    int unsigned responses = 0;
+    int unsigned commits = 0;
+    int unsigned replayed = 0;
+
+    function void error(string msg);
+      errors++;
+      if (first_error == "") first_error = msg;
+      if (errors <= max_messages) $display("ERROR model: %s", msg);
+    endfunction
+
+    static function longint epoch_key(int unsigned era, epoch_t epoch);
+      return (longint'(era) << EPOCH_W) | longint'(epoch);
+    endfunction
+
+    static function string req_name(fl_req r);
+      return $sformatf("rid %0d txn %0d %s%s%s size %0d addr 0x%0h%s", r.flit.rid, r.flit.txn,
+                       r.flit.opcode.name(), r.flit.fetch ? " fetch" : "",
+                       r.flit.vec ? " vec" : "", r.flit.size, r.flit.addr,
+                       r.flit.vec ? $sformatf(" mask 0x%016h", r.flit.mask) : "");
+    endfunction
+
+    // A request lost at a reset may have committed without a response
+    function void note_lost(fl_req r);
+      lost_line[(longint'(era) << LINE_ADDR_W) | longint'(r.flit.addr[47:6])] = 1'b1;
+    endfunction
+
+    // Reset of the unit and its partners
+    function void note_reset();
+      era_cut[era] = 1'b1;
+      era++;
+      last_ordered_seq.delete();
+    endfunction
+
+    function void note_grant(epoch_t epoch, line_addr_t line, line_data_t data,
+                             line_poison_t poison, longint t);
+      fl_epoch e;
+      longint key = epoch_key(era, epoch);
+      if (epochs.exists(key)) begin
+        error($sformatf("grant epoch %0d logged twice", epoch));
+        return;
+      end
+      e = new();
+      e.era = era;
+      e.epoch = epoch;
+      e.line = line;
+      e.start_data = data;
+      e.start_poison = poison;
+      e.t_grant = t;
+      epochs[key] = e;
+    endfunction
+
+    function void note_grant_error(line_addr_t line, longint t);
+      fl_grant_error g = new();
+      g.era = era;
+      g.line = line;
+      g.t = t;
+      grant_errors.push_back(g);
+    endfunction
+
+    function void note_release(epoch_t epoch, line_addr_t line, home_c_kind_e kind,
+                               line_data_t data, line_poison_t poison);
+      longint key = epoch_key(era, epoch);
+      fl_epoch e;
+      if (!epochs.exists(key)) begin
+        error($sformatf("release of line 0x%0h names unknown epoch %0d", line, epoch));
+        return;
+      end
+      e = epochs[key];
+      if (e.released) error($sformatf("epoch %0d of line 0x%0h released twice", epoch, line));
+      e.released = 1'b1;
+      e.release_kind = kind;
+      e.release_data = data;
+      e.release_poison = poison;
+    endfunction
+
+    // Request checks
+    static function bit mask_uniform(byte_mask_t mask, int unsigned size_bytes);
+      for (int i = 0; i < LINE_BYTES; i += size_bytes) begin
+        logic [15:0] part = 16'(mask >> i) & 16'((17'd1 << size_bytes) - 1);
+        if (part != 16'd0 && part != 16'((17'd1 << size_bytes) - 1)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    static function bit opcode_known(logic [4:0] code);
+      return code inside {[5'd0 : 5'd9], [5'd16 : 5'd20], 5'd24, 5'd25, [5'd28 : 5'd31]};
+    endfunction
+
+    function ingress_verdict_e ingress_verdict(fl_req r, bit credit_held);
+      req_flit_t f = r.flit;
+      int unsigned bytes = 1 << f.size;
+      bit poisoned = 1'b0;
+
+      if (!opcode_known(f.opcode)) return IV_UNSUPPORTED;
+      if (is_fp_op(f.opcode) || f.acc) begin
+        if (!has_fp || !fp_present) return IV_UNSUPPORTED;
+        return IV_UNMODELED;
+      end
+      if (f.opcode == OP_DRAIN) return acc_present && has_fp ? IV_UNMODELED : IV_UNSUPPORTED;
+      if (f.opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE})
+        return bar_present ? IV_UNMODELED : IV_UNSUPPORTED;
+      if (f.opcode inside {OP_MON_ARM, OP_MON_DISARM})
+        return mon_present ? IV_UNMODELED : IV_UNSUPPORTED;
+
+      if (is_int_op(f.opcode)) begin
+        if (f.size > SZ_16) return IV_UNSUPPORTED;
+        if (!f.vec) begin
+          if ((f.addr % bytes) != 0) return IV_UNSUPPORTED;
+        end else begin
+          if (f.opcode == OP_CAS) return IV_UNSUPPORTED;
+          if (f.addr[5:0] != 6'd0) return IV_UNSUPPORTED;
+          if (f.mask == '0) return IV_UNSUPPORTED;
+          if (!mask_uniform(f.mask, bytes)) return IV_UNSUPPORTED;
+        end
+      end else if (f.opcode == OP_READ) begin
+        if (f.vec) return IV_UNSUPPORTED;
+        if (f.size > SZ_64) return IV_UNSUPPORTED;
+        if ((f.addr % bytes) != 0) return IV_UNSUPPORTED;
+      end
+
+      if (f.credit && !credit_held) return IV_UNSUPPORTED;
+
+      for (int b = 0; b < req_beats(f); b++) if (r.poison[b] != '0) poisoned = 1'b1;
+      if (poisoned) return IV_POISON;
+      return IV_EXECUTE;
+    endfunction
+
+    static function int unsigned expected_beats(req_flit_t f);
+      if (f.opcode == OP_READ) return f.size == SZ_64 ? 2 : 1;
+      if (!f.fetch) return 0;
+      return f.vec ? 2 : 1;
+    endfunction
+
+    // Bytes of the line an op touches
+    static function byte_mask_t target_bytes(req_flit_t f);
+      byte_mask_t m = '0;
+      int unsigned bytes = 1 << f.size;
+      if (f.vec) return f.mask;
+      for (int i = 0; i < bytes; i++) m[(f.addr[5:0] + i) % LINE_BYTES] = 1'b1;
+      return m;
+    endfunction
+
+    static function line_poison_t chunks_of(byte_mask_t m);
+      line_poison_t p;
+      for (int c = 0; c < LINE_POISON_W; c++) p[c] = |m[c*8+:8];
+      return p;
+    endfunction
+
+    // Integer ALU on one element of 1 to 16 bytes
+    static function logic [127:0] int_apply(opcode_e op, int unsigned bytes, logic [127:0] old,
+                                            logic [127:0] a, logic [127:0] swap,
+                                            output bit cas_fail);
+      logic [127:0] m = bytes == 16 ? '1 : ((128'd1 << (8 * bytes)) - 128'd1);
+      logic [127:0] old_x;
+      logic [127:0] a_x;
+      logic [127:0] result;
+      int unsigned top = 8 * bytes - 1;
+      old = old & m;
+      a = a & m;
+      swap = swap & m;
+      old_x = old[top] ? (old | ~m) : old;
+      a_x = a[top] ? (a | ~m) : a;
+      cas_fail = 1'b0;
+      unique case (op)
+        OP_ADD: result = old + a;
+        OP_CLR: result = old & ~a;
+        OP_XOR: result = old ^ a;
+        OP_SET: result = old | a;
+        OP_SMIN: result = ($signed(old_x) < $signed(a_x)) ? old : a;
+        OP_SMAX: result = ($signed(old_x) > $signed(a_x)) ? old : a;
+        OP_UMIN: result = (old < a) ? old : a;
+        OP_UMAX: result = (old > a) ? old : a;
+        OP_SWAP: result = a;
+        OP_CAS: begin
+          cas_fail = old != a;
+          result = cas_fail ? old : swap;
+        end
+        default: result = old;
+      endcase
+      return result & m;
+    endfunction
+
+    static function logic [127:0] get_bytes(line_data_t line, int unsigned offset,
+                                            int unsigned bytes);
+      logic [127:0] v = '0;
+      for (int i = 0; i < bytes; i++) v[i*8+:8] = line[((offset + i) % LINE_BYTES)*8+:8];
+      return v;
+    endfunction
+
+    static function line_data_t put_bytes(line_data_t line, int unsigned offset,
+                                          int unsigned bytes, logic [127:0] v);
+      for (int i = 0; i < bytes; i++) line[((offset + i) % LINE_BYTES)*8+:8] = v[i*8+:8];
+      return line;
+    endfunction
+
+    // Fetch data as it leaves on DAT out, with the poison of every returned chunk
+    static function void fetch_image(req_flit_t f, line_data_t line, line_poison_t poison,
+                                     output line_data_t data, output line_poison_t data_poison);
+      int unsigned bytes = 1 << f.size;
+      int unsigned offset = f.addr[5:0];
+      if (f.vec || bytes == LINE_BYTES) begin
+        data = line;
+        data_poison = poison;
+        return;
+      end
+      data = '0;
+      data_poison = '0;
+      for (int i = 0; i < bytes; i++) begin
+        data[i*8+:8] = line[((offset + i) % LINE_BYTES)*8+:8];
+        if (poison[((offset + i) % LINE_BYTES) / 8]) data_poison[i/8] = 1'b1;
+      end
+    endfunction
+
+    // Executes one op on a line image. Returns the status and the fetch image.
+    static function status_e execute(fl_req r, ref line_data_t line, ref line_poison_t poison,
+                                     output line_data_t fetched);
+      req_flit_t f = r.flit;
+      int unsigned bytes = 1 << f.size;
+      int unsigned offset = f.addr[5:0];
+      line_data_t operand = {r.data[1], r.data[0]};
+      bit fail;
+      bit any_fail = 1'b0;
+
+      fetched = '0;
+      if ((chunks_of(target_bytes(f)) & poison) != '0) begin
+        fetched = line;
+        return ST_ERR_POISON;
+      end
+
+      if (f.opcode == OP_READ) begin
+        fetched = '0;
+        for (int i = 0; i < bytes; i++) fetched[i*8+:8] = line[(offset+i)*8+:8];
+        return ST_OK;
+      end
+
+      if (!f.vec) begin
+        logic [127:0] old = get_bytes(line, offset, bytes);
+        logic [127:0] a = operand[127:0];
+        logic [127:0] swap = operand[255:128];
+        logic [127:0] result = int_apply(f.opcode, bytes, old, a, swap, fail);
+        fetched[127:0] = old;
+        line = put_bytes(line, offset, bytes, result);
+        return fail ? ST_CAS_FAIL : ST_OK;
+      end
+
+      fetched = line;
+      for (int e = 0; e < LINE_BYTES; e += bytes) begin
+        if (f.mask[e]) begin
+          logic [127:0] old = get_bytes(line, e, bytes);
+          logic [127:0] a = get_bytes(operand, e, bytes);
+          logic [127:0] result = int_apply(f.opcode, bytes, old, a, '0, fail);
+          any_fail |= fail;
+          line = put_bytes(line, e, bytes, result);
+        end
+      end
+      return any_fail ? ST_CAS_FAIL : ST_OK;
+    endfunction
+
+    // Pipeline responses of one ordered stream leave RSP in stream order
+    function void note_rsp_flit(fl_req r, bit credit_held);
+      int rid = int'(r.flit.rid);
+      if (!r.flit.ordered || ingress_verdict(r, credit_held) != IV_EXECUTE) return;
+      if (last_ordered_seq.exists(rid) && r.id <= last_ordered_seq[rid])
+        error($sformatf("%s: ordered request %0d answered after request %0d of its stream",
+                        req_name(r), r.id, last_ordered_seq[rid]));
+      last_ordered_seq[rid] = r.id;
+    endfunction
+
+    // Response as seen at the ports
+    function void note_response(fl_req r, bit credit_held, longint t);
+      ingress_verdict_e verdict = ingress_verdict(r, credit_held);
+      rsp_flit_t s = r.rsp;
+      string name = req_name(r);
+      responses++;
+
+      if (s.flags != '0) error($sformatf("%s: FP flags 0x%0h on an integer response", name, s.flags));
+      if (s.sync_info != '0) error($sformatf("%s: sync_info 0x%0h on a non-barrier response", name,
+                                             s.sync_info));
+
+      unique case (verdict)
+        IV_UNSUPPORTED: begin
+          if (s.status != ST_ERR_UNSUPPORTED || s.epoch != '0 || s.cidx != '0 || s.beats != 0)
+            error($sformatf("%s: expected ERR_UNSUPPORTED (seq 0, 0 beats), seen %s epoch %0d cidx %0d beats %0d",
+                            name, s.status.name(), s.epoch, s.cidx, s.beats));
+          return;
+        end
+        IV_POISON: begin
+          if (s.status != ST_ERR_POISON || s.epoch != '0 || s.cidx != '0 || s.beats != 0)
+            error($sformatf("%s: poisoned operand, expected ERR_POISON (seq 0, 0 beats), seen %s epoch %0d cidx %0d beats %0d",
+                            name, s.status.name(), s.epoch, s.cidx, s.beats));
+          return;
+        end
+        IV_UNMODELED: begin
+          error($sformatf("%s: operation present in this build but not modeled", name));
+          return;
+        end
+        default: ;
+      endcase
+
+      if (s.status == ST_ERR_HOME) begin
+        bit seen = 1'b0;
+        foreach (grant_errors[i])
+          if (grant_errors[i].era == era && grant_errors[i].line == r.flit.addr[47:6] &&
+              grant_errors[i].t + 2 >= r.t_sent)
+            seen = 1'b1;
+        if (!seen) error($sformatf("%s: ERR_HOME without a grant error for its line", name));
+        if (s.epoch != '0 || s.cidx != '0 || s.beats != 0)
+          error($sformatf("%s: ERR_HOME with epoch %0d cidx %0d beats %0d", name, s.epoch, s.cidx,
+                          s.beats));
+        return;
+      end
+
+      if (!(s.status inside {ST_OK, ST_CAS_FAIL, ST_ERR_POISON})) begin
+        error($sformatf("%s: unexpected status %s", name, s.status.name()));
+        return;
+      end
+      if (s.beats != expected_beats(r.flit))
+        error($sformatf("%s: %0d data beats, expected %0d", name, s.beats,
+                        expected_beats(r.flit)));
+
+      begin
+        longint key = epoch_key(era, s.epoch);
+        fl_epoch e;
+        if (!epochs.exists(key)) begin
+          error($sformatf("%s: response names epoch %0d, which no grant had", name, s.epoch));
+          return;
+        end
+        e = epochs[key];
+        if (e.line != r.flit.addr[47:6]) begin
+          error($sformatf("%s: epoch %0d belongs to line 0x%0h", name, s.epoch, e.line));
+          return;
+        end
+        if (e.ops.exists(int'(s.cidx))) begin
+          error($sformatf("%s: commit index %0d of epoch %0d used twice", name, s.cidx, s.epoch));
+          return;
+        end
+        e.ops[int'(s.cidx)] = r;
+        commits++;
+      end
+    endfunction
+
+    // Replays every epoch in commit order
+    function void check_all();
+      int unsigned last_seq[line_addr_t];
+      int unsigned current_era = '1;
+      foreach (epochs[key]) begin
+        fl_epoch e = epochs[key];
+        line_data_t line = e.start_data;
+        line_poison_t poison = e.start_poison;
+        bit gap = 1'b0;
+        int count = e.ops.size();
+        string where = $sformatf("line 0x%0h era %0d epoch %0d", e.line, e.era, e.epoch);
+
+        if (e.era != current_era) begin
+          last_seq.delete();
+          current_era = e.era;
+        end
+
+        for (int c = 0; c < count; c++) begin
+          fl_req r;
+          line_data_t fetched;
+          line_data_t want;
+          line_poison_t want_poison;
+          status_e status;
+          line_data_t got = {r_data_hi(e, c), r_data_lo(e, c)};
+          if (!e.ops.exists(c)) begin
+            gap = 1'b1;
+            if (!era_cut.exists(e.era))
+              error($sformatf("%s: commit index %0d missing (%0d responses)", where, c, count));
+            break;
+          end
+          r = e.ops[c];
+          if (last_seq.exists(e.line) && r.port_seq <= last_seq[e.line])
+            error($sformatf("%s cidx %0d: %s committed out of acceptance order", where, c,
+                            req_name(r)));
+          last_seq[e.line] = r.port_seq;
+
+          fetch_image(r.flit, line, poison, want, want_poison);
+          status = execute(r, line, poison, fetched);
+          replayed++;
+          if (r.rsp.status != status) begin
+            error($sformatf("%s cidx %0d: %s status %s, expected %s", where, c, req_name(r),
+                            r.rsp.status.name(), status.name()));
+            continue;
+          end
+          if (r.rsp.beats == 0) continue;
+          if (r.rsp.beats == 1) begin
+            want[511:256] = '0;
+            want_poison[7:4] = '0;
+            got[511:256] = '0;
+          end
+          if (got !== want)
+            error($sformatf("%s cidx %0d: %s fetch data byte %0d is 0x%02h, expected 0x%02h",
+                            where, c, req_name(r), first_diff(got, want),
+                            got[first_diff(got, want)*8+:8], want[first_diff(got, want)*8+:8]));
+          if ({r.rsp_poison[1], r.rsp_poison[0]} !== want_poison)
+            error($sformatf("%s cidx %0d: %s fetch poison 0x%02h, expected 0x%02h", where, c,
+                            req_name(r), {r.rsp_poison[1], r.rsp_poison[0]}, want_poison));
+        end
+
+        if (gap) continue;
+        if (lost_line.exists((longint'(e.era) << LINE_ADDR_W) | longint'(e.line))) continue;
+        if (e.released) begin
+          if (e.release_kind inside {HC_WB_DIRTY, HC_RACK_DATA}) begin
+            if (e.release_data !== line) begin
+              error($sformatf("%s: released data differs from replay (first byte %0d)", where,
+                              first_diff(e.release_data, line)));
+              dump_epoch(e, line);
+            end
+            if (e.release_poison !== poison)
+              error($sformatf("%s: released poison 0x%0h, expected 0x%0h", where,
+                              e.release_poison, poison));
+          end else if (line !== e.start_data) begin
+            error($sformatf("%s: released clean (%s) but replay changed byte %0d", where,
+                            e.release_kind.name(), first_diff(e.start_data, line)));
+          end
+        end else if (flushed && e.era == era && !era_cut.exists(e.era)) begin
+          error($sformatf("%s: never released after the final recall sweep", where));
+        end
+      end
+    endfunction
+
+    // Details for a failure report
+    function void dump_epoch(fl_epoch e, line_data_t replayed);
+      $display("  grant at %0d, %0d ops, released %s", e.t_grant, e.ops.size(),
+               e.release_kind.name());
+      foreach (e.ops[c])
+        $display("  cidx %0d: %s sent %0d answered %0d %s operand %0h", c, req_name(e.ops[c]),
+                 e.ops[c].t_sent, e.ops[c].t_done, e.ops[c].rsp.status.name(),
+                 {e.ops[c].data[1], e.ops[c].data[0]});
+      $display("  grant    %0h", e.start_data);
+      $display("  replayed %0h", replayed);
+      $display("  released %0h", e.release_data);
+    endfunction
+
+    static function int first_diff(line_data_t a, line_data_t b);
+      for (int i = 0; i < LINE_BYTES; i++) if (a[i*8+:8] !== b[i*8+:8]) return i;
+      return -1;
+    endfunction
+
+    static function beat_data_t r_data_lo(fl_epoch e, int c);
+      return e.ops.exists(c) ? e.ops[c].rsp_data[0] : '0;
+    endfunction
+
+    static function beat_data_t r_data_hi(fl_epoch e, int c);
+      return e.ops.exists(c) ? e.ops[c].rsp_data[1] : '0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Runs the unit and top-level simulations and prints one summary line."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
+TARGET = re.compile(r"^TARGET (\S+) (\S+) (\S+) (PASS|FAIL)")
+TIMEOUT_S = 900
+
+
+def read_list(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append(line.split())
+    return rows
+
+
+def known_failures():
+    known = {}
+    path = ROOT / "dv/tests/known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def jobs(build):
+    runs = []
+    for unit in sorted((ROOT / "dv/unit").iterdir()):
+        if not (unit / "files.f").exists():
+            continue
+        binary = build / f"unit_{unit.name}" / f"Vfl_{unit.name}_tb"
+        seeds = read_list(unit / "seeds.txt") or [["1"]]
+        for row in seeds:
+            runs.append((f"unit.{unit.name}.s{row[0]}", binary, [f"+seed={row[0]}"]))
+    for name, seed, variants, *extra in read_list(ROOT / "dv/tests/top_tests.txt"):
+        for variant in variants:
+            binary = build / f"top_{variant.lower()}" / "Vfl_tb"
+            args = [f"+test={name}", f"+seed={seed}"] + extra
+            runs.append((f"{name}.{variant}.s{seed}", binary, args))
+    return runs
+
+
+def run_one(job):
+    label, binary, args = job
+    if not binary.exists():
+        return label, [], [], f"missing binary {binary}", ""
+    cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1"] + args
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return label, [], [], f"wall-clock time-out after {TIMEOUT_S} s", ""
+    output = proc.stdout + proc.stderr
+    results = []
+    targets = []
+    for line in output.splitlines():
+        match = RESULT.match(line.strip())
+        if match:
+            results.append((match.group(1), match.group(2), match.group(3).strip()))
+        match = TARGET.match(line.strip())
+        if match:
+            targets.append(line.strip())
+    error = ""
+    if proc.returncode != 0 and not any(r[1] == "FAIL" for r in results):
+        error = f"exit code {proc.returncode}"
+    if not results and not error:
+        error = "no TEST line printed"
+    return label, results, targets, error, output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    build = ROOT / args.build
+    known = known_failures()
+    todo = [j for j in jobs(build) if args.only in j[0]]
+    log_dir = build / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    passed = failed = known_failed = 0
+    all_targets = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for label, results, targets, error, output in pool.map(run_one, todo):
+            (log_dir / f"{label}.log").write_text(output)
+            all_targets += targets
+            base = label.split(".")[0] if not label.startswith("unit.") else label
+            outcomes = [(f"{label}:{r[0]}", r[1], r[2]) for r in results]
+            if error:
+                outcomes.append((label, "FAIL", error))
+            for name, verdict, reason in outcomes:
+                if verdict == "PASS":
+                    passed += 1
+                    print(f"PASS  {name}")
+                elif base in known:
+                    known_failed += 1
+                    print(f"KNOWN {name} {reason} (known issue: {known[base]})")
+                else:
+                    failed += 1
+                    print(f"FAIL  {name} {reason}")
+
+    for line in all_targets:
+        name = line.split()[1]
+        if line.endswith("FAIL") and name in known:
+            known_failed += 1
+            print(f"{line} (known issue: {known[name]})")
+        elif line.endswith("FAIL"):
+            failed += 1
+            print(line)
+        else:
+            print(line)
+    print(f"known failures: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1372 @@
+// Top-level tests, chosen by name
+package fl_top_tests_pkg;
+  import fl_pkg::*;
+  import fl_ref_pkg::*;
+  import fl_tb_pkg::*;
+
+  import "DPI-C" function int fl_reg_offset(input string name);
+  import "DPI-C" function int unsigned fl_reg_id_value();
+  import "DPI-C" function int unsigned fl_reg_version_value();
+  import "DPI-C" function int unsigned fl_reg_ctrl_reset();
+
+  class fl_top_tests;
+    virtual fl_tb_if vif;
+    fl_apb_master apb;
+    bit has_fp = 0;
+    string test_name;
+    longint max_cycles = 0;
+    logic [31:0] features;
+
+    function new(virtual fl_tb_if vif, bit has_fp, string test_name, longint max_cycles);
+      this.vif = vif;
+      this.has_fp = has_fp;
+      this.test_name = test_name;
+      this.max_cycles = max_cycles;
+      apb = new(vif);
+    endfunction
+
+    // Common steps
+
+    function line_addr_t line_at(int unsigned n);
+      return line_addr_t'(42'h000_0040_0000 + 42'(n) * 42'd7);
+    endfunction
+
+    function fl_req submit(fl_req r);
+      return env.submit(r);
+    endfunction
+
+    task cycles(int unsigned n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    task start_test();
+      repeat (3) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      cycles(30);
+      read_features();
+    endtask
+
+    task read_features();
+      logic [31:0] value;
+      bit err;
+      apb.read(REG_FEATURES, value, err);
+      if (err) env.error("PSLVERR on FEATURES");
+      features = value;
+      $display("fl_tb: FEATURES 0x%08h", value);
+      if (!has_fp && value[1:0] != 2'b00) env.error("variant I reports FP or accumulate mode");
+    endtask
+
+    task reset_unit(int unsigned low_cycles = 4);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      env.note_reset();
+      repeat (low_cycles) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+    endtask
+
+    task report_open();
+      int shown = 0;
+      foreach (env.outstanding[k]) begin
+        if (shown++ >= 6) break;
+        $display("  open: %s sent at %0d", fl_ref_model::req_name(env.outstanding[k]),
+                 env.outstanding[k].t_sent);
+      end
+      foreach (env.requesters[i])
+        if (env.requesters[i].pending.size() + env.requesters[i].retried.size() > 0)
+          $display("  rid %0d: %0d pending, %0d retried, %0d grants held", i,
+                   env.requesters[i].pending.size(), env.requesters[i].retried.size(),
+                   env.requesters[i].grants);
+    endtask
+
+    task wait_done(fl_req r, longint limit = 20000);
+      longint start = env.now;
+      while (!r.done && !r.lost && env.now - start < limit) @(posedge vif.clk);
+      if (!r.done && !r.lost)
+        env.error($sformatf("no response for %s within %0d cycles", fl_ref_model::req_name(r), limit));
+    endtask
+
+    task wait_idle(longint limit = 200000);
+      longint start = env.now;
+      while (env.busy() != 0 && env.now - start < limit) @(posedge vif.clk);
+      if (env.busy() != 0) begin
+        env.error($sformatf("%0d requests still open after %0d cycles", env.busy(), limit));
+        report_open();
+      end
+    endtask
+
+    task expect_status(fl_req r, status_e status);
+      if (!r.done) return;
+      if (r.rsp.status != status)
+        env.error($sformatf("%s: status %s, expected %s", fl_ref_model::req_name(r),
+                            r.rsp.status.name(), status.name()));
+    endtask
+
+    task write_reg(logic [11:0] addr, logic [31:0] value);
+      bit err;
+      apb.write(addr, value, err);
+      if (err) env.error($sformatf("PSLVERR writing 0x%03h", addr));
+    endtask
+
+    task read_reg(logic [11:0] addr, output logic [31:0] value);
+      bit err;
+      apb.read(addr, value, err);
+      if (err) env.error($sformatf("PSLVERR reading 0x%03h", addr));
+    endtask
+
+    function void target(string name, real value, real limit, bit at_most);
+      bit pass = at_most ? value <= limit : value >= limit;
+      $display("TARGET %s %0.3f %0.3f %s", name, value, limit, pass ? "PASS" : "FAIL");
+      if (!pass) env.error($sformatf("target %s missed: %0.3f against %0.3f", name, value, limit));
+    endfunction
+
+    // Drains the unit, recalls every line and replays the whole history
+    task finish_test();
+      longint start;
+      wait_idle();
+      env.home_quiet = 1'b1;
+      env.recall_after_grant_pct = 0;
+      env.hold_line.delete();
+      cycles(20);
+      env.recall_all_request = 1'b1;
+      cycles(4);
+      start = env.now;
+      while ((env.home_owned != 0 || env.home_busy != 0) && env.now - start < 20000) @(posedge vif.clk);
+      if (env.home_owned != 0 || env.home_busy != 0)
+        env.error($sformatf("final recall sweep stuck: %0d lines owned, %0d home transactions open",
+                            env.home_owned, env.home_busy));
+      else env.model.flushed = 1'b1;
+      cycles(20);
+      if (env.req_credits != REQ_CREDITS || env.dat_credits != DAT_CREDITS)
+        env.error($sformatf("link credits not all returned at rest: REQ %0d DAT %0d",
+                            env.req_credits, env.dat_credits));
+      foreach (env.requesters[i])
+        if (env.requesters[i].grant_count != env.requesters[i].retry_count)
+          env.error($sformatf("rid %0d got %0d credit grants for %0d RETRY flits", i,
+                              env.requesters[i].grant_count, env.requesters[i].retry_count));
+      env.model.check_all();
+      $display("fl_tb: %0d responses, %0d commits replayed, %0d retries, %0d acquires, %0d grants, %0d grant errors, %0d recalls, %0d evictions, %0d notices, worst recall %0d cycles, %0d cycles",
+               env.model.responses, env.model.replayed, env.cnt_retry, env.cnt_acquire, env.cnt_grant,
+               env.cnt_grant_error, env.cnt_recall, env.cnt_evict, env.cnt_notice, env.recall_worst,
+               env.now);
+      if (env.total_errors() == 0) begin
+        $display("TEST %s PASS", test_name);
+        $finish;
+      end else begin
+        $display("TEST %s FAIL %s (%0d errors)", test_name, env.first_failure(), env.total_errors());
+        $fatal(1, "test failed");
+      end
+    endtask
+
+    // Directed integer tests
+
+    function void check_alu_vectors();
+      bit fail;
+      logic [127:0] v;
+      v = fl_ref_model::int_apply(OP_ADD, 1, 128'hFF, 128'h01, '0, fail);
+      if (v != 128'h00) env.error("model: 1-byte add does not wrap");
+      v = fl_ref_model::int_apply(OP_SMIN, 1, 128'h80, 128'h7F, '0, fail);
+      if (v != 128'h80) env.error("model: 1-byte signed min");
+      v = fl_ref_model::int_apply(OP_UMIN, 1, 128'h80, 128'h7F, '0, fail);
+      if (v != 128'h7F) env.error("model: 1-byte unsigned min");
+      v = fl_ref_model::int_apply(OP_SMAX, 2, 128'hFFFF, 128'h0001, '0, fail);
+      if (v != 128'h0001) env.error("model: 2-byte signed max");
+      v = fl_ref_model::int_apply(OP_UMAX, 2, 128'hFFFF, 128'h0001, '0, fail);
+      if (v != 128'hFFFF) env.error("model: 2-byte unsigned max");
+      v = fl_ref_model::int_apply(OP_CLR, 4, 128'hF0F0_F0F0, 128'h00FF_00FF, '0, fail);
+      if (v != 128'hF000_F000) env.error("model: clear");
+      v = fl_ref_model::int_apply(OP_ADD, 16, '1, 128'h1, '0, fail);
+      if (v != '0) env.error("model: 16-byte add");
+      v = fl_ref_model::int_apply(OP_SMIN, 16, 128'h1 << 127, 128'h0, '0, fail);
+      if (v != 128'h1 << 127) env.error("model: 16-byte signed min");
+      v = fl_ref_model::int_apply(OP_CAS, 8, 128'h1234, 128'h1234, 128'h5678, fail);
+      if (v != 128'h5678 || fail) env.error("model: CAS success");
+      v = fl_ref_model::int_apply(OP_CAS, 8, 128'h1234, 128'h1235, 128'h5678, fail);
+      if (v != 128'h1234 || !fail) env.error("model: CAS failure");
+    endfunction
+
+    task test_int_scalar();
+      start_test();
+      check_alu_vectors();
+      foreach (INT_OPS[o])
+        for (int s = 0; s <= 4; s++)
+          for (int f = 0; f <= 1; f++)
+            for (int rep = 0; rep < 3; rep++) begin
+              int unsigned bytes = 1 << s;
+              logic [47:0] addr = {line_at(rep), 6'(($urandom_range(0, 63) / bytes) * bytes)};
+              void'(submit(make_scalar(1 + rep % 2, INT_OPS[o], 1'(f), size_e'(s), addr,
+                                       random_value(bytes), random_value(bytes))));
+            end
+      finish_test();
+    endtask
+
+    task test_int_vec();
+      start_test();
+      for (int o = 0; o < 9; o++)
+        for (int s = 0; s <= 4; s++)
+          for (int f = 0; f <= 1; f++)
+            for (int rep = 0; rep < 2; rep++) begin
+              int unsigned bytes = 1 << s;
+              line_data_t operand;
+              for (int i = 0; i < LINE_BYTES; i += bytes)
+                operand = fl_ref_model::put_bytes(operand, i, bytes, random_value(bytes));
+              void'(submit(make_vec(1 + rep, INT_OPS[o], 1'(f), size_e'(s), line_at(10 + rep),
+                                    random_element_mask(size_e'(s)), operand)));
+            end
+      finish_test();
+    endtask
+
+    task test_cas_sizes();
+      fl_req sets[$];
+      start_test();
+      for (int s = 0; s <= 4; s++)
+        for (int f = 0; f <= 1; f++) begin
+          int unsigned bytes = 1 << s;
+          logic [47:0] addr = {line_at(20), 6'(($urandom_range(0, 63) / bytes) * bytes)};
+          logic [127:0] first = random_value(bytes);
+          logic [127:0] second = first ^ 128'h1;
+          sets.push_back(submit(make_scalar(1, OP_SWAP, 1'b0, size_e'(s), addr, first)));
+          sets.push_back(submit(make_scalar(1, OP_CAS, 1'(f), size_e'(s), addr, first, second)));
+          sets.push_back(submit(make_scalar(1, OP_CAS, 1'(f), size_e'(s), addr, first, first)));
+          sets.push_back(submit(make_scalar(1, OP_CAS, 1'(f), size_e'(s), addr, second, first)));
+        end
+      wait_idle();
+      for (int i = 0; i < sets.size(); i += 4) begin
+        expect_status(sets[i], ST_OK);
+        expect_status(sets[i+1], ST_OK);
+        expect_status(sets[i+2], ST_CAS_FAIL);
+        expect_status(sets[i+3], ST_OK);
+      end
+      finish_test();
+    endtask
+
+    task test_read_sizes();
+      line_data_t image;
+      start_test();
+      for (int i = 0; i < LINE_W / 32; i++) image[i*32+:32] = $urandom();
+      void'(submit(make_vec(1, OP_SWAP, 1'b0, SZ_8, line_at(30), '1, image)));
+      for (int s = 0; s <= 6; s++) begin
+        int unsigned bytes = 1 << s;
+        for (int offset = 0; offset < LINE_BYTES; offset += bytes)
+          if (s >= 4 || offset % 8 == bytes % 8 || $urandom_range(0, 3) == 0)
+            void'(submit(make_req(1 + s % 2, OP_READ, 1'b1, size_e'(s), {line_at(30), 6'(offset)})));
+      end
+      finish_test();
+    endtask
+
+    // Malformed requests of every kind
+    task test_err_cases();
+      fl_req bad[$];
+      fl_req r;
+      logic [47:0] base = {line_at(40), 6'd0};
+      start_test();
+      for (int s = 1; s <= 4; s++)
+        bad.push_back(make_scalar(1, OP_ADD, 1'b1, size_e'(s), base + (48'd1 << (s - 1)), 128'h1));
+      bad.push_back(make_scalar(1, OP_CAS, 1'b1, SZ_16, base + 48'd8, 128'h1, 128'h2));
+      bad.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_32, base, 128'h1));
+      bad.push_back(make_scalar(1, OP_XOR, 1'b0, SZ_64, base, 128'h1));
+      bad.push_back(make_scalar(1, OP_SET, 1'b0, size_e'(3'd7), base, 128'h1));
+      bad.push_back(make_vec(1, OP_ADD, 1'b1, SZ_32, line_at(40), '1, '0));
+      r = make_vec(1, OP_ADD, 1'b1, SZ_4, line_at(40), '1, '0);
+      r.flit.addr[5:0] = 6'd4;
+      bad.push_back(r);
+      bad.push_back(make_vec(1, OP_ADD, 1'b1, SZ_4, line_at(40), '0, '0));
+      bad.push_back(make_vec(1, OP_ADD, 1'b1, SZ_4, line_at(40), 64'h7, '0));
+      bad.push_back(make_vec(1, OP_UMAX, 1'b0, SZ_16, line_at(40), 64'h00FF, '0));
+      bad.push_back(make_vec(1, OP_CAS, 1'b1, SZ_8, line_at(40), '1, '0));
+      bad.push_back(make_req(1, OP_READ, 1'b1, size_e'(3'd7), base));
+      r = make_req(1, OP_READ, 1'b1, SZ_8, base);
+      r.flit.vec = 1'b1;
+      r.flit.mask = '1;
+      bad.push_back(r);
+      bad.push_back(make_req(1, OP_READ, 1'b1, SZ_8, base + 48'd4));
+      bad.push_back(make_req(1, OP_READ, 1'b1, SZ_64, base + 48'd32));
+      for (int code = 0; code < 32; code++)
+        if (!fl_ref_model::opcode_known(5'(code)))
+          bad.push_back(make_scalar(2, opcode_e'(5'(code)), 1'b1, SZ_4, base, 128'h1));
+      r = make_scalar(2, OP_ADD, 1'b1, SZ_4, base, 128'h1);
+      r.flit.credit = 1'b1;
+      r.credit_forged = 1'b1;
+      bad.push_back(r);
+      r = make_scalar(2, OP_ADD, 1'b1, SZ_4, base + 48'd2, 128'h1);
+      r.poison[0] = 4'h1;
+      bad.push_back(r);
+      if (!env.model.acc_present) begin
+        r = make_scalar(2, OP_ADD, 1'b0, SZ_4, base, 128'h1);
+        r.flit.acc = 1'b1;
+        bad.push_back(r);
+      end
+      foreach (bad[i]) void'(submit(bad[i]));
+      wait_idle();
+      foreach (bad[i]) expect_status(bad[i], ST_ERR_UNSUPPORTED);
+
+      // The unit still works afterwards
+      void'(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, base, 128'h5)));
+      finish_test();
+    endtask
+
+    task test_fp_unsupported();
+      fl_req sent[$];
+      fl_req r;
+      size_e fmt_size[4] = '{SZ_8, SZ_4, SZ_2, SZ_2};
+      opcode_e fp_ops[5] = '{OP_FADD, OP_FMIN, OP_FMAX, OP_FMINNUM, OP_FMAXNUM};
+      logic [47:0] base = {line_at(45), 6'd0};
+      start_test();
+      // This build has no FP datapath, accumulate mode, barriers or monitors
+      if (features[3:0] != 4'h0)
+        env.error($sformatf("FEATURES reads 0x%0h, but this build has none of its features",
+                            features));
+      foreach (fp_ops[o])
+        for (int fmt = 0; fmt < 4; fmt++)
+          for (int v = 0; v <= 1; v++) begin
+            if (v) r = make_vec(1, fp_ops[o], 1'b1, fmt_size[fmt], line_at(45), '1, '0);
+            else r = make_scalar(1, fp_ops[o], 1'b1, fmt_size[fmt], base, 128'h3C00);
+            r.flit.fmt = fp_fmt_e'(fmt);
+            r.flit.rm = round_mode_e'($urandom_range(0, 4));
+            sent.push_back(r);
+          end
+      r = make_scalar(1, OP_FADD, 1'b0, SZ_4, base, 128'h3F80_0000);
+      r.flit.fmt = FMT_FP32;
+      r.flit.acc = 1'b1;
+      sent.push_back(r);
+      if (!env.model.acc_present) sent.push_back(make_req(1, OP_DRAIN, 1'b1, SZ_64, base));
+      if (!env.model.bar_present) begin
+        sent.push_back(make_req(1, OP_BAR_INIT, 1'b0, SZ_1, base));
+        sent.push_back(make_req(1, OP_BAR_ARRIVE, 1'b0, SZ_1, base));
+      end
+      if (!env.model.mon_present) begin
+        sent.push_back(make_req(1, OP_MON_ARM, 1'b0, SZ_1, base));
+        sent.push_back(make_req(1, OP_MON_DISARM, 1'b0, SZ_1, base));
+      end
+      foreach (sent[i]) void'(submit(sent[i]));
+      wait_idle();
+      foreach (sent[i]) expect_status(sent[i], ST_ERR_UNSUPPORTED);
+      finish_test();
+    endtask
+
+    task test_poison_operand();
+      fl_req bad[$];
+      fl_req r;
+      line_addr_t line = line_at(50);
+      start_test();
+      void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h11)));
+      r = make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h1);
+      r.poison[0] = 4'b0001;
+      bad.push_back(r);
+      r = make_vec(1, OP_XOR, 1'b1, SZ_8, line, '1, '1);
+      r.poison[1] = 4'b1000;
+      bad.push_back(r);
+      r = make_scalar(2, OP_CAS, 1'b1, SZ_8, {line, 6'd0}, 128'h11, 128'h22);
+      r.poison[0] = 4'b0100;
+      bad.push_back(r);
+      r = make_scalar(2, OP_SWAP, 1'b0, SZ_1, {line, 6'd63}, 128'h5A);
+      r.poison[0] = 4'b1111;
+      bad.push_back(r);
+      foreach (bad[i]) void'(submit(bad[i]));
+      void'(submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+      wait_idle();
+      foreach (bad[i]) expect_status(bad[i], ST_ERR_POISON);
+      finish_test();
+    endtask
+
+    task test_poison_grant();
+      fl_req hit[$];
+      fl_req miss[$];
+      fl_req again;
+      line_addr_t line = line_at(55);
+      line_addr_t full = line_at(56);
+      bit poisoned_after;
+      start_test();
+      env.force_poison[line] = 8'b0000_0100;
+      env.force_poison[full] = 8'hFF;
+      hit.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd16}, 128'h1)));
+      miss.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_4, {line, 6'd0}, 128'h7)));
+      hit.push_back(submit(make_vec(1, OP_SET, 1'b0, SZ_8, line, 64'h0000_0000_00FF_0000, '1)));
+      miss.push_back(submit(make_vec(1, OP_SET, 1'b1, SZ_8, line, 64'h0000_0000_0000_FF00, '1)));
+      hit.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+      hit.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_8, {line, 6'd16})));
+      hit.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0})));
+      miss.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_8, {line, 6'd24})));
+      hit.push_back(submit(make_scalar(2, OP_SWAP, 1'b0, SZ_1, {line, 6'd23}, 128'h1)));
+      hit.push_back(submit(make_scalar(2, OP_ADD, 1'b0, SZ_16, {full, 6'd48}, 128'h1)));
+      wait_idle();
+      foreach (hit[i]) expect_status(hit[i], ST_ERR_POISON);
+      foreach (miss[i]) expect_status(miss[i], ST_OK);
+
+      // Write the line back and take it again: the chunk must still be poisoned
+      env.recall_request[line] = 1'b1;
+      cycles(300);
+      again = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd16}, 128'h1));
+      wait_done(again);
+      expect_status(again, ST_ERR_POISON);
+      poisoned_after = env.mem_poison[line][2];
+      if (!poisoned_after) env.error("home memory lost the poison of chunk 2 after writeback");
+      finish_test();
+    endtask
+
+    task test_grant_error();
+      fl_req waiting[$];
+      fl_req later[$];
+      line_addr_t line = line_at(60);
+      start_test();
+      env.latency_of_line[line] = 120;
+      env.force_error[line] = 1;
+      for (int i = 0; i < 6; i++)
+        waiting.push_back(submit(make_scalar(1 + i % 2, OP_ADD, i % 3 == 0, SZ_4, {line, 6'(4 * i)},
+                                             128'(i + 1), '0, i % 2 == 1)));
+      wait_idle();
+      foreach (waiting[i]) expect_status(waiting[i], ST_ERR_HOME);
+      env.latency_of_line.delete(line);
+      for (int i = 0; i < 3; i++)
+        later.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_4, {line, 6'(4 * i)}, 128'h9)));
+      wait_idle();
+      foreach (later[i]) expect_status(later[i], ST_OK);
+      if (env.cnt_grant_error != 1) env.error($sformatf("%0d grant errors sent, expected 1",
+                                                        env.cnt_grant_error));
+      finish_test();
+    endtask
+
+    // Fills every tracker with ops on held lines
+    task pin_trackers(int unsigned rid, bit one_line, output fl_req pinned[$],
+                      input int unsigned base = 100);
+      for (int i = 0; i < NUM_TRK; i++) begin
+        line_addr_t line = one_line ? line_at(base) : line_at(base + i);
+        env.hold_line[line] = 1'b1;
+        pinned.push_back(submit(make_scalar(rid, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+      end
+      while (env.requesters[rid].pending.size() > 0) @(posedge vif.clk);
+      cycles(40);
+    endtask
+
+    task release_holds();
+      env.hold_line.delete();
+    endtask
+
+    task test_hold_expire();
+      fl_req pinned[$];
+      fl_req late[$];
+      logic [31:0] ctrl;
+      int unsigned windows[2] = '{HOLD_RESET, 16};
+      start_test();
+      read_reg(REG_CTRL, ctrl);
+      if (ctrl[15:0] != HOLD_RESET) env.error($sformatf("CTRL hold window %0d after reset", ctrl[15:0]));
+      foreach (windows[w]) begin
+        if (w > 0) write_reg(REG_CTRL, windows[w]);
+        pinned.delete();
+        late.delete();
+        pin_trackers(1, 1'b0, pinned, 100 + 64 * w);
+        for (int i = 0; i < 4; i++)
+          late.push_back(submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(300 + 10 * w + i), 6'd0},
+                                            128'h2)));
+        while (late[0].retries == 0 && !late[0].done && env.now < max_cycles) @(posedge vif.clk);
+        if (late[0].done) begin
+          env.error("request answered while every tracker was pinned");
+        end else begin
+          longint waited = late[0].t_retry - late[0].t_sent;
+          $display("fl_tb: hold window %0d, RETRY after %0d cycles", windows[w], waited);
+          if (waited < windows[w] || waited > windows[w] + 24)
+            env.error($sformatf("RETRY after %0d cycles with a hold window of %0d", waited,
+                                windows[w]));
+        end
+        release_holds();
+        wait_idle();
+        foreach (late[i]) expect_status(late[i], ST_OK);
+      end
+      finish_test();
+    endtask
+
+    task test_pinned_hot_line();
+      fl_req pinned[$];
+      fl_req other[$];
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b1, pinned);
+      for (int i = 0; i < 6; i++)
+        other.push_back(submit(make_scalar(2, OP_XOR, 1'b1, SZ_4, {line_at(200 + i), 6'd0},
+                                           128'h3, '0, i % 2 == 0)));
+      cycles(400);
+      if (env.requester(2).retry_count == 0) env.error("second requester was never retried");
+      foreach (other[i]) if (other[i].done) env.error("request answered while the hot line pinned every tracker");
+      release_holds();
+      wait_idle();
+      foreach (other[i]) expect_status(other[i], ST_OK);
+      if (env.requester(1).grant_count != 0) env.error("credit granted to the pinning requester");
+      if (env.requester(2).grant_count != env.requester(2).retry_count)
+        env.error($sformatf("rid 2: %0d retries but %0d grants", env.requester(2).retry_count,
+                            env.requester(2).grant_count));
+      finish_test();
+    endtask
+
+    // Lane-wise requests retried while every tracker is pinned, then resent with credits
+    task test_retry_vec_operands();
+      fl_req pinned[$];
+      line_addr_t line = line_at(140);
+      line_data_t image = 512'h38fd88b029fc383700000000fffffffe46e0657e000000030000000372aa5b227b492f4800000000771deb09cfc2eab398280001_20068412_dffeeff9_402a5d1b;
+      line_data_t operand = 512'h9f7a575dffffffff00000000fffffffe46e0657e0000000000000003000000018000000000000000ffffffffffffffffffffffff8000000080000000bf5093bc;
+      start_test();
+      write_reg(REG_CTRL, 8);
+      void'(submit(make_vec(1, OP_SWAP, 1'b0, SZ_8, line, '1, image)));
+      wait_idle();
+      pin_trackers(1, 1'b0, pinned, 1200);
+      void'(submit(make_vec(3, OP_XOR, 1'b0, SZ_4, line, 64'hF00F_0000_000F_F0F0, '0)));
+      void'(submit(make_vec(3, OP_SMAX, 1'b1, SZ_4, line, 64'h00FF_F0FF_FF00_FFF0, operand)));
+      for (int i = 0; i < 8; i++) begin
+        size_e size = size_e'($urandom_range(0, 4));
+        line_data_t value;
+        for (int b = 0; b < LINE_W / 32; b++) value[b*32+:32] = $urandom();
+        void'(submit(make_vec(3, INT_OPS[$urandom_range(0, 8)], 1'($urandom_range(0, 1)), size, line,
+                              random_element_mask(size), value, i % 2 == 0)));
+      end
+      void'(submit(make_req(2, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+      cycles(200);
+      if (env.requester(3).retry_count == 0) env.error("lane-wise requests were not retried");
+      release_holds();
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Recalls of lines the unit never held, alone and next to traffic on other lines
+    task test_recall_not_held();
+      start_test();
+      for (int i = 0; i < 4; i++) begin
+        env.stray_recall[line_at(1800 + i)] = 1'b1;
+        cycles(3);
+      end
+      cycles(100);
+      if (env.cnt_recall != 4) env.error($sformatf("%0d of 4 stray recalls taken", env.cnt_recall));
+      random_traffic(300, 2, 8, 1810, 20, 0);
+      for (int i = 0; i < 20; i++) begin
+        cycles($urandom_range(5, 30));
+        env.stray_recall[line_at(1830 + i)] = 1'b1;
+      end
+      wait_idle();
+      finish_test();
+    endtask
+
+    task test_recall_mid_chain();
+      line_addr_t line = line_at(70);
+      int unsigned epochs;
+      start_test();
+      for (int i = 0; i < 300; i++)
+        void'(submit(make_scalar(1 + i % 2, OP_ADD, 1'($urandom_range(0, 1)), SZ_8,
+                                 {line, 6'(8 * (i % 8))}, 128'(i), '0, i % 4 == 0)));
+      for (int k = 0; k < 40 && env.busy() != 0; k++) begin
+        cycles(20 + $urandom_range(0, 20));
+        env.recall_request[line] = 1'b1;
+      end
+      wait_idle();
+      foreach (env.model.epochs[k])
+        if (env.model.epochs[k].line == line && env.model.epochs[k].ops.size() > 0) epochs++;
+      $display("fl_tb: %0d epochs of the hot line", epochs);
+      if (epochs < 3) env.error($sformatf("only %0d epochs: recalls did not land mid-chain", epochs));
+      finish_test();
+    endtask
+
+    // Random traffic
+
+    task make_bad(int unsigned rid, line_addr_t line, output fl_req r);
+      unique case ($urandom_range(0, 4))
+        0: r = make_scalar(rid, OP_ADD, 1'b1, SZ_8, {line, 6'd4}, 128'h1);
+        1: r = make_vec(rid, OP_ADD, 1'b1, SZ_4, line, 64'h3, '0);
+        2: r = make_scalar(rid, opcode_e'(5'd12), 1'b1, SZ_4, {line, 6'd0}, 128'h1);
+        3: begin
+          r = make_scalar(rid, OP_XOR, 1'b1, SZ_4, {line, 6'd8}, 128'h1);
+          r.poison[0] = 4'b0001;
+        end
+        default: begin
+          r = make_scalar(rid, OP_FMAX, 1'b1, SZ_4, {line, 6'd0}, 128'h1);
+          r.flit.fmt = FMT_FP32;
+          if (env.model.fp_present) r = make_scalar(rid, OP_ADD, 1'b1, SZ_4, {line, 6'd1}, 128'h1);
+        end
+      endcase
+    endtask
+
+    task random_traffic(int unsigned count, int unsigned requesters, int unsigned lines,
+                                  int unsigned line_base, int unsigned ordered_pct,
+                                  int unsigned bad_pct, int unsigned vec_pct = 15,
+                                  int unsigned read_pct = 10);
+      for (int i = 0; i < count; i++) begin
+        int unsigned rid = 1 + $urandom_range(0, requesters - 1);
+        line_addr_t line = line_at(line_base + $urandom_range(0, lines - 1));
+        fl_req r;
+        if ($urandom_range(0, 99) < bad_pct) make_bad(rid, line, r);
+        else r = random_int_op(rid, line, $urandom_range(0, 99) < ordered_pct, vec_pct, read_pct);
+        void'(submit(r));
+      end
+    endtask
+
+    task test_evict_pressure();
+      start_test();
+      random_traffic(1500, 4, 120, 400, 20, 0);
+      wait_idle();
+      if (env.cnt_evict == 0) env.error("no eviction with 120 lines in use");
+      finish_test();
+    endtask
+
+    // Same-line pairs and triples at every issue gap
+    task test_dr01_same_line_gaps();
+      line_addr_t line = line_at(80);
+      line_data_t ones = '1;
+      start_test();
+      void'(submit(make_vec(1, OP_SWAP, 1'b0, SZ_8, line, '1, ones)));
+      wait_idle();
+      for (int gap = 0; gap <= 7; gap++)
+        for (int pattern = 0; pattern < 9; pattern++) begin
+          fl_req set[$];
+          unique case (pattern)
+            0: begin
+              set.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+              set.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h2));
+            end
+            1: begin
+              set.push_back(make_scalar(1, OP_ADD, 1'b0, SZ_4, {line, 6'd4}, 128'h3));
+              set.push_back(make_scalar(2, OP_ADD, 1'b1, SZ_4, {line, 6'd4}, 128'h5));
+              set.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_4, {line, 6'd4}, 128'h7));
+            end
+            2: begin
+              set.push_back(make_scalar(1, OP_SWAP, 1'b0, SZ_16, {line, 6'd16}, random_value(16)));
+              set.push_back(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+            end
+            3: begin
+              set.push_back(make_vec(1, OP_ADD, 1'b1, SZ_2, line, '1, '1));
+              set.push_back(make_scalar(2, OP_XOR, 1'b1, SZ_2, {line, 6'd2}, 128'hA5A5));
+              set.push_back(make_vec(1, OP_UMAX, 1'b1, SZ_4, line, 64'h0000_FFFF_0000_FFFF, '1));
+            end
+            4: begin
+              set.push_back(make_req(1, OP_READ, 1'b1, SZ_8, {line, 6'd8}));
+              set.push_back(make_scalar(1, OP_SET, 1'b1, SZ_8, {line, 6'd8}, 128'h80));
+              set.push_back(make_req(2, OP_READ, 1'b1, SZ_8, {line, 6'd8}));
+            end
+            6: begin
+              line_data_t image = '0;
+              line_data_t ones = '1;
+              image[127:96] = 32'h9828_0001;
+              set.push_back(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, 64'h0000_0000_0000_F000, image));
+              set.push_back(make_vec(3, OP_XOR, 1'b0, SZ_4, line, 64'hF00F_0000_000F_F0F0, '0));
+              set.push_back(make_vec(3, OP_SMAX, 1'b1, SZ_4, line, 64'h00FF_F0FF_FF00_FFF0, ones));
+            end
+            7: begin
+              line_data_t image = '0;
+              line_data_t ones = '1;
+              image[127:96] = 32'h9828_0001;
+              set.push_back(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, 64'h0000_0000_0000_F000, image));
+              set.push_back(make_vec(3, OP_SMAX, 1'b1, SZ_4, line, 64'h0000_0000_0000_F000, ones));
+              set.push_back(make_scalar(2, OP_SMAX, 1'b1, SZ_4, {line, 6'd12}, 128'hFFFF_FFFF));
+            end
+            8: begin
+              // Lane-wise signed max on 4-byte elements next to negative neighbours
+              line_data_t image = 512'h38fd88b029fc383700000000fffffffe46e0657e000000030000000372aa5b227b492f4800000000771deb09cfc2eab398280001_20068412_dffeeff9_402a5d1b;
+              line_data_t operand = 512'h9f7a575dffffffff00000000fffffffe46e0657e0000000000000003000000018000000000000000ffffffffffffffffffffffff8000000080000000bf5093bc;
+              set.push_back(make_vec(1, OP_SWAP, 1'b0, SZ_8, line, '1, image));
+              set.push_back(make_vec(3, OP_SMAX, 1'b1, SZ_4, line, 64'h00FF_F0FF_FF00_FFF0, operand));
+              set.push_back(make_req(2, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+            end
+            default: begin
+              set.push_back(make_scalar(1, OP_CAS, 1'b1, SZ_8, {line, 6'd32}, random_value(8),
+                                        random_value(8)));
+              set.push_back(make_scalar(2, OP_SMIN, 1'b1, SZ_8, {line, 6'd32}, random_value(8)));
+              set.push_back(make_scalar(1, OP_SMAX, 1'b0, SZ_1, {line, 6'd33}, random_value(1)));
+            end
+          endcase
+          foreach (set[i]) begin
+            void'(submit(set[i]));
+            if (i + 1 < set.size()) cycles(gap + 1);
+          end
+          wait_idle();
+        end
+      finish_test();
+    endtask
+
+    // Integer ops only, so every op has the same depth; streams spaced three cycles apart
+    task test_dr02_wb_slots();
+      start_test();
+      for (int i = 0; i < 4; i++) void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line_at(90 + i), 6'd0}, 128'h1)));
+      wait_idle();
+      for (int i = 0; i < 200; i++) begin
+        void'(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line_at(90 + i % 4), 6'(8 * (i % 8))},
+                                 128'(i))));
+        if (i % 2 == 1) cycles(3);
+        void'(submit(make_scalar(2, OP_XOR, 1'b1, SZ_4, {line_at(91 + i % 3), 6'(4 * (i % 16))},
+                                 128'(i * 3))));
+      end
+      finish_test();
+    endtask
+
+    task test_dr03_grant_order();
+      fl_req first;
+      fl_req second;
+      line_addr_t slow = line_at(110);
+      line_addr_t fast = line_at(111);
+      line_addr_t hot = line_at(112);
+      start_test();
+      env.latency_of_line[slow] = 180;
+      env.latency_of_line[fast] = 20;
+      first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {slow, 6'd0}, 128'h1, '0, 1'b1));
+      second = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {fast, 6'd0}, 128'h1, '0, 1'b1));
+      wait_done(first, 2000);
+      wait_done(second, 2000);
+      if (first.done && second.done && second.t_done < first.t_done)
+        env.error("ordered requests completed in grant order, not stream order");
+      env.latency_of_line.delete();
+
+      // Grants landing under hot-line traffic
+      void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {hot, 6'd0}, 128'h1)));
+      wait_idle();
+      for (int i = 0; i < 300; i++) begin
+        void'(submit(make_scalar(2, OP_ADD, i % 5 == 0, SZ_8, {hot, 6'(8 * (i % 8))}, 128'(i))));
+        if (i < 60) void'(submit(make_scalar(3, OP_ADD, 1'b1, SZ_8, {line_at(120 + i), 6'd0}, 128'h1)));
+        if (i < 60) void'(submit(make_scalar(4, OP_SWAP, 1'b1, SZ_4,
+                                             {i % 2 ? hot : line_at(200 + i), 6'd8}, 128'(i), '0,
+                                             1'b1)));
+      end
+      finish_test();
+    endtask
+
+    // Saturating requesters on distinct lines against a 100-cycle home
+    task distinct_lines(int unsigned requesters, int unsigned per_requester,
+                                  output real rate, output longint span);
+      longint start = env.now;
+      int unsigned previous = env.cnt_rsp;
+      int unsigned n = requesters * per_requester;
+      for (int i = 0; i < n; i++) begin
+        int unsigned rid = 1 + i % requesters;
+        env.requester(rid).window = 64;
+        void'(submit(make_scalar(rid, OP_ADD, 1'b0, SZ_8, {line_at(5000 + i), 6'd0}, 128'h1)));
+      end
+      wait_idle();
+      span = env.last_rsp_time - start;
+      rate = real'(env.cnt_rsp - previous) / real'(span);
+    endtask
+
+    task test_dr06_distinct_rate();
+      real rate;
+      longint span;
+      start_test();
+      env.home_fixed_latency = 1'b1;
+      distinct_lines(8, 500, rate, span);
+      $display("fl_tb: %0d ops in %0d cycles, %0d retries, %0d credit grants", 8 * 500, span,
+               env.cnt_retry, total_grants());
+      target("distinct_lines_rate", rate, 0.55, 1'b0);
+      finish_test();
+    endtask
+
+    function int unsigned total_grants();
+      int unsigned n = 0;
+      foreach (env.requesters[i]) n += env.requesters[i].grant_count;
+      return n;
+    endfunction
+
+    task test_dr07_ordered_retry();
+      fl_req pinned[$];
+      fl_req first;
+      fl_req second;
+      fl_requester q;
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned);
+      q = env.requester(2);
+      q.hold_resend = 1'b1;
+      first = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(400), 6'd0}, 128'h1, '0, 1'b1));
+      while (first.retries == 0 && !first.done && env.now < max_cycles) @(posedge vif.clk);
+      if (first.done) env.error("ordered request accepted with every tracker pinned");
+
+      // One tracker frees, and its credit goes to the owed requester
+      env.hold_line[line_at(100)] = 1'b0;
+      while (q.grants == 0 && env.now < max_cycles) @(posedge vif.clk);
+      second = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(401), 6'd0}, 128'h1, '0, 1'b1));
+      while (!second.sent && !second.done && second.retries == 0) @(posedge vif.clk);
+      cycles(30);
+      if (second.retries == 0)
+        env.error("ordered request accepted while an earlier retried request of its stream was not resent");
+      q.hold_resend = 1'b0;
+      release_holds();
+      wait_idle();
+      if (first.done && second.done && second.t_done < first.t_done)
+        env.error("ordered stream reordered across a retry");
+      finish_test();
+    endtask
+
+    task hot_line_rate(int unsigned count, bit ordered, output real rate);
+      line_addr_t line = line_at(130);
+      longint start;
+      int unsigned previous;
+      fl_req last;
+      void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+      wait_idle();
+      start = env.now;
+      previous = env.cnt_rsp;
+      for (int i = 0; i < count; i++) begin
+        int unsigned rid = ordered ? 1 : 1 + i % 4;
+        env.requester(rid).window = 64;
+        last = submit(make_scalar(rid, OP_ADD, 1'b0, SZ_8, {line, 6'(8 * (i % 8))}, 128'(i), '0,
+                                  ordered));
+      end
+      wait_idle();
+      rate = real'(env.cnt_rsp - previous) / real'(env.last_rsp_time - start);
+    endtask
+
+    task fetch_latency(line_addr_t line, bit ordered, int unsigned burst,
+                                 output longint worst);
+      fl_req set[$];
+      worst = 0;
+      for (int i = 0; i < burst; i++)
+        set.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'(8 * i)}, 128'h1, '0,
+                                         ordered)));
+      wait_idle();
+      foreach (set[i]) if (set[i].t_done - set[i].t_sent > worst) worst = set[i].t_done - set[i].t_sent;
+    endtask
+
+    task test_dr08_ordered_hot();
+      line_addr_t line = line_at(131);
+      longint worst;
+      longint latency;
+      real rate;
+      start_test();
+      void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+      wait_idle();
+      worst = 0;
+      for (int k = 0; k < 8; k++) begin
+        cycles(10);
+        fetch_latency(line, 1'b1, 2, latency);
+        if (latency > worst) worst = latency;
+      end
+      target("ordered_pair_fetch_latency", real'(worst), 8.0, 1'b1);
+      hot_line_rate(2000, 1'b1, rate);
+      target("hot_line_ordered_rate", rate, 0.9, 1'b0);
+      finish_test();
+    endtask
+
+    task test_dr12_recall_vs_evict();
+      start_test();
+      env.home_c_ready_pct = 25;
+      env.core_rate_permille = 120;
+      env.home_latency_min = 20;
+      env.home_latency_max = 60;
+      random_traffic(2500, 4, 40, 600, 20, 0);
+      wait_idle();
+      env.home_c_ready_pct = 100;
+      if (env.cnt_recall == 0 || env.cnt_evict == 0) env.error("no recall raced an eviction");
+      finish_test();
+    endtask
+
+    task test_dr13_reset_partners();
+      start_test();
+      env.core_rate_permille = 10;
+      random_traffic(3000, 4, 24, 700, 25, 3);
+      cycles(1500 + $urandom_range(0, 500));
+      reset_unit();
+      cycles(1200 + $urandom_range(0, 500));
+      reset_unit(1);
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Reset asserted between clock edges, then an access in the first cycle after it ends
+    task test_reset_first_access();
+      logic [31:0] value;
+      bit err;
+      longint released;
+      start_test();
+      env.core_rate_permille = 20;
+      random_traffic(2000, 4, 16, 800, 25, 0);
+      cycles(1000 + $urandom_range(0, 300));
+      #2;
+      vif.rst_n = 1'b0;
+      env.note_reset();
+      repeat (3) @(negedge vif.clk);
+      env.notice_request.push_back(line_at(801));
+      env.stray_recall[line_at(802)] = 1'b1;
+      vif.rst_n = 1'b1;
+      released = env.now;
+      fork
+        apb.read(REG_ID, value, err);
+        while (env.req_credits_total == 0 && env.now - released < 20) @(posedge vif.clk);
+      join
+      if (err || value != ID_VALUE)
+        env.error($sformatf("first APB read after reset: 0x%08h err %0d", value, err));
+      $display("fl_tb: first REQ credit %0d cycles after reset release, APB read took %0d cycles",
+               env.req_first_credit - released, apb.wait_cycles);
+      if (env.req_credits_total == 0) env.error("no REQ credit within 20 cycles of reset release");
+      wait_idle();
+      finish_test();
+    endtask
+
+    task test_r2_1_recall_after_grant();
+      start_test();
+      env.recall_after_grant_pct = 100;
+      random_traffic(400, 2, 8, 900, 30, 0, 10, 10);
+      wait_idle(100000);
+      $display("fl_tb: %0d acquires for 400 requests", env.cnt_acquire);
+      finish_test();
+    endtask
+
+    task test_r2_2_grant_two_requesters();
+      fl_req pinned[$];
+      fl_req others[$];
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned);
+      for (int i = 0; i < 5; i++) begin
+        others.push_back(submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(950 + i), 6'd0}, 128'h1)));
+        others.push_back(submit(make_scalar(3, OP_ADD, 1'b1, SZ_8, {line_at(960 + i), 6'd0}, 128'h1,
+                                            '0, 1'b1)));
+      end
+      cycles(300);
+      release_holds();
+      wait_idle();
+      foreach (others[i]) expect_status(others[i], ST_OK);
+      for (int rid = 2; rid <= 3; rid++)
+        if (env.requester(rid).grant_count != env.requester(rid).retry_count)
+          env.error($sformatf("rid %0d: %0d retries, %0d grants", rid, env.requester(rid).retry_count,
+                              env.requester(rid).grant_count));
+      if (env.requester(2).retry_count == 0 || env.requester(3).retry_count == 0)
+        env.error("both requesters should have been retried");
+
+      // Rid 2 was retried first, so the grants start with it and then take turns
+      if (env.grant_log.size() < 2 || env.grant_log[0] != 2 || env.grant_log[1] != 3)
+        env.error($sformatf("credit grants went to %p, expected 2 first and 3 next",
+                            env.grant_log));
+      finish_test();
+    endtask
+
+    task test_r2_5_retry_no_lock();
+      real rate;
+      longint span;
+      start_test();
+      env.home_fixed_latency = 1'b1;
+      write_reg(REG_CTRL, 1);
+      distinct_lines(4, 300, rate, span);
+      $display("fl_tb: %0.3f ops per cycle with a one-cycle hold window, %0d retries", rate,
+               env.cnt_retry);
+      if (env.cnt_retry == 0) env.error("no RETRY with a one-cycle hold window");
+      if (rate < 0.25)
+        env.error($sformatf("%0.3f ops per cycle after retries: the unit runs with too few trackers",
+                            rate));
+      finish_test();
+    endtask
+
+    // Registers
+
+    typedef enum int {
+      ACC_RO,
+      ACC_RW,
+      ACC_RW1C
+    } reg_access_e;
+
+    typedef struct {
+      logic [11:0] addr;
+      string name;
+      reg_access_e access;
+      logic [31:0] reset_value;
+      logic [31:0] writable;
+      bit check_reset = 0;
+    } reg_desc_t;
+
+    task test_apb_regs();
+      reg_desc_t regs[$];
+      logic [31:0] value;
+      bit err;
+      logic [11:0] holes[10] = '{12'h00C, 12'h01C, 12'h028, 12'h02C, 12'h048, 12'h07C, 12'h098,
+                                 12'hFFC, 12'h001, 12'h012};
+      start_test();
+      regs.push_back('{REG_ID, "ID", ACC_RO, ID_VALUE, 0, 1});
+      regs.push_back('{REG_VERSION, "VERSION", ACC_RO, VERSION_VALUE, 0, 1});
+      regs.push_back('{REG_FEATURES, "FEATURES", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CTRL, "CTRL", ACC_RW, HOLD_RESET, 32'h0000_FFFF, 1});
+      regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, has_fp ? 32'hF : 32'h0, 1});
+      regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, 32'hFF, 1});
+      regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_LINE_LO, "ERR_LINE_LO", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_LINE_HI, "ERR_LINE_HI", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_COUNT, "ERR_COUNT", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, 32'h1, 1});
+      regs.push_back('{REG_CNT_COMMIT, "CNT_COMMIT", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CNT_RETRY, "CNT_RETRY", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CNT_ACQUIRE, "CNT_ACQUIRE", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CNT_RECALL, "CNT_RECALL", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CNT_EVICT, "CNT_EVICT", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_CNT_NOTICE, "CNT_NOTICE", ACC_RO, 0, 0, 1});
+
+      // The software header must agree with the package
+      foreach (regs[i]) begin
+        int offset = fl_reg_offset(regs[i].name);
+        if (offset < 0) env.error($sformatf("register %s missing from the C header", regs[i].name));
+        else if (offset != int'(regs[i].addr))
+          env.error($sformatf("register %s at 0x%03h in the C header, 0x%03h in the package",
+                              regs[i].name, offset, regs[i].addr));
+        if (offset >= 0) regs[i].addr = 12'(offset);
+      end
+      if (fl_reg_id_value() != ID_VALUE || fl_reg_version_value() != VERSION_VALUE ||
+          fl_reg_ctrl_reset() != HOLD_RESET)
+        env.error("identification or CTRL reset value differs between the C header and the package");
+
+      // Reset values
+      foreach (regs[i]) begin
+        apb.read(regs[i].addr, value, err);
+        if (err) env.error($sformatf("PSLVERR reading %s", regs[i].name));
+        if (apb.wait_cycles != 1) env.error($sformatf("%s read took %0d access cycles", regs[i].name,
+                                                      apb.wait_cycles));
+        if (regs[i].check_reset && value !== regs[i].reset_value)
+          env.error($sformatf("%s reads 0x%08h after reset, expected 0x%08h", regs[i].name, value,
+                              regs[i].reset_value));
+      end
+      apb.read(REG_FEATURES, value, err);
+      if (value[31:4] != '0) env.error($sformatf("FEATURES reserved bits set: 0x%08h", value));
+
+      // Access types
+      foreach (regs[i]) begin
+        logic [31:0] previous;
+        apb.read(regs[i].addr, previous, err);
+        unique case (regs[i].access)
+          ACC_RO: begin
+            apb.write(regs[i].addr, ~previous, err);
+            if (!err) env.error($sformatf("write to read-only %s without PSLVERR", regs[i].name));
+            apb.read(regs[i].addr, value, err);
+            if (value !== previous && regs[i].addr < REG_CNT_COMMIT)
+              env.error($sformatf("write to read-only %s changed it to 0x%08h", regs[i].name, value));
+          end
+          ACC_RW: begin
+            apb.write(regs[i].addr, 32'hFFFF_FFFF, err);
+            if (err) env.error($sformatf("PSLVERR writing %s", regs[i].name));
+            apb.read(regs[i].addr, value, err);
+            if (value !== regs[i].writable)
+              env.error($sformatf("%s reads 0x%08h after writing ones, expected 0x%08h", regs[i].name,
+                                  value, regs[i].writable));
+            apb.write(regs[i].addr, 32'h0, err);
+            apb.read(regs[i].addr, value, err);
+            if (value !== 32'h0) env.error($sformatf("%s reads 0x%08h after writing 0", regs[i].name,
+                                                     value));
+            apb.write(regs[i].addr, regs[i].reset_value, err);
+          end
+          default: begin
+            apb.write(regs[i].addr, 32'hFFFF_FFFF, err);
+            if (err) env.error($sformatf("PSLVERR writing ones to %s", regs[i].name));
+            apb.read(regs[i].addr, value, err);
+            if (value !== 32'h0) env.error($sformatf("%s reads 0x%08h after clearing", regs[i].name,
+                                                     value));
+          end
+        endcase
+      end
+
+      // Unmapped offsets and partial strobes
+      foreach (holes[i]) begin
+        apb.read(holes[i], value, err);
+        if (!err) env.error($sformatf("read of unmapped 0x%03h without PSLVERR", holes[i]));
+        if (value != 0) env.error($sformatf("refused read of 0x%03h returned 0x%08h", holes[i], value));
+        apb.write(holes[i], 32'h1, err);
+        if (!err) env.error($sformatf("write to unmapped 0x%03h without PSLVERR", holes[i]));
+      end
+      apb.write(REG_CTRL, 32'h0000_0011, err, 4'h1);
+      if (!err) env.error("CTRL write with pstrb 0x1 without PSLVERR");
+      apb.read(REG_CTRL, value, err);
+      if (value != HOLD_RESET) env.error($sformatf("CTRL 0x%08h after a refused partial write", value));
+      apb.write(REG_IRQ_ENABLE, 32'h1, err, 4'hE);
+      if (!err) env.error("IRQ_ENABLE write with pstrb 0xE without PSLVERR");
+      apb.read(REG_IRQ_ENABLE, value, err);
+      if (value != 0) env.error("IRQ_ENABLE changed by a refused partial write");
+      finish_test();
+    endtask
+
+    task expect_error_log(err_code_e code, int unsigned rid, int unsigned txn,
+                                    line_addr_t line, int unsigned count, bit overflow);
+      logic [31:0] status;
+      logic [31:0] info;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] total;
+      cycles(4);
+      read_reg(REG_ERR_STATUS, status);
+      read_reg(REG_ERR_INFO, info);
+      read_reg(REG_ERR_LINE_LO, low);
+      read_reg(REG_ERR_LINE_HI, high);
+      read_reg(REG_ERR_COUNT, total);
+      if (status[1:0] != {overflow, 1'b1} || info[3:0] != code ||
+          (code != ERRC_HOME_GRANT && (info[15:8] != rid || info[25:16] != txn)) ||
+          {high[9:0], low} != line || total != count)
+        env.error($sformatf("error log status 0x%0h info 0x%08h line 0x%0h count %0d, expected code %s rid %0d txn %0d line 0x%0h count %0d overflow %0d",
+                            status, info, {high[9:0], low}, total, code.name(), rid, txn, line, count,
+                            overflow));
+    endtask
+
+    task clear_error_log();
+      logic [31:0] value;
+      write_reg(REG_ERR_STATUS, 32'h1);
+      read_reg(REG_ERR_STATUS, value);
+      if (value[1:0] != 0) env.error("ERR_STATUS not cleared by writing 1");
+      read_reg(REG_ERR_COUNT, value);
+      if (value != 0) env.error("ERR_COUNT not cleared with ERR_STATUS");
+    endtask
+
+    task test_err_log();
+      fl_req r;
+      fl_req second;
+      line_addr_t line = line_at(1500);
+      logic [31:0] value;
+      start_test();
+      if (vif.irq !== 1'b0) env.error("irq asserted after reset");
+
+      r = submit(make_scalar(7, OP_ADD, 1'b1, SZ_8, {line, 6'd4}, 128'h1));
+      wait_done(r);
+      expect_error_log(ERRC_UNSUPPORTED, 7, r.flit.txn, line, 1, 1'b0);
+      if (vif.irq !== 1'b0) env.error("irq asserted while IRQ_ENABLE is clear");
+      second = make_scalar(8, OP_ADD, 1'b1, SZ_8, {line_at(1501), 6'd0}, 128'h1);
+      second.poison[0] = 4'h2;
+      wait_done(submit(second));
+      expect_error_log(ERRC_UNSUPPORTED, 7, r.flit.txn, line, 2, 1'b1);
+      write_reg(REG_ERR_STATUS, 32'h2);
+      read_reg(REG_ERR_STATUS, value);
+      if (value[1:0] != 2'b01) env.error($sformatf("ERR_STATUS 0x%0h after clearing overflow alone", value));
+      read_reg(REG_ERR_COUNT, value);
+      if (value != 2) env.error($sformatf("ERR_COUNT %0d after clearing overflow alone", value));
+      write_reg(REG_IRQ_ENABLE, 1);
+      cycles(3);
+      if (vif.irq !== 1'b1) env.error("irq not raised with IRQ_ENABLE set and an error captured");
+      clear_error_log();
+      cycles(3);
+      if (vif.irq !== 1'b0) env.error("irq still raised after ERR_STATUS was cleared");
+
+      // Each source and code
+      second = make_scalar(8, OP_ADD, 1'b1, SZ_8, {line_at(1501), 6'd0}, 128'h1);
+      second.poison[0] = 4'h2;
+      wait_done(submit(second));
+      expect_error_log(ERRC_POISON_OPERAND, 8, second.flit.txn, line_at(1501), 1, 1'b0);
+      clear_error_log();
+      r = make_scalar(9, OP_ADD, 1'b1, SZ_8, {line_at(1502), 6'd0}, 128'h1);
+      r.flit.credit = 1'b1;
+      r.credit_forged = 1'b1;
+      wait_done(submit(r));
+      expect_error_log(ERRC_CREDIT, 9, r.flit.txn, line_at(1502), 1, 1'b0);
+      clear_error_log();
+      env.force_poison[line_at(1503)] = 8'h01;
+      r = submit(make_scalar(10, OP_ADD, 1'b1, SZ_8, {line_at(1503), 6'd0}, 128'h1));
+      wait_done(r);
+      expect_error_log(ERRC_POISON_LINE, 10, r.flit.txn, line_at(1503), 1, 1'b0);
+      clear_error_log();
+      env.force_error[line_at(1504)] = 1;
+      r = submit(make_scalar(11, OP_ADD, 1'b1, SZ_8, {line_at(1504), 6'd0}, 128'h1));
+      wait_done(r);
+      expect_error_log(ERRC_HOME_GRANT, 11, r.flit.txn, line_at(1504), 1, 1'b0);
+      clear_error_log();
+      write_reg(REG_IRQ_ENABLE, 0);
+      finish_test();
+    endtask
+
+    task test_csr_counters();
+      logic [31:0] value;
+      int unsigned expected[6];
+      logic [11:0] addrs[6] = '{REG_CNT_COMMIT, REG_CNT_RETRY, REG_CNT_ACQUIRE, REG_CNT_RECALL,
+                                REG_CNT_EVICT, REG_CNT_NOTICE};
+      start_test();
+      env.core_rate_permille = 30;
+      write_reg(REG_CTRL, 4);
+      random_traffic(1500, 4, 60, 1600, 20, 0);
+      wait_idle();
+      env.home_quiet = 1'b1;
+      env.recall_all_request = 1'b1;
+      while (env.home_owned != 0 || env.home_busy != 0) @(posedge vif.clk);
+      cycles(20);
+      expected = '{env.model.commits, env.cnt_retry, env.cnt_acquire, env.cnt_recall, env.cnt_evict,
+                   env.cnt_notice};
+      foreach (addrs[i]) begin
+        read_reg(addrs[i], value);
+        $display("fl_tb: counter 0x%03h = %0d, testbench saw %0d", addrs[i], value, expected[i]);
+        if (value != expected[i])
+          env.error($sformatf("counter at 0x%03h reads %0d, testbench counted %0d", addrs[i], value,
+                              expected[i]));
+      end
+      finish_test();
+    endtask
+
+    // Measured targets
+
+    task test_target_int_latency();
+      line_addr_t line = line_at(1700);
+      longint worst = 0;
+      longint latency;
+      start_test();
+      void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+      wait_idle();
+      for (int k = 0; k < 10; k++) begin
+        cycles(10);
+        fetch_latency(line, 1'b0, 1, latency);
+        if (latency > worst) worst = latency;
+      end
+      target("int_fetch_latency", real'(worst), 8.0, 1'b1);
+      finish_test();
+    endtask
+
+    task test_target_hot_line();
+      real rate;
+      start_test();
+      hot_line_rate(2000, 1'b0, rate);
+      target("hot_line_unordered_rate", rate, 0.9, 1'b0);
+      hot_line_rate(2000, 1'b1, rate);
+      target("hot_line_ordered_rate", rate, 0.9, 1'b0);
+      finish_test();
+    endtask
+
+    // Random tests
+
+    task random_knobs();
+      env.rsp_credit_pct = $urandom_range(30, 100);
+      env.dato_credit_pct = $urandom_range(30, 100);
+      env.snp_credit_pct = $urandom_range(30, 100);
+      env.dat_lag_pct = $urandom_range(0, 40);
+      env.hdr_lag_pct = $urandom_range(0, 40);
+      env.home_a_ready_pct = $urandom_range(40, 100);
+      env.home_c_ready_pct = $urandom_range(40, 100);
+      env.home_e_ready_pct = $urandom_range(40, 100);
+      env.grant_poison_pct = $urandom_range(0, 3);
+      env.grant_error_pct = $urandom_range(0, 2);
+      env.core_rate_permille = $urandom_range(0, 30);
+      foreach (env.requesters[i]) env.requesters[i].send_pct = $urandom_range(20, 100);
+
+      // Overrides for narrowing a failure down
+      void'($value$plusargs("grant_error_pct=%d", env.grant_error_pct));
+      void'($value$plusargs("grant_poison_pct=%d", env.grant_poison_pct));
+      void'($value$plusargs("core_rate=%d", env.core_rate_permille));
+      void'($value$plusargs("rsp_credit_pct=%d", env.rsp_credit_pct));
+      void'($value$plusargs("dato_credit_pct=%d", env.dato_credit_pct));
+      void'($value$plusargs("dat_lag_pct=%d", env.dat_lag_pct));
+      void'($value$plusargs("hdr_lag_pct=%d", env.hdr_lag_pct));
+      void'($value$plusargs("home_c_ready_pct=%d", env.home_c_ready_pct));
+      $display("fl_tb: credits %0d/%0d/%0d%% lag %0d%% home ready %0d/%0d/%0d%% poison %0d%% grant error %0d%% core %0d/1000",
+               env.rsp_credit_pct, env.dato_credit_pct, env.snp_credit_pct, env.dat_lag_pct,
+               env.home_a_ready_pct, env.home_c_ready_pct, env.home_e_ready_pct, env.grant_poison_pct,
+               env.grant_error_pct, env.core_rate_permille);
+    endtask
+
+    task test_rand_traffic();
+      int unsigned requesters = $urandom_range(2, 8);
+      int unsigned lines = $urandom_range(4, 64);
+      start_test();
+      random_traffic(3000, requesters, lines, 2000, $urandom_range(0, 60), 4);
+      random_knobs();
+      if ($urandom_range(0, 1)) write_reg(REG_CTRL, $urandom_range(1, 64));
+      wait_idle();
+      finish_test();
+    endtask
+
+    task test_rand_home100();
+      start_test();
+      env.home_fixed_latency = 1'b1;
+      random_traffic(3000, 6, 200, 2500, 30, 2, 10, 10);
+      random_knobs();
+      env.grant_error_pct = 0;
+      wait_idle();
+      finish_test();
+    endtask
+
+    task test_rand_reset();
+      int unsigned resets = $urandom_range(1, 3);
+      start_test();
+      random_traffic(4000, $urandom_range(2, 6), $urandom_range(8, 48), 3000, 30, 3);
+      random_knobs();
+      for (int i = 0; i < resets; i++) begin
+        cycles($urandom_range(300, 1500));
+        reset_unit($urandom_range(1, 6));
+      end
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Many requesters on two lines, so same-line hazards meet at every distance
+    task test_rand_hot_lines();
+      start_test();
+      random_traffic(4000, 6, 2, 3500, 30, 2, 25, 15);
+      random_knobs();
+      env.rsp_credit_pct = 100;
+      env.dato_credit_pct = 100;
+      env.core_rate_permille = $urandom_range(0, 5);
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Output credits trickle back, so egress fills and issue must wait for reservations
+    task test_rand_backpressure();
+      start_test();
+      random_traffic(1200, 4, 24, 3600, 30, 3);
+      random_knobs();
+      env.rsp_credit_pct = $urandom_range(2, 10);
+      env.dato_credit_pct = $urandom_range(2, 10);
+      env.home_c_ready_pct = $urandom_range(10, 40);
+      wait_idle(350000);
+      finish_test();
+    endtask
+
+    // Sixteen requesters against a short hold window and a slow home
+    task test_rand_retry_storm();
+      start_test();
+      write_reg(REG_CTRL, $urandom_range(1, 8));
+      random_traffic(4000, 16, 300, 3700, 40, 2, 10, 10);
+      random_knobs();
+      env.home_latency_min = 100;
+      env.home_latency_max = 200;
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Other agents hit the lines in use all the time
+    task test_rand_recall_storm();
+      start_test();
+      random_traffic(3000, 4, 12, 4100, 30, 2);
+      random_knobs();
+      env.core_rate_permille = $urandom_range(100, 300);
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      wait_idle();
+      finish_test();
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "int_scalar": test_int_scalar();
+        "int_vec": test_int_vec();
+        "cas_sizes": test_cas_sizes();
+        "read_sizes": test_read_sizes();
+        "err_cases": test_err_cases();
+        "fp_unsupported": test_fp_unsupported();
+        "poison_operand": test_poison_operand();
+        "poison_grant": test_poison_grant();
+        "grant_error": test_grant_error();
+        "hold_expire": test_hold_expire();
+        "pinned_hot_line": test_pinned_hot_line();
+        "recall_mid_chain": test_recall_mid_chain();
+        "retry_vec_operands": test_retry_vec_operands();
+        "recall_not_held": test_recall_not_held();
+        "evict_pressure": test_evict_pressure();
+        "dr01_same_line_gaps": test_dr01_same_line_gaps();
+        "dr02_wb_slots": test_dr02_wb_slots();
+        "dr03_grant_order": test_dr03_grant_order();
+        "dr06_distinct_rate": test_dr06_distinct_rate();
+        "dr07_ordered_retry": test_dr07_ordered_retry();
+        "dr08_ordered_hot": test_dr08_ordered_hot();
+        "dr12_recall_vs_evict": test_dr12_recall_vs_evict();
+        "dr13_reset_partners": test_dr13_reset_partners();
+        "reset_first_access": test_reset_first_access();
+        "r2_1_recall_after_grant": test_r2_1_recall_after_grant();
+        "r2_2_grant_two_requesters": test_r2_2_grant_two_requesters();
+        "r2_5_retry_no_lock": test_r2_5_retry_no_lock();
+        "apb_regs": test_apb_regs();
+        "err_log": test_err_log();
+        "csr_counters": test_csr_counters();
+        "target_int_latency": test_target_int_latency();
+        "target_hot_line": test_target_hot_line();
+        "rand_traffic": test_rand_traffic();
+        "rand_home100": test_rand_home100();
+        "rand_reset": test_rand_reset();
+        "rand_hot_lines": test_rand_hot_lines();
+        "rand_backpressure": test_rand_backpressure();
+        "rand_retry_storm": test_rand_retry_storm();
+        "rand_recall_storm": test_rand_recall_storm();
+        default: begin
+          $display("TEST %s FAIL unknown test", name);
+          $fatal(1, "unknown test");
+        end
+      endcase
+    endtask
+  endclass
+
+endpackage
