@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab model clean
 
 all: lint test elab
 
@@ -72,3 +72,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# ASAP7 synthesis and timing (outside CI)
+include syn/synth.mk
