@@ -55,7 +55,7 @@ module fl_tracker
   } issue_history_t;
 
   // Tracker state
-  req_desc_t                     desc_q               [  NUM_TRK];
+  req_desc_t      [ NUM_TRK-1:0] desc_q;
   logic           [ NUM_TRK-1:0] valid_q;
   logic           [ NUM_TRK-1:0] issued_q;
   logic           [ NUM_TRK-1:0] lineless_q;

@@ -69,8 +69,11 @@ module fl_egress_chk
   logic active_q;
 
   // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge
+  // hold random values until their first reset edge. The checker flop
+  // starts from a declared value, which is fine outside the design.
+  /* verilator lint_off PROCASSINIT */
   logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin

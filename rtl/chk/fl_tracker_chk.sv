@@ -28,7 +28,7 @@ module fl_tracker_chk
 
     // Internal state
     input trk_idx_t alloc_idx,
-    input req_desc_t desc_q[NUM_TRK],
+    input req_desc_t [NUM_TRK-1:0] desc_q,
     input logic [NUM_TRK-1:0] valid_q,
     input logic [NUM_TRK-1:0] issued_q,
     input logic [NUM_TRK-1:0] lineless_q,
