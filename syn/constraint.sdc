@@ -1,0 +1,64 @@
+# Timing constraints for Flufftail-AMO and its units on ASAP7 (times in ps)
+
+set clk_period 2500
+set clk_port_name clk_i
+set reset_port_name rst_ni
+
+# Port budgets
+# The partners launch from and capture into flops of their own, so each side
+# of a port gets a fifth of the cycle. A path that runs straight from an input
+# to an output (home D to E) is then left 1,500 ps.
+set input_delay_max 500
+set output_delay_max 500
+
+# An input cannot change earlier than one fast-corner clock-to-output of the
+# partner flop (about 32 ps for DFFHQNx1). Outputs must stay stable for 20 ps
+# after the edge, which covers the partner's hold time (under 10 ps at the
+# fast corner) and some skew between the two clock trees.
+set input_delay_min 30
+set output_delay_min -20
+
+# Clock
+create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
+set clk [get_clocks clk_i]
+
+# Data ports
+set reset_ports [get_ports -quiet $reset_port_name]
+set data_inputs [all_inputs -no_clocks]
+if { [llength $reset_ports] > 0 } {
+  set data_inputs [delete_from_list $data_inputs $reset_ports]
+}
+
+set_input_delay -max $input_delay_max -clock $clk $data_inputs
+set_input_delay -min $input_delay_min -clock $clk $data_inputs
+set_output_delay -max $output_delay_max -clock $clk [all_outputs]
+set_output_delay -min $output_delay_min -clock $clk [all_outputs]
+
+# Reset
+# rst_ni may be asserted at any time and its release goes through the
+# two-flop synchronizer, so it is not timed as data.
+if { [llength $reset_ports] > 0 } {
+  set_false_path -from $reset_ports
+}
+
+# Until the design is placed the synchronized reset is one unbuffered net to
+# every flop, and its recovery and removal slacks only show that load. We turn
+# those checks off before placement and time data pins alone.
+proc fl_design_is_placed { } {
+  if { [llength [info commands ord::get_db_block]] == 0 } {
+    return 1
+  }
+  set block [ord::get_db_block]
+  if { $block == "NULL" } {
+    return 1
+  }
+  set insts [$block getInsts]
+  if { [llength $insts] == 0 } {
+    return 1
+  }
+  return [[lindex $insts 0] isPlaced]
+}
+
+if { ![fl_design_is_placed] } {
+  set ::sta_recovery_removal_checks_enabled 0
+}

@@ -1,0 +1,28 @@
+# Synthesis and pre-placement timing with the OpenROAD flow, included by the top Makefile
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYN_DESIGN ?= fl_amo
+SYN_WORK ?= $(abspath $(or $(BUILD),build))/syn
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
+SYN_CORES ?= 2
+
+# yosys-abc can hang when TMPDIR is a long path, so the flow gets /tmp.
+# We map with the ABC area script, because the speed script did not finish
+# the full design within an hour. The placer resizes the netlist anyway.
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+           DESIGN_NAME=$(SYN_DESIGN) \
+           WORK_HOME=$(SYN_WORK) \
+           NUM_CORES=$(SYN_CORES) \
+           ABC_AREA=1
+
+.PHONY: synth
+
+# A stale report must not survive a failed run, so it is removed first.
+synth:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "synth: FLOW_HOME does not hold the flow"; exit 1; }
+	rm -f $(SYN_REPORTS)/synth_timing.rpt
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	@test -s $(SYN_REPORTS)/synth_timing.rpt || { echo "synth: timing report missing"; exit 1; }
+	@grep -E '^(design|cells|macros|worst)' $(SYN_REPORTS)/synth_timing.rpt
