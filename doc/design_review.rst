@@ -26,17 +26,19 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Forwarding by tag from the EX result, the F4 result and the WB write
        data, a RAM bypass on a row match, and integer ops behind FP ops on
        the same bytes wait for F4
-     - ``dr01_same_line_gaps`` (gaps 0 to 7 for every pair and triple of
-       integer, FP, accumulate and READ), ``dr01_same_line_random``,
-       planned. Pipeline model counterexamples P1 to P3.
+     - ``dr01_same_line_gaps`` (integer and READ pairs and triples at gaps
+       0 to 7), ``rand_hot_lines``. FP and accumulate pairs, planned.
+       Pipeline model counterexamples P1 and P2 in ``dr01_same_line_gaps``,
+       P3 planned.
    * - DR-2
      - An FP op issued at *c* and an integer op to another line issued at
        *c* + 3 both reach WB at *c* + 6, and one write, commit or response
        is lost.
      - High
      - IS reserves a WB cycle per op and holds an op whose cycle is taken
-     - ``dr02_wb_slot_collision`` and a checker assertion of one WB per
-       cycle, planned. Pipeline model counterexample P4.
+     - ``dr02_wb_slots`` for integer streams. FP and integer ops meeting in
+       WB and a checker assertion of one WB per cycle, planned. Pipeline
+       model counterexample P4, planned.
    * - DR-3
      - Holding D until the first op issues deadlocks. Ordered O1 to line Y
        and O2 to line X, the grant of X arrives first and waits for O2, O2
@@ -44,8 +46,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - A grant is written into the line RAM when D is accepted, and
        accepting D never waits for an op
-     - ``dr03_reverse_grants``, ``dr03_grant_under_hot_line``, planned.
-       The message model's deadlock check (Protocol models) passes.
+     - ``dr03_grant_order`` (reverse grants, then grants under hot-line
+       traffic), ``unit.tracker`` reverse_grants. The message model's
+       deadlock check (Protocol models) passes.
    * - DR-4
      - Partials seeded with -0 turn an exact +0 sum into -0 under RDN, and a
        combine rewrites elements no mask covered (an integer word
@@ -70,8 +73,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - Headers wait a hold window before RETRY, and grants ride on RSP flits
        to the same requester
-     - ``dr06_distinct_line_rate`` at a 100-cycle home with saturating
-       requesters, reporting rate and retries, planned
+     - ``dr06_distinct_rate`` at a 100-cycle home with saturating
+       requesters, reporting rate and retries
    * - DR-7
      - Ordered r1 from B is retried and B is granted a credit. Ordered r2
        arrives while nothing is owed and takes a free tracker, so r2
@@ -79,8 +82,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - Count of retried requests not yet resent per requester, and ordered
        requests without the credit bit are retried while it is nonzero
-     - ``dr07_ordered_retry``, ``dr07_ordered_saturation``, planned.
-       Message model counterexample M4.
+     - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``,
+       ``rand_retry_storm``. Message model counterexample M4, and M6 in
+       ``m6_retry_order``.
    * - DR-8
      - Waiting for the ordered predecessor to commit caps one ordered
        requester at 0.25 integer ops per cycle on a hot line, and the second
@@ -88,8 +92,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - An ordered op issues once its predecessor has issued. Barrier and
        monitor requests still wait for commit.
-     - ``dr08_ordered_hot_line`` (rate and latency, ordered and unordered),
-       planned
+     - ``dr08_ordered_hot`` and ``target_hot_line`` (rate and latency,
+       ordered and unordered)
    * - DR-9
      - ARM(X) waits in the monitor queue while X's grant lands. The set
        still looks empty, so X is not marked watched, the next atomic makes
@@ -121,7 +125,7 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Medium
      - C messages of one line keep their order, and a recall turns a
        queued writeback of its line into the recall ack
-     - ``dr12_recall_vs_queued_evict`` with C backpressured, planned.
+     - ``dr12_recall_vs_evict`` with C backpressured, ``m5_recall_sweep``.
        Message model counterexample M5.
    * - DR-13
      - The block alone is reset while it owns lines. The home still records
@@ -130,7 +134,7 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - The home link and the fabric interface are reset with the block, and
        the specification says what every port does in reset
-     - ``dr13_reset_mid_traffic``, ``dr13_first_cycle_access``, planned
+     - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``
    * - DR-14
      - The one-cycle EX loop (128-bit add, element segmentation, min and max
        select, forwarding mux) is estimated at 2.1 to 2.4 ns against 2.5 ns.
@@ -147,8 +151,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Grant-first-op rule. The acquiring head issues with priority before
        the recall stops issue, unless its ordered stream holds it. The
        recall bound includes this wait.
-     - ``r21_recall_after_grant`` with a home model that recalls on every
-       E, planned. Message model counterexample M3.
+     - ``r2_1_recall_after_grant`` and ``m3_recall_each_grant`` with a home
+       model that recalls on every E. Message model counterexample M3.
 
    * - R2-2
      - A credit grant rides on whatever RSP flit leaves next, so it reaches
@@ -157,8 +161,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - A grant rides only on a flit to the same requester, otherwise it
        leaves as a CREDIT flit, which the RSP bandwidth budget counts
-     - ``r22_grant_routing`` with several requesters retried at once,
-       planned. Message model counterexample M7.
+     - ``r2_2_grant_two_requesters`` with several requesters retried at
+       once. Message model counterexample M7.
    * - R2-3
      - An ordered integer op issues one cycle after its ordered FP
        predecessor. The FP op reaches WB six cycles after IS and the integer
@@ -167,7 +171,7 @@ test or run that covers it. Tests marked planned do not exist yet.
      - IS holds an ordered op until its WB cycle falls after its
        predecessor's, whatever the lines
      - ``r23_ordered_fp_then_int``, planned. Pipeline model counterexample
-       P5.
+       P5, planned.
 
    * - R2-4
      - A set has overflowed and an ARM for it is still in the queue. A
@@ -188,6 +192,6 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - Grant an owed credit in every cycle in which a free unreserved
        tracker exists
-     - ``r25_retry_idle_trackers``, and the requirement's case of 64
-       trackers pinned by one hot line while another requester retries,
-       planned
+     - ``r2_5_retry_no_lock``, and ``pinned_hot_line`` for the
+       requirement's case of 64 trackers pinned by one hot line while
+       another requester retries

@@ -95,35 +95,33 @@ def plant(row, copy):
     return where or None
 
 
-def run_mutant(row, args):
-    """Builds and runs one mutant, or the unchanged design when row has no old text."""
-    copy = ROOT / "build/mutants" / row["id"]
+def make_copy(name):
+    copy = ROOT / "build/mutants" / name
     if copy.exists():
         shutil.rmtree(copy)
     skip = shutil.ignore_patterns("build", ".git")
     shutil.copytree(ROOT, copy, symlinks=True,
                     ignore=lambda folder, names: skip(folder, names) if folder == str(ROOT) else [])
+    (copy / "build").mkdir()
+    return copy
 
-    note = ""
-    if "old" in row:
-        problem = plant(row, copy)
-        if problem in ("file gone", "line gone"):
-            return "line gone", problem
-        note = f"{problem}, " if problem else ""
 
-    # Build
-    binary, runs = test_plan(row["test"])
-    (copy / "build").mkdir(exist_ok=True)
+def build(copy, binary, args):
+    """Returns None when the binary is built, otherwise the reason."""
     command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary]
     try:
-        build = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
+        proc = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
     except subprocess.TimeoutExpired:
-        return "no-build", f"{note}build ran past {args.build_timeout} s"
-    (copy / "build.log").write_text(build.stdout + build.stderr)
-    if build.returncode != 0:
-        return "no-build", f"{note}see build/mutants/{row['id']}/build.log"
+        return f"build ran past {args.build_timeout} s"
+    (copy / "build.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode != 0:
+        return f"see {copy.relative_to(ROOT)}/build.log"
+    return None
 
-    # Runs, stopping at the first failure
+
+def run_test(copy, test, args):
+    """Runs every seed of a test, stopping at the first failure."""
+    binary, runs = test_plan(test)
     timed_out = unparsed = None
     for number, extra in enumerate(runs):
         label = " ".join(extra)
@@ -135,22 +133,45 @@ def run_mutant(row, args):
             timed_out = timed_out or label
             continue
         output = proc.stdout + proc.stderr
-        (copy / f"run{number}.log").write_text(output)
+        (copy / f"{test}.run{number}.log").write_text(output)
         results = [RESULT.match(line.strip()) for line in output.splitlines()]
         results = [match for match in results if match]
         failures = [f"{m.group(1)}{m.group(3)}" for m in results if m.group(2) == "FAIL"]
         if failures:
-            return "killed", f"{note}{label}: {failures[0]}"
+            return "killed", f"{label}: {failures[0]}"
         if proc.returncode != 0:
-            return "killed", f"{note}{label}: exit code {proc.returncode}"
+            return "killed", f"{label}: exit code {proc.returncode}"
         if not results:
             unparsed = unparsed or label
 
     if timed_out:
-        return "time-out", f"{note}{timed_out} ran past {args.timeout} s"
+        return "time-out", f"{timed_out} ran past {args.timeout} s"
     if unparsed:
-        return "unparsed", f"{note}{unparsed} printed no TEST line"
-    return "survived", f"{note}{len(runs)} runs passed"
+        return "unparsed", f"{unparsed} printed no TEST line"
+    return "survived", f"{len(runs)} runs passed"
+
+
+def run_baseline(binary, tests, args):
+    """Builds the unchanged design once and runs each test on it."""
+    copy = make_copy("base." + pathlib.Path(binary).parent.name)
+    problem = build(copy, binary, args)
+    if problem:
+        return {test: ("no-build", problem) for test in tests}
+    return {test: run_test(copy, test, args) for test in tests}
+
+
+def run_mutant(row, args):
+    copy = make_copy(row["id"])
+    problem = plant(row, copy)
+    if problem in ("file gone", "line gone"):
+        return "line gone", problem
+    note = f"{problem}, " if problem else ""
+    binary, _ = test_plan(row["test"])
+    problem = build(copy, binary, args)
+    if problem:
+        return "no-build", note + problem
+    verdict, detail = run_test(copy, row["test"], args)
+    return verdict, note + detail
 
 
 def main():
@@ -176,16 +197,18 @@ def main():
     (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
 
     # Every test must pass on the unchanged design first, or its kills mean nothing
-    tests = sorted({row["test"] for row in rows})
+    binaries = {}
+    for test in sorted({row["test"] for row in rows}):
+        binaries.setdefault(test_plan(test)[0], []).append(test)
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, {"id": f"base.{test}", "test": test}, args): test
-                   for test in tests}
+        futures = [pool.submit(run_baseline, binary, tests, args)
+                   for binary, tests in binaries.items()]
         for future in concurrent.futures.as_completed(futures):
-            verdict, detail = future.result()
-            baseline[futures[future]] = verdict == "survived"
-            result = "passes" if verdict == "survived" else f"does not pass ({verdict}, {detail})"
-            print(f"baseline  {futures[future]} {result}", flush=True)
+            for test, (verdict, detail) in future.result().items():
+                baseline[test] = verdict == "survived"
+                result = "passes" if baseline[test] else f"does not pass ({verdict}, {detail})"
+                print(f"baseline  {test} {result}", flush=True)
 
     passed = failed = waived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -213,6 +236,10 @@ def main():
             print(f"{verdict:9} {row['id']} {row['unit']} {place} {row['test']} {detail}",
                   flush=True)
 
+    if not args.keep:
+        for binary in binaries:
+            base = "base." + pathlib.Path(binary).parent.name
+            shutil.rmtree(ROOT / "build/mutants" / base / "build", ignore_errors=True)
     print(f"waived: {waived}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -76,6 +76,16 @@ module fl_home_model
   logic c_ready_q;
   home_c_t c_q;
 
+  // Age of the grant on D, and when each line and id was last granted
+  int unsigned d_age;
+  bit d_stalled;
+  longint line_grant_time[line_addr_t];
+  bit line_grant_stalled[line_addr_t];
+  longint id_grant_time[NUM_TRK];
+  bit id_grant_stalled[NUM_TRK];
+
+  localparam longint QUICK_WINDOW = 60;
+
   function automatic void touch(line_addr_t line);
     if (!env.mem_data.exists(line)) begin
       line_data_t d;
@@ -123,6 +133,10 @@ module fl_home_model
       env.mem_poison[c.line] = c.poison;
     end
     env.model.note_release(line_epoch[c.line], c.line, c.kind, c.data, c.poison);
+    env.owned_lines.delete(c.line);
+    if (line_grant_stalled.exists(c.line) && line_grant_stalled[c.line] &&
+        env.now - line_grant_time[c.line] <= QUICK_WINDOW)
+      env.cnt_quick_release++;
     line_state[c.line] = LS_NONE;
     for (int i = 0; i < NUM_TRK; i++)
       if (acquires[i].valid && acquires[i].line == c.line) line_state[c.line] = LS_ACQUIRING;
@@ -137,6 +151,8 @@ module fl_home_model
 
   function automatic void take_c(home_c_t c);
     touch(c.line);
+    env.c_log.push_back(c);
+    env.c_log_time.push_back(env.now);
     unique case (c.kind)
       HC_WB_DIRTY, HC_EVICT_CLEAN: begin
         env.cnt_evict++;
@@ -177,6 +193,7 @@ module fl_home_model
     env.cnt_acquire++;
     if (acquires[a.id].valid)
       env.error($sformatf("acquire id %0d reused while in flight", a.id));
+    if (id_grant_stalled[a.id] && env.now - id_grant_time[a.id] <= QUICK_WINDOW) env.cnt_id_reuse++;
     // An acquire may follow a release that is valid on C but not yet taken
     if (line_state[a.line] == LS_OWNED) begin
       if (!(c_valid_i && c_i.line == a.line && c_i.kind != HC_RACK_NOTHELD))
@@ -255,12 +272,22 @@ module fl_home_model
       c_valid_q <= 1'b0;
       a_ready_q <= 1'b0;
       c_ready_q <= 1'b0;
-      for (int i = 0; i < NUM_TRK; i++) acquires[i].valid = 1'b0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        acquires[i].valid = 1'b0;
+        id_grant_stalled[i] = 1'b0;
+        id_grant_time[i] = 0;
+      end
       foreach (line_state[l]) line_state[l] = LS_NONE;
+      env.owned_lines.delete();
+      line_grant_stalled.delete();
+      d_age = 0;
+      d_stalled = 1'b0;
       recalls.delete();
       b_queue.delete();
       since_reset = 0;
     end else begin
+      automatic bit e_ready;
+      automatic bit d_next;
       since_reset++;
 
       // Stable payload while waiting
@@ -315,6 +342,8 @@ module fl_home_model
         if (!e_valid_i || e_i.id != d_o.id)
           env.error($sformatf("grant id %0d accepted without its E in the same cycle", d_o.id));
         acquires[d_o.id].valid = 1'b0;
+        id_grant_time[d_o.id] = env.now;
+        id_grant_stalled[d_o.id] = d_stalled;
         if (d_o.err) begin
           line_state[line] = LS_NONE;
           env.cnt_grant_error++;
@@ -326,6 +355,9 @@ module fl_home_model
           env.cnt_grant++;
           line_state[line] = LS_OWNED;
           line_epoch[line] = env.epoch_count;
+          env.owned_lines[line] = 1'b1;
+          line_grant_time[line] = env.now;
+          line_grant_stalled[line] = d_stalled;
           env.model.note_grant(env.epoch_count, line, d_o.data, d_o.poison, env.now);
           if (env.recall_after_grant_pct > 0 &&
               $urandom_range(0, 99) < env.recall_after_grant_pct)
@@ -381,19 +413,34 @@ module fl_home_model
       end
 
       // Next cycle
+      if (d_valid_o && !e_ready_o) begin
+        env.cnt_e_stall++;
+        d_stalled = 1'b1;
+      end
       a_ready_o <= $urandom_range(0, 99) < env.home_a_ready_pct;
       c_ready_o <= $urandom_range(0, 99) < env.home_c_ready_pct;
-      e_ready_o <= $urandom_range(0, 99) < env.home_e_ready_pct;
+      e_ready = $urandom_range(0, 99) < env.home_e_ready_pct;
 
       if (!d_valid_o || d_ready_i) begin
         automatic int id = pick_grant();
         d_valid_o <= 1'b0;
+        d_next = 1'b0;
         if (id >= 0) begin
           acquires[id].presented = 1'b1;
           d_valid_o <= 1'b1;
           d_o <= make_grant(id);
+          d_next = 1'b1;
+          d_age = 0;
+          d_stalled = 1'b0;
         end
+      end else begin
+        d_next = 1'b1;
+        d_age++;
       end
+
+      // E stays low for the first cycles of each grant when asked to
+      if (env.e_stall_cycles > 0 && d_next && d_age < env.e_stall_cycles) e_ready = 1'b0;
+      e_ready_o <= e_ready;
 
       if (!b_valid_o || b_ready_i) begin
         b_valid_o <= 1'b0;

@@ -78,6 +78,10 @@ package fl_tb_pkg;
     line_addr_t notice_request[$];
     line_data_t mem_data[line_addr_t];
     line_poison_t mem_poison[line_addr_t];
+    int unsigned e_stall_cycles = 0;
+    bit owned_lines[line_addr_t];
+    home_c_t c_log[$];
+    longint c_log_time[$];
 
     // Link credits the fabric holds
     int unsigned req_credits = 0;
@@ -102,6 +106,11 @@ package fl_tb_pkg;
     int unsigned home_owned = 0;
     int unsigned home_busy = 0;
     longint recall_worst = 0;
+
+    // Grant ack cover counts
+    int unsigned cnt_e_stall = 0;
+    int unsigned cnt_quick_release = 0;
+    int unsigned cnt_id_reuse = 0;
 
     function new();
       model = new();

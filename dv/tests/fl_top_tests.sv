@@ -890,12 +890,20 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Epochs that ended without a commit are legal only for a head held by its stream
+    function void report_empty_epochs();
+      int unsigned empty = 0;
+      foreach (env.model.epochs[k]) if (env.model.epochs[k].ops.size() == 0) empty++;
+      $display("fl_tb: %0d of %0d epochs released without a commit", empty, env.model.epochs.size());
+    endfunction
+
     task test_r2_1_recall_after_grant();
       start_test();
       env.recall_after_grant_pct = 100;
       random_traffic(400, 2, 8, 900, 30, 0, 10, 10);
       wait_idle(100000);
       $display("fl_tb: %0d acquires for 400 requests", env.cnt_acquire);
+      report_empty_epochs();
       finish_test();
     endtask
 
@@ -1320,6 +1328,362 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Protocol model counterexamples
+
+    // Lines the testbench used, least recently used first
+    line_addr_t use_order[$];
+
+    function void note_use(line_addr_t line);
+      foreach (use_order[i])
+        if (use_order[i] == line) begin
+          use_order.delete(i);
+          break;
+        end
+      use_order.push_back(line);
+    endfunction
+
+    function bit oldest_owned(output line_addr_t line);
+      foreach (use_order[i])
+        if (env.owned_lines.exists(use_order[i])) begin
+          line = use_order[i];
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    task wait_home_quiet(longint limit = 5000);
+      longint start = env.now;
+      while (env.home_busy != 0 && env.now - start < limit) @(posedge vif.clk);
+      if (env.home_busy != 0)
+        env.error($sformatf("home still has %0d transactions open after %0d cycles", env.home_busy,
+                            limit));
+    endtask
+
+    task wait_sent(fl_req r, output longint t);
+      longint start = env.now;
+      while (!r.sent && !r.done && env.now - start < 2000) @(posedge vif.clk);
+      t = r.t_sent;
+    endtask
+
+    task wait_until(longint t);
+      while (env.now < t) @(posedge vif.clk);
+    endtask
+
+    // The home model counts the recall as open only from the edge after it takes the request
+    task recall_line(line_addr_t line);
+      env.recall_request[line] = 1'b1;
+      while (env.recall_request.exists(line)) @(posedge vif.clk);
+      cycles(2);
+    endtask
+
+    // Grants whose E is held back, each followed at once by a release of the line
+    task test_m1_release_after_ack();
+      start_test();
+      env.e_stall_cycles = 3;
+      env.home_e_ready_pct = 70;
+      env.recall_after_grant_pct = 40;
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int i = 0; i < 400; i++)
+        void'(submit(make_scalar(1 + i % 3, OP_ADD, 1'(i % 2), SZ_8,
+                                 {line_at(2600 + (i * 5) % 48), 6'(8 * (i % 8))}, 128'(i + 1))));
+      wait_idle();
+      $display("fl_tb: %0d cycles of D waiting for E, %0d releases soon after a delayed ack",
+               env.cnt_e_stall, env.cnt_quick_release);
+      if (env.cnt_e_stall == 0) env.error("cover: no grant waited for E ready");
+      if (env.cnt_quick_release < 10)
+        env.error($sformatf("cover: only %0d releases soon after a grant with a delayed ack",
+                            env.cnt_quick_release));
+      finish_test();
+    endtask
+
+    // One free tracker, so every acquire reuses the id of the grant just before it
+    task test_m2_ack_reuse();
+      fl_req pinned[$];
+      start_test();
+      env.e_stall_cycles = 4;
+      env.home_latency_min = 20;
+      env.home_latency_max = 30;
+      for (int i = 0; i < NUM_TRK - 1; i++) begin
+        env.hold_line[line_at(3000 + i)] = 1'b1;
+        pinned.push_back(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line_at(3000 + i), 6'd0},
+                                            128'h1)));
+      end
+      while (env.requester(1).pending.size() > 0) @(posedge vif.clk);
+      cycles(40);
+      env.requester(2).window = 1;
+      for (int i = 0; i < 60; i++)
+        void'(submit(make_scalar(2, OP_XOR, 1'(i % 2), SZ_4, {line_at(3100 + i % 40), 6'(4 * (i % 16))},
+                                 128'(i * 7 + 1))));
+      while (env.requester(2).pending.size() > 0 || env.requester(2).outstanding > 0)
+        @(posedge vif.clk);
+      $display("fl_tb: %0d acquire ids reused soon after a grant with a delayed ack, %0d retries",
+               env.cnt_id_reuse, env.cnt_retry);
+      if (env.cnt_id_reuse < 20)
+        env.error($sformatf("cover: only %0d acquire ids reused after a delayed ack",
+                            env.cnt_id_reuse));
+      release_holds();
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Unordered heads only, so every epoch must commit its first request before the recall
+    task test_m3_recall_each_grant();
+      int unsigned empty = 0;
+      start_test();
+      env.recall_after_grant_pct = 100;
+      random_traffic(300, 2, 8, 3300, 0, 0, 10, 10);
+      wait_idle(100000);
+      foreach (env.model.epochs[k])
+        if (env.model.epochs[k].ops.size() == 0) begin
+          if (empty++ < 4)
+            $display("fl_tb: epoch %0d of line 0x%0h granted at %0d ended without a commit",
+                     env.model.epochs[k].epoch, env.model.epochs[k].line,
+                     env.model.epochs[k].t_grant);
+        end
+      $display("fl_tb: %0d acquires for 300 requests, %0d epochs without a commit", env.cnt_acquire,
+               empty);
+      if (empty != 0)
+        env.error($sformatf("%0d grants to an unordered head were recalled before it issued", empty));
+      finish_test();
+    endtask
+
+    // Ordered r1 arrives with a credit granted to its retried predecessor and a free
+    // unreserved tracker, so only the unsent count can retry it
+    task test_m4_ordered_free_tracker();
+      fl_req pinned[$];
+      fl_req first;
+      fl_req second;
+      fl_requester q;
+      longint waited;
+      start_test();
+      write_reg(REG_CTRL, 200);
+      pin_trackers(1, 1'b0, pinned, 3400);
+      q = env.requester(2);
+      q.hold_resend = 1'b1;
+      first = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(3500), 6'd0}, 128'h1, '0, 1'b1));
+      while (first.retries == 0 && !first.done && env.now < max_cycles) @(posedge vif.clk);
+      if (first.done) env.error("ordered request accepted with every tracker pinned");
+
+      // Two trackers free, one of them reserved for the granted credit
+      env.hold_line[line_at(3400)] = 1'b0;
+      while (q.grants == 0 && env.now < max_cycles) @(posedge vif.clk);
+      env.hold_line[line_at(3401)] = 1'b0;
+      while (!pinned[1].done && env.now < max_cycles) @(posedge vif.clk);
+      cycles(20);
+      second = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(3501), 6'd0}, 128'h2, '0, 1'b1));
+      while (!second.done && second.retries == 0 && env.now < max_cycles) @(posedge vif.clk);
+      if (second.done) begin
+        env.error("ordered request accepted while its retried predecessor was not resent");
+      end else begin
+        waited = second.t_retry - second.t_sent;
+        $display("fl_tb: ordered request retried %0d cycles after it arrived", waited);
+        if (waited >= 100)
+          env.error($sformatf("ordered request retried only after %0d cycles, not at once", waited));
+      end
+      q.hold_resend = 1'b0;
+      release_holds();
+      wait_idle();
+      if (first.done && second.done && second.t_done < first.t_done)
+        env.error("ordered stream reordered across a retry");
+      finish_test();
+    endtask
+
+    // Recall of the line being evicted, swept over every cycle from the request that
+    // forces the eviction, with C ready high and then held low
+    task test_m5_recall_sweep();
+      int unsigned next = 0;
+      int unsigned outcomes[2][4];
+      fl_req r;
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+
+      // Fill the buffer until a new line forces an eviction
+      while (env.cnt_evict == 0 && next < 80) begin
+        line_addr_t line = line_at(3600 + next);
+        r = submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'(next + 1)));
+        wait_done(r);
+        note_use(line);
+        next++;
+      end
+      wait_idle();
+      wait_home_quiet();
+      if (env.cnt_evict == 0) env.error("no eviction after 80 lines");
+
+      for (int mode = 0; mode < 2; mode++)
+        for (int offset = 0; offset <= 40; offset++) begin
+          line_addr_t fresh = line_at(3600 + next);
+          line_addr_t victim;
+          int unsigned first = env.c_log.size();
+          bit evicted = 1'b0;
+          bit not_held = 1'b0;
+          bit acked = 1'b0;
+          longint start;
+          next++;
+          if (!oldest_owned(victim)) begin
+            env.error("no owned line left to recall");
+            break;
+          end
+          r = submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {fresh, 6'd0}, 128'(next)));
+          if (mode == 1) env.home_c_ready_pct = 0;
+          wait_sent(r, start);
+          wait_until(start + offset);
+          recall_line(victim);
+          if (mode == 1) begin
+            cycles(10);
+            env.home_c_ready_pct = 100;
+          end
+          wait_done(r);
+          wait_idle();
+          wait_home_quiet();
+          cycles(4);
+          note_use(fresh);
+
+          // What the home saw of the victim
+          for (int i = first; i < env.c_log.size(); i++) begin
+            if (env.c_log[i].line != victim) continue;
+            unique case (env.c_log[i].kind)
+              HC_WB_DIRTY, HC_EVICT_CLEAN: evicted = 1'b1;
+              HC_RACK_NOTHELD: begin
+                not_held = 1'b1;
+                if (!evicted) env.error($sformatf("RACK_NOTHELD of line 0x%0h before its eviction", victim));
+              end
+              default: acked = 1'b1;
+            endcase
+          end
+          if (evicted && not_held) outcomes[mode][0]++;
+          else if (acked && !evicted) outcomes[mode][1]++;
+          else if (evicted) outcomes[mode][2]++;
+          else outcomes[mode][3]++;
+        end
+      env.home_c_ready_pct = 100;
+
+      $display("fl_tb: C ready high: %0d writeback then not-held, %0d recall ack only, %0d eviction before the recall, %0d other",
+               outcomes[0][0], outcomes[0][1], outcomes[0][2], outcomes[0][3]);
+      $display("fl_tb: C held low: %0d writeback then not-held, %0d recall ack only, %0d eviction before the recall, %0d other",
+               outcomes[1][0], outcomes[1][1], outcomes[1][2], outcomes[1][3]);
+      for (int mode = 0; mode < 2; mode++)
+        if (outcomes[mode][1] == 0 || outcomes[mode][0] + outcomes[mode][2] == 0)
+          env.error($sformatf("cover: the recall sweep with C %s did not cross the eviction",
+                              mode ? "held low" : "ready"));
+      if (outcomes[1][0] == 0) env.error("cover: no recall met a writeback waiting on C");
+      finish_test();
+    endtask
+
+    // RETRY bursts to one requester while RSP credits trickle back
+    task test_m6_retry_order();
+      fl_req pinned[$];
+      fl_req burst[$];
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned, 3800);
+      env.rsp_credit_pct = 15;
+      for (int i = 0; i < 24; i++) begin
+        burst.push_back(submit(make_scalar(2, OP_ADD, 1'(i % 3 == 0), SZ_8,
+                                           {line_at(3900 + i % 4), 6'(8 * (i % 8))}, 128'(i + 1), '0,
+                                           i % 4 != 3)));
+        if (i % 3 == 1)
+          void'(submit(make_scalar(3, OP_SET, 1'b1, SZ_4, {line_at(3910 + i % 2), 6'd0},
+                                   128'(1 << (i % 32)))));
+      end
+      while (env.requester(2).retry_count < burst.size() && env.now < max_cycles - 30000)
+        @(posedge vif.clk);
+      $display("fl_tb: %0d RETRY flits to rid 2, %0d to rid 3", env.requester(2).retry_count,
+               env.requester(3).retry_count);
+      if (env.requester(2).retry_count < burst.size())
+        env.error($sformatf("cover: %0d of %0d requests retried", env.requester(2).retry_count,
+                            burst.size()));
+      release_holds();
+      wait_idle();
+
+      // Ordered requests of the burst complete in stream order
+      for (int i = 1, last = 0; i < burst.size(); i++) begin
+        if (!burst[i].flit.ordered) continue;
+        if (burst[last].flit.ordered && burst[i].done && burst[last].done &&
+            burst[i].t_done < burst[last].t_done)
+          env.error($sformatf("ordered request %0d completed before request %0d", i, last));
+        last = i;
+      end
+      finish_test();
+    endtask
+
+    // Recall of a hot line swept across the issue cycles of a burst
+    task test_p6_recall_at_issue();
+      line_addr_t line = line_at(4000);
+      int unsigned split = 0;
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+      for (int round = 0; round < 2; round++)
+        for (int offset = 0; offset < 16; offset++) begin
+          fl_req burst[$];
+          epoch_t first_epoch;
+          bit two_epochs = 1'b0;
+          longint start;
+          if (!env.owned_lines.exists(line)) begin
+            wait_done(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+            wait_idle();
+          end
+          for (int i = 0; i < 8; i++)
+            burst.push_back(submit(make_scalar(1 + round * (i % 2), OP_ADD, 1'b1, SZ_8,
+                                               {line, 6'(8 * i)}, 128'(offset * 8 + i + 1), '0,
+                                               round == 1 && i % 2 == 1)));
+          wait_sent(burst[0], start);
+          wait_until(start + offset);
+          recall_line(line);
+          wait_idle();
+          wait_home_quiet();
+          first_epoch = burst[0].rsp.epoch;
+          foreach (burst[i]) if (burst[i].rsp.epoch != first_epoch) two_epochs = 1'b1;
+          if (two_epochs) split++;
+        end
+      $display("fl_tb: %0d of 32 recalls split a burst", split);
+      if (split < 4) env.error($sformatf("cover: only %0d recalls landed inside a burst", split));
+      finish_test();
+    endtask
+
+    // Release reads of eight lines while one hot line issues every cycle
+    task test_p7_release_same_bank();
+      line_addr_t hot = line_at(4100);
+      int unsigned first_log;
+      int unsigned during = 0;
+      fl_req stream[$];
+      longint stream_start;
+      longint stream_end;
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 30;
+      wait_done(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {hot, 6'd0}, 128'h1)));
+      env.requester(1).window = 40;
+      for (int i = 0; i < 1500; i++)
+        stream.push_back(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {hot, 6'(8 * (i % 8))},
+                                            128'(i))));
+      first_log = env.c_log.size();
+      for (int round = 0; round < 8; round++) begin
+        for (int y = 0; y < 8; y++)
+          void'(submit(make_scalar(2, OP_XOR, 1'b0, SZ_8, {line_at(4110 + y), 6'(8 * y)},
+                                   128'(round * 8 + y + 1))));
+        cycles(70);
+        for (int y = 0; y < 8; y++) begin
+          env.recall_request[line_at(4110 + y)] = 1'b1;
+          cycles(1 + (round + y) % 4);
+        end
+        cycles(30);
+      end
+      wait_idle();
+      stream_start = stream[0].t_sent;
+      stream_end = stream[stream.size()-1].t_done;
+      for (int i = first_log; i < env.c_log.size(); i++)
+        if (env.c_log[i].kind == HC_RACK_DATA && env.c_log[i].line != hot &&
+            env.c_log_time[i] > stream_start && env.c_log_time[i] < stream_end)
+          during++;
+      $display("fl_tb: %0d dirty recall acks while the hot line streamed (%0d to %0d)", during,
+               stream_start, stream_end);
+      if (during < 16) env.error($sformatf("cover: only %0d release reads met the hot stream", during));
+      finish_test();
+    endtask
+
     task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -1361,6 +1725,14 @@ package fl_top_tests_pkg;
         "rand_backpressure": test_rand_backpressure();
         "rand_retry_storm": test_rand_retry_storm();
         "rand_recall_storm": test_rand_recall_storm();
+        "m1_release_after_ack": test_m1_release_after_ack();
+        "m2_ack_reuse": test_m2_ack_reuse();
+        "m3_recall_each_grant": test_m3_recall_each_grant();
+        "m4_ordered_free_tracker": test_m4_ordered_free_tracker();
+        "m5_recall_sweep": test_m5_recall_sweep();
+        "m6_retry_order": test_m6_retry_order();
+        "p6_recall_at_issue": test_p6_recall_at_issue();
+        "p7_release_same_bank": test_p7_release_same_bank();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");

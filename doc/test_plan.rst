@@ -1,0 +1,423 @@
+=========
+Test Plan
+=========
+
+Flufftail-AMO is verified mainly at the top level. The testbench in
+``dv/tb`` drives every port of ``fl_amo`` from behavioural models. The fabric
+model plays any number of requesters with ordered and unordered streams,
+link credits, backpressure and resends. The home model keeps a snoop filter
+and memory, grants with latencies from 20 to 200 cycles, recalls lines on
+behalf of a core, sends home-write notices, and can inject grant errors and
+poisoned grants. An APB master reaches the registers. Every test runs in
+variant F and variant I from random initial state with assertions on. The
+bound checkers of ``rtl/chk`` are in every top-level build and in the tracker
+and line buffer testbenches.
+
+Expected values come from the transaction-level model in ``dv/model``, which
+was written from the Interface Specification. At the end of each test the
+unit is drained, every owned line is recalled, and the model replays the
+history of every line in commit order. The replay checks each status, fetch
+data and poison, the commit sequence numbers and the data released on C.
+
+Three units have testbenches of their own, because their corner cases are
+hard to reach from the ports: the tracker, the line buffer and the integer
+ALU. They share the rules of the top-level tests and run several seeds each.
+
+Checks in every test
+====================
+
+These checks run in every top-level test, whatever its stimulus. A test
+adds its own checks and cover points on top of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Checks
+   * - Fabric model
+     - REQ and DAT credits never exceed 8 and 16 and all come back at rest.
+       No flit leaves without a credit. RETRY and CREDIT flits have the
+       specified fields. RETRY flits of one requester leave in request order.
+       A credit grant goes only to a requester that was retried, and grants
+       equal RETRY flits at the end. Fetch beats follow their responses in
+       order with the right ``last`` bits.
+   * - Home model
+     - E is valid in the cycle D is accepted, with the same id, and D is never
+       taken while E ready is low. No acquire id is reused while in flight,
+       and no line is acquired twice or while owned. Every C message matches
+       the home's record of the line, so a release before its grant ack, a
+       RACK_NOTHELD ahead of the release, or a RACK_DATA for a line already
+       released is an error. Valid and payload on A and C stay stable until
+       taken. No notice is held on B. Every recall is acknowledged within
+       RECALL_BOUND cycles, less the cycles C was not ready and the other
+       recall acks that went first.
+   * - Reference model
+     - Ingress verdicts, statuses, beat counts, FP flags and ``sync_info``
+       are 0 on integer responses, ordered streams answer in stream order,
+       and the per-line replay described above.
+   * - ``fl_tb``
+     - No output is active while ``rst_ni`` is low, control outputs are never
+       X out of reset, and a watchdog ends a hung run.
+
+Coverage of the specification
+=============================
+
+Unit tests are named ``unit.<unit>:<test>``. The last column names the bound
+checkers of the units that take part in the rule, by file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Rule
+     - Tests
+     - Checkers of the units
+   * - Integer operations, scalar
+     - ``int_scalar``, ``cas_sizes``, ``unit.int_alu``: scalars, cas,
+       carry_chains, random
+     -
+   * - Integer operations, lane-wise
+     - ``int_vec``, ``retry_vec_operands``, ``unit.int_alu``: lane_ops,
+       byte_masks, pass_through
+     -
+   * - Sizes, alignment and READ
+     - ``read_sizes``, ``int_scalar``, ``err_cases``
+     - ``fl_fabric_ingress_chk.sv``
+   * - Format errors
+     - ``err_cases``, ``fp_unsupported``
+     - ``fl_fabric_ingress_chk.sv``
+   * - Poison on operands and lines
+     - ``poison_operand``, ``poison_grant``, ``unit.line_buffer``: poison
+     - ``fl_line_buffer_chk.sv``
+   * - Grant error
+     - ``grant_error``, ``err_log``, ``unit.tracker``: grant_error,
+       ``unit.line_buffer``: err_home
+     - ``fl_home_if_chk.sv``
+   * - Commit sequence numbers
+     - Every test through the replay, ``recall_mid_chain`` for many epochs
+       of one line
+     -
+   * - Same-line order and forwarding
+     - ``dr01_same_line_gaps``, ``rand_hot_lines``, ``target_hot_line``,
+       ``unit.line_buffer``: gap_sweep, gap_interleaved, mixed_slots,
+       ``unit.tracker``: hot_stream, hot_pinned
+     - ``fl_line_buffer_chk.sv``, ``fl_tracker_chk.sv``
+   * - Ordered streams
+     - ``dr03_grant_order``, ``dr08_ordered_hot``, ``m6_retry_order``,
+       ``unit.tracker``: ordered, reverse_grants
+     - ``fl_tracker_chk.sv``
+   * - Retry, hold window and credit grants
+     - ``hold_expire``, ``pinned_hot_line``, ``dr07_ordered_retry``,
+       ``m4_ordered_free_tracker``, ``r2_2_grant_two_requesters``,
+       ``r2_5_retry_no_lock``, ``rand_retry_storm``
+     - ``fl_fabric_ingress_chk.sv``
+   * - Egress order and output credits
+     - ``rand_backpressure``, ``m6_retry_order``, every test with fetches
+     - ``fl_egress_chk.sv``
+   * - Home handshake and grant ack
+     - ``m1_release_after_ack``, ``m2_ack_reuse``, every test through the
+       home model
+     - ``fl_home_if_chk.sv``
+   * - Evictions and C order
+     - ``evict_pressure``, ``dr12_recall_vs_evict``, ``m5_recall_sweep``,
+       ``recall_not_held``
+     - ``fl_home_if_chk.sv``
+   * - Recall and recall bound
+     - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
+       ``m3_recall_each_grant``, ``p6_recall_at_issue``,
+       ``p7_release_same_bank``, ``rand_recall_storm``,
+       ``unit.line_buffer``: release_interleave
+     - ``fl_home_if_chk.sv``, ``fl_line_buffer_chk.sv``
+   * - Reset
+     - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``,
+       ``unit.tracker``: reset, ``unit.line_buffer``: reset_mid
+     - All
+   * - Registers and error log
+     - ``apb_regs``, ``err_log``, ``csr_counters``
+     - ``fl_csr_chk.sv``
+   * - Variant I refusals and FEATURES
+     - ``fp_unsupported``, ``apb_regs``
+     -
+   * - Random mixes
+     - ``rand_traffic``, ``rand_home100``, ``unit.tracker``: random,
+       ``unit.line_buffer``: random
+     - All
+   * - FP operations, rounding, flags, FTZ and NaNs
+     - planned
+     -
+   * - Accumulate mode, combine order and drains
+     - planned
+     -
+   * - Barriers
+     - planned
+     -
+   * - Monitors and wakes
+     - planned
+     -
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Target
+     - Limit
+     - Test
+   * - Buffer-hit integer fetch latency
+     - 8 cycles
+     - ``target_int_latency``, ``dr08_ordered_hot`` (ordered pair)
+   * - Distinct-line rate at a 100-cycle home
+     - 0.55 per cycle
+     - ``dr06_distinct_rate``
+   * - Hot-line integer adds
+     - 0.9 per cycle
+     - ``target_hot_line``, ``dr08_ordered_hot``
+   * - FP fetch latency
+     - 12 cycles
+     - planned
+   * - Hot-line accumulate-mode FP32 adds
+     - 0.9 per cycle
+     - planned
+   * - BF16 accuracy of accumulate mode against exact sums
+     - 4 times lower median error
+     - planned
+
+Design review cases
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Case
+     - Tests
+   * - DR-1
+     - ``dr01_same_line_gaps`` covers integer and READ pairs and triples at
+       gaps 0 to 7. The FP and accumulate pairs are planned.
+   * - DR-2
+     - ``dr02_wb_slots`` for integer streams. Integer and FP ops meeting in
+       WB are planned.
+   * - DR-3
+     - ``dr03_grant_order``, ``unit.tracker``: reverse_grants
+   * - DR-4, DR-5
+     - planned
+   * - DR-6
+     - ``dr06_distinct_rate``
+   * - DR-7
+     - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``
+   * - DR-8
+     - ``dr08_ordered_hot``
+   * - DR-9, DR-10, DR-11
+     - planned
+   * - DR-12
+     - ``dr12_recall_vs_evict``, ``m5_recall_sweep``
+   * - DR-13
+     - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``
+   * - DR-14
+     - Early synthesis of the integer ALU, planned
+   * - R2-1
+     - ``r2_1_recall_after_grant``, ``m3_recall_each_grant``
+   * - R2-2
+     - ``r2_2_grant_two_requesters``, ``pinned_hot_line``
+   * - R2-3
+     - planned, because it needs an ordered FP op ahead of an integer op
+   * - R2-4
+     - planned, because it needs the monitor table
+   * - R2-5
+     - ``r2_5_retry_no_lock``, ``pinned_hot_line``
+
+Protocol model counterexamples
+==============================
+
+Each counterexample of the document Protocol models is a directed test. A
+test marked as mapped already had the same stimulus and checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 66
+
+   * - Case
+     - Test
+     - Stimulus and check
+   * - M1
+     - ``m1_release_after_ack``
+     - E ready is held low for the first 3 cycles of every grant, 48 lines
+       rotate through the 32 slots and 40% of grants are recalled at once.
+       The home model checks that no C message of a line comes before its
+       grant ack.
+   * - M2
+     - ``m2_ack_reuse``
+     - 63 trackers are pinned on held lines, so each new request takes the
+       one free tracker and its acquire reuses the id of the grant just
+       before. E is held low for 4 cycles of every grant. The home model
+       checks that no id is reused while its acquire is open.
+   * - M3
+     - ``r2_1_recall_after_grant``, ``m3_recall_each_grant``
+     - The home recalls every line in the cycle after its grant ack.
+       ``r2_1_recall_after_grant`` mixes ordered and unordered requests and
+       checks that all 400 finish within the recall bound, so a starved
+       atomic fails it. It cannot fail on an epoch without a commit, because
+       a head held by its ordered stream may lose the line, and more than a
+       third of its epochs end that way. ``m3_recall_each_grant`` sends
+       unordered requests only and fails on any epoch that ends without a
+       commit.
+   * - M4
+     - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``
+     - ``dr07_ordered_retry`` frees one tracker, so its second RETRY also
+       follows from the hold window. ``m4_ordered_free_tracker`` frees two,
+       one reserved for the granted credit, sets a hold window of 200 cycles
+       and requires the RETRY within 100 cycles, which only the count of
+       unsent retried requests explains.
+   * - M5
+     - ``m5_recall_sweep``, ``dr12_recall_vs_evict``
+     - With the buffer full, each new line forces an eviction of the least
+       recently used line, and that line is recalled 0 to 40 cycles after the
+       new request, once with C ready and once with C held low from the new
+       request until 10 cycles after the recall. Each trial is sorted into
+       writeback then RACK_NOTHELD, a single recall ack, or eviction before
+       the recall.
+   * - M6
+     - ``m6_retry_order``
+     - Every tracker is pinned and RSP credits come back 15% of cycles.
+       A requester sends 24 requests, 18 of them ordered, and all are
+       retried. The fabric model checks the order of the RETRY flits and
+       the test checks the order of the ordered completions.
+   * - M7
+     - ``r2_2_grant_two_requesters``, mapped
+     - Two requesters are retried while the pinning requester's 64
+       completions stream out. Every requester must end with as many grants
+       as RETRY flits, so a grant on the wrong requester's flit fails.
+   * - P1, P2
+     - ``dr01_same_line_gaps``, mapped
+     - Integer pairs and triples on one line at gaps 0 to 7 cycles, checked
+       by the replay.
+   * - P3, P4, P5
+     - planned
+     - Need the FP datapath.
+   * - P6
+     - ``p6_recall_at_issue``
+     - A burst of 8 fetch adds to one line, with the recall moved 0 to 15
+       cycles from the first header, unordered and then with an ordered
+       requester. The replay checks that RACK_DATA holds every op committed
+       in the epoch.
+   * - P7
+     - ``p7_release_same_bank``
+     - One line streams 1,500 adds while eight other lines are reacquired
+       and recalled eight times, so their release reads meet the stream in
+       both banks.
+
+Cover points
+============
+
+A test whose cover point is missed fails, so a passing run shows the case
+was reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Cover point
+     - Minimum
+   * - ``m1_release_after_ack``
+     - Cycles with D valid and E ready low, and releases within 60 cycles of
+       a grant whose E was delayed
+     - 1 and 10
+   * - ``m2_ack_reuse``
+     - Acquires that reuse an id within 60 cycles of its delayed grant
+     - 20
+   * - ``m3_recall_each_grant``
+     - Epochs without a commit (a failure, not a minimum)
+     - 0
+   * - ``m4_ordered_free_tracker``
+     - RETRY of the second ordered request before the hold window ends
+     - 1
+   * - ``m5_recall_sweep``
+     - For each C mode, a single recall ack and an eviction crossing the
+       recall. With C held low, a writeback followed by RACK_NOTHELD.
+     - 1 each
+   * - ``m6_retry_order``
+     - Requests of the burst retried
+     - 24
+   * - ``p6_recall_at_issue``
+     - Recalls that split a burst across two epochs
+     - 4
+   * - ``p7_release_same_bank``
+     - Dirty recall acks while the hot line streams
+     - 16
+   * - ``recall_mid_chain``
+     - Epochs of the hot line
+     - 3
+   * - ``hold_expire``
+     - RETRY after the hold window, for the reset window and for 16
+     - 1 each
+   * - ``pinned_hot_line``, ``r2_2_grant_two_requesters``,
+       ``r2_5_retry_no_lock``, ``dr07_ordered_retry``
+     - Requests retried
+     - 1
+   * - ``evict_pressure``, ``dr12_recall_vs_evict``
+     - Evictions, and recalls next to them
+     - 1
+
+Coverage of lines and branches, the cover points of a coverage build and
+formal proofs are planned.
+
+Limits of the current tests
+===========================
+
+The tests see only the ports, so some cases are reached without being
+identified. ``m5_recall_sweep`` cannot tell a queued eviction turned into
+the recall ack from a recall that came before the eviction started, because
+both give one RACK_DATA. ``p7_release_same_bank`` does not know which bank a
+line sits in and relies on eight lines covering both. ``m2_ack_reuse``
+depends on 63 pinned trackers leaving exactly one free.
+
+What was run
+============
+
+The top-level binaries were built with
+``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
+their Makefile targets, and the whole list was run with
+``python3 dv/run_tests.py``. Each run uses ``+verilator+rand+reset+2
++verilator+seed+1`` and the seed of its line in ``dv/tests/top_tests.txt``
+or in the unit's ``seeds.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Runs
+     - Passed
+     - Failed
+   * - Unit tests, 3 testbenches and 8 seeds
+     - 71
+     - 0
+   * - Top-level tests, 59 lines in both variants
+     - 118
+     - 0
+
+.. list-table:: Measured targets
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Limit
+     - Measured
+   * - ``int_fetch_latency``
+     - 8
+     - 7 cycles
+   * - ``ordered_pair_fetch_latency``
+     - 8
+     - 7 cycles
+   * - ``distinct_lines_rate``
+     - 0.55
+     - 0.579
+   * - ``hot_line_unordered_rate``
+     - 0.9
+     - 0.997
+   * - ``hot_line_ordered_rate``
+     - 0.9
+     - 0.997
