@@ -36,9 +36,10 @@ test or run that covers it. Tests marked planned do not exist yet.
        is lost.
      - High
      - IS reserves a WB cycle per op and holds an op whose cycle is taken
-     - ``dr02_wb_slots`` for integer streams. FP and integer ops meeting in
-       WB and a checker assertion of one WB per cycle, planned. Pipeline
-       model counterexample P4, planned.
+     - ``dr02_wb_slots`` for integer streams, and the line buffer checker's
+       ``a_issue_wb_slot_free`` (no issue into a taken WB cycle). FP and
+       integer ops meeting in WB, planned. Pipeline model counterexample P4,
+       planned.
    * - DR-3
      - Holding D until the first op issues deadlocks. Ordered O1 to line Y
        and O2 to line X, the grant of X arrives first and waits for O2, O2
