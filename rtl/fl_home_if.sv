@@ -70,7 +70,7 @@ module fl_home_if
   localparam int unsigned FIRST_OP_WAIT = 8;
   localparam int unsigned WAIT_W = $clog2(FIRST_OP_WAIT + 1);
 
-  // Entries of the C queue, counted from the read to the home handshake
+  // Entries of the C queue, counted from the pick to the home handshake
   localparam int unsigned C_DEPTH = 4;
   localparam int unsigned C_CNT_W = $clog2(C_DEPTH + 1);
   localparam int unsigned NOTHELD_DEPTH = 4;
@@ -406,7 +406,10 @@ module fl_home_if
   logic select_dirty;
   logic c_credit;
   logic [C_CNT_W-1:0] c_count;
+  logic select_room;
+  logic select_advance;
   c_stage_t select_head;
+  c_stage_t c_select_q;
   c_stage_t c_stage1_q;
   c_stage_t c_stage2_q;
   c_entry_t c_push_entry;
@@ -474,12 +477,15 @@ module fl_home_if
   assign select_from_slot = !(rack_due && rack_head.notheld);
   assign select_slot = rack_due ? rack_head.slot : evict_pick;
   assign select_dirty = select_from_slot && lb_hif_slot_dirty_i[select_slot];
-  assign c_credit = (C_CNT_W'(c_stage1_q.valid) + C_CNT_W'(c_stage2_q.valid) + c_count) <
-      C_CNT_W'(C_DEPTH);
 
-  assign hif_lb_rd_valid_o = select_valid && c_credit && select_dirty;
-  assign hif_lb_rd_slot_o = select_slot;
-  assign select_fire = select_valid && c_credit && (!select_dirty || lb_hif_rd_ready_i);
+  // An entry popped on C in this cycle frees its credit at once. Without it
+  // the pick register would cost a fifth entry to keep one ack per cycle.
+  assign c_credit = (C_CNT_W'(c_select_q.valid) + C_CNT_W'(c_stage1_q.valid) +
+      C_CNT_W'(c_stage2_q.valid) + c_count - C_CNT_W'(c_pop)) < C_CNT_W'(C_DEPTH);
+
+  assign select_advance = c_select_q.valid && (!c_select_q.with_data || lb_hif_rd_ready_i);
+  assign select_room = !c_select_q.valid || select_advance;
+  assign select_fire = select_valid && c_credit && select_room;
   assign notheld_pop = select_fire && !select_from_slot;
 
   always_comb begin
@@ -490,6 +496,21 @@ module fl_home_if
     select_head.line = select_from_slot ? slot_line_q[select_slot] : notheld_line;
   end
 
+  // We register the pick and send the release read from that register to
+  // keep the line buffer's bank block and RAM address off this logic. A
+  // picked slot is in DRAIN with busy clear, and nothing can issue to a
+  // stopped slot, which keeps busy clear until the read is presented.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_select_q <= '0;
+    end else if (select_room) begin
+      c_select_q <= select_head;
+    end
+  end
+
+  assign hif_lb_rd_valid_o = c_select_q.valid && c_select_q.with_data;
+  assign hif_lb_rd_slot_o  = c_select_q.slot;
+
   // Two stages cover the line buffer read latency, so every message keeps
   // its place in the queue whether or not it carries data.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,7 +518,8 @@ module fl_home_if
       c_stage1_q <= '0;
       c_stage2_q <= '0;
     end else begin
-      c_stage1_q <= select_head;
+      c_stage1_q <= c_select_q;
+      c_stage1_q.valid <= select_advance;
       c_stage2_q <= c_stage1_q;
     end
   end

@@ -393,6 +393,11 @@ module fl_home_if_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hif_lb_rd_valid_o |-> held_q[hif_lb_rd_slot_o] && !lb_hif_slot_busy_i[hif_lb_rd_slot_o] &&
     !hif_trk_slot_owned_o[hif_lb_rd_slot_o]);
+  a_read_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_lb_rd_valid_o && !lb_hif_rd_ready_i |=> hif_lb_rd_valid_o && $stable(
+      hif_lb_rd_slot_o
+  ));
   a_read_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 lb_hif_rd_data_valid_i &&
