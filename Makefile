@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab mutants model clean
 
 all: lint test elab
 
@@ -59,6 +59,11 @@ elab:
 	  hierarchy -top fl_amo; proc; flatten; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: clean"
+
+# Planted faults of the units whose tests pass, each run against its test
+MUTANT_JOBS ?= 4
+mutants:
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 # Murphi models of the home protocol and the execute pipeline (outside CI)
 model:

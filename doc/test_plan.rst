@@ -113,7 +113,8 @@ checkers of the units that take part in the rule, by file.
        ``r2_5_retry_no_lock``, ``rand_retry_storm``
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
-     - ``rand_backpressure``, ``m6_retry_order``, every test with fetches
+     - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
+       every test with fetches
      - ``fl_egress_chk.sv``
    * - Home handshake and grant ack
      - ``m1_release_after_ack``, ``m2_ack_reuse``, every test through the
@@ -121,7 +122,8 @@ checkers of the units that take part in the rule, by file.
      - ``fl_home_if_chk.sv``
    * - Evictions and C order
      - ``evict_pressure``, ``dr12_recall_vs_evict``, ``m5_recall_sweep``,
-       ``recall_not_held``
+       ``recall_not_held``, ``grant_during_hot_bank`` (grants keep landing
+       while a hot line writes one bank every cycle)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,

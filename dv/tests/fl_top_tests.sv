@@ -1304,6 +1304,45 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // RSP credits come back at once and DAT out credits trickle, so entries
+    // whose RSP flit has left keep their data while new responses fill
+    task test_rand_dato_starved();
+      start_test();
+      random_traffic(1200, 4, 24, 3600, 30, 3);
+      random_knobs();
+      env.rsp_credit_pct = 100;
+      env.dato_credit_pct = 2;
+      wait_idle(350000);
+      finish_test();
+    endtask
+
+    // A hot line writes its bank every cycle while a second requester walks
+    // distinct lines, so grants keep arriving while one bank's write port is
+    // taken. Accepting D must not wait for the hot stream to end.
+    task test_grant_during_hot_bank();
+      line_addr_t hot = line_at(140);
+      fl_req walk[$];
+      longint worst = 0;
+      start_test();
+      env.home_fixed_latency = 1'b1;
+      // Older lines in both banks, so evictions free slots in the hot bank too
+      for (int i = 0; i < 31; i++)
+        void'(submit(make_scalar(6, OP_ADD, 1'b0, SZ_8, {line_at(3000 + i), 6'd0}, 128'h1)));
+      void'(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {hot, 6'd0}, 128'h1)));
+      wait_idle();
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 8;
+      env.requester(5).window = 4;
+      for (int i = 0; i < 4000; i++)
+        void'(submit(make_scalar(1 + i % 4, OP_ADD, 1'b0, SZ_8, {hot, 6'(8 * (i % 8))}, 128'(i))));
+      for (int i = 0; i < 160; i++)
+        walk.push_back(submit(make_scalar(5, OP_ADD, 1'b1, SZ_8, {line_at(2000 + i), 6'd0}, 128'h3)));
+      wait_idle();
+      foreach (walk[i]) if (walk[i].t_done - walk[i].t_sent > worst) worst = walk[i].t_done - walk[i].t_sent;
+      $display("fl_tb: worst distinct-line latency %0d cycles beside a hot line", worst);
+      if (worst > 1500) env.error($sformatf("a distinct-line atomic took %0d cycles beside a hot line", worst));
+      finish_test();
+    endtask
+
     // Sixteen requesters against a short hold window and a slow home
     task test_rand_retry_storm();
       start_test();
@@ -1723,6 +1762,8 @@ package fl_top_tests_pkg;
         "rand_reset": test_rand_reset();
         "rand_hot_lines": test_rand_hot_lines();
         "rand_backpressure": test_rand_backpressure();
+        "rand_dato_starved": test_rand_dato_starved();
+        "grant_during_hot_bank": test_grant_during_hot_bank();
         "rand_retry_storm": test_rand_retry_storm();
         "rand_recall_storm": test_rand_recall_storm();
         "m1_release_after_ack": test_m1_release_after_ack();
