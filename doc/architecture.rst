@@ -250,35 +250,45 @@ whether the chain head can issue. If it can, the slot is marked urgent, the
 head issues with priority, and only then is issue stopped. If the head is
 held by its ordered stream, the recall goes ahead at once. Without this, a
 home that recalls each line right after granting it could keep one atomic
-waiting for ever.
+waiting for ever. A recall waits at most 8 cycles for that first issue,
+because egress can hold the head when the fabric withholds RSP credits, and
+we do not want the recall bound to depend on the fabric.
 
 Recall bound
 ------------
 
-The 32 cycles from B valid to the ack on C are budgeted like this for the
-worst case, a recall that comes just after a grant whose first operation is
-an accumulate add, with C ready and the fabric returning credits.
-
+The 32 cycles from B valid to the ack on C are budgeted like this for a
+recall that comes just after a grant, with C ready and no other recall ack
+waiting. The release read request is registered, so picking the slot, the
+read and the C register take 4 cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 12
+   :widths: 60 12 12
 
    * - Step
-     - Cycles
+     - Integer line
+     - FP line
    * - Recall registered, looked up in the slot table and C queue
      - 2
-   * - Grant-first-op issue (urgent priority, WB slot)
      - 2
-   * - Issue stopped, last FP operation from IS to WB
-     - 7
-   * - Accumulate drain, four inner and two outer passes through the FP
-       pipeline, the outer ones waiting for inner results
-     - 14
-   * - Release read and C register
-     - 3
-   * - Margin
+   * - Grant-first-op wait, at most
+     - 8
+     - 8
+   * - Issue stopped, last operation from IS to WB
      - 4
+     - 7
+   * - Release pick, read and C register
+     - 4
+     - 4
+   * - Total
+     - 18
+     - 21
+
+The testbench has seen at most 17 cycles. An accumulate line also needs its
+drain, four inner and two outer passes through the FP pipeline (about 14
+cycles), which would take an FP line to 35 cycles. That does not fit yet, so
+the first-op wait or the drain has to shrink when accumulate mode is built.
 
 Retry
 =====

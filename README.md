@@ -115,9 +115,10 @@ routing has been run.
 | STICKY and DRAIN_FLAGS read 0 | Nothing produces FP flags yet |
 | The FP latency, accumulate rate and BF16 accuracy targets are not measured | Their features are not built |
 | `make synth` does not meet the requirement's 20-minute guide (about 23 minutes) and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on about 300,000 cells |
-| Setup slack before placement is only +49 ps, on the path from the home interface's release choice to the data RAM read address, and +77 ps on the tracker's pick | Placement and wires are not yet included |
+| Setup slack before placement was only +49 ps, on the path from the home interface's release choice to the data RAM read address. That request now leaves a register, but the full design has not been synthesized again, and a synthesis of the home interface alone shows -13 ps on the path from the tracker's waiting bits to the slot-lost output | Placement and wires are not yet included, and the tracker's pick (+77 ps alone) and the home interface's stop choice form one path through both units |
 | `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | They come after every unit runs at the top level |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
+| With accumulate mode, a recall just after a grant would need about 35 cycles against the specification's bound of 32 | The 8-cycle first-op wait and the accumulate drain together exceed the budget, so one of them must shrink when accumulate mode is built |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | The planted-fault table holds 20 of its 30 rows | The FP datapath, accumulate manager, barrier and monitor shares are drawn when their tests first pass |
