@@ -98,8 +98,10 @@ variants.
 | BF16 accumulate accuracy against direct atomics | 4 times lower median error | not measured, no accumulate mode yet |
 
 Synthesis (`make synth`, ORFS on ASAP7 with the area script of ABC, before
-placement, ideal clocks) gives about 304,000 cells, 34 register-file macros
-and +49 ps of setup slack at the slow corner for the 2.5 ns clock. The one-cycle
+placement, ideal clocks) gave about 304,000 cells, 34 register-file macros
+and +49 ps of setup slack at the slow corner for the 2.5 ns clock. That run
+came before the home interface's release read was registered and has not
+been repeated. The one-cycle
 EX stage (forwarding mux and integer ALU) has +1,111 ps in a synthesis of the
 line buffer alone (`make synth SYN_DESIGN=fl_line_buffer`). No placement or
 routing has been run.
