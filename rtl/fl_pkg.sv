@@ -183,6 +183,19 @@ package fl_pkg;
     logic [3:0]  reserved;
   } bar_info_t;
 
+  // Request arg of barrier INIT and ARRIVE
+  typedef struct packed {
+    logic [12:0]      timeout;
+    logic [10:0]      participants;
+    logic [BAR_W-1:0] barrier;
+  } bar_init_arg_t;
+
+  typedef struct packed {
+    logic [7:0]       reserved;
+    logic [15:0]      generation;
+    logic [BAR_W-1:0] barrier;
+  } bar_arrive_arg_t;
+
   // Fabric RSP flit
   typedef struct packed {
     rsp_kind_e  kind;
@@ -405,6 +418,12 @@ package fl_pkg;
       default: beats = flit.vec ? 2'd2 : 2'd1;
     endcase
     return beats;
+  endfunction
+
+  // Monitor set of a line: the 8-bit groups of the line address folded by XOR
+  function automatic logic [7:0] monitor_set(line_addr_t line);
+    return line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^
+           {6'b0, line[41:40]};
   endfunction
 
   function automatic logic is_fp_op(opcode_e opcode);
