@@ -29,10 +29,12 @@ lint:
 
 # Simulation builds
 $(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f \
 	  --top-module fl_tb --Mdir $(BUILD)/top_f -o Vfl_tb
 
 $(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
 
@@ -41,6 +43,7 @@ UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
 
 define unit_rule
 $(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
+	mkdir -p $$(@D)
 	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
 	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb
 endef
@@ -52,6 +55,7 @@ test: $(UNIT_BINS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:
+	mkdir -p $(BUILD)
 	$(YOSYS) -q -l $(BUILD)/elab_f.log -p "read_slang -f $(RTL_F) --top fl_amo; \
 	  hierarchy -top fl_amo; proc; flatten; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
