@@ -86,6 +86,26 @@ module fl_home_model
 
   localparam longint QUICK_WINDOW = 60;
 
+  // LLC: recently acquired lines hit in the lower quarter of the latency
+  // range, others come from memory in the upper half
+  localparam int unsigned LLC_LINES = 256;
+  bit llc_set[line_addr_t];
+  line_addr_t llc_order[$];
+
+  function automatic int unsigned llc_latency(line_addr_t line);
+    int unsigned span = env.home_latency_max - env.home_latency_min;
+    int unsigned latency;
+    if (llc_set.exists(line)) begin
+      latency = $urandom_range(env.home_latency_min, env.home_latency_min + span / 4);
+    end else begin
+      latency = $urandom_range(env.home_latency_min + span / 2, env.home_latency_max);
+      llc_set[line] = 1'b1;
+      llc_order.push_back(line);
+      if (llc_order.size() > LLC_LINES) llc_set.delete(llc_order.pop_front());
+    end
+    return latency;
+  endfunction
+
   function automatic void touch(line_addr_t line);
     if (!env.mem_data.exists(line)) begin
       line_data_t d;
@@ -203,7 +223,7 @@ module fl_home_model
       env.error($sformatf("second acquire for line 0x%0h in flight", a.line));
     if (env.latency_of_line.exists(a.line)) latency = env.latency_of_line[a.line];
     else if (env.home_fixed_latency) latency = 100;
-    else latency = $urandom_range(env.home_latency_min, env.home_latency_max);
+    else latency = llc_latency(a.line);
     acquires[a.id].valid = 1'b1;
     acquires[a.id].presented = 1'b0;
     acquires[a.id].line = a.line;
