@@ -51,7 +51,10 @@ adds its own checks and cover points on top of them.
        released is an error. Valid and payload on A and C stay stable until
        taken. No notice is held on B. Every recall is acknowledged within
        RECALL_BOUND cycles, less the cycles C was not ready and the other
-       recall acks that went first.
+       recall acks that went first. Grant latency is drawn from 20 to 200
+       cycles by default: a line among the 256 most recently acquired hits in
+       the LLC (lowest quarter of the range), others come from memory (upper
+       half). Some tests use a fixed 100 cycles.
    * - Reference model
      - Ingress verdicts, statuses, beat counts, FP flags and ``sync_info``
        are 0 on integer responses, ordered streams answer in stream order,
