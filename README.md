@@ -123,5 +123,6 @@ routing has been run.
 | With accumulate mode, a recall just after a grant would need about 35 cycles against the specification's bound of 32 | The 8-cycle first-op wait and the accumulate drain together exceed the budget, so one of them must shrink when accumulate mode is built |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
+| Pipeline-model counterexamples P3 to P5 and the second-review cases on FP ordering and monitor set clears have no test yet | They need the FP datapath or the monitor unit |
 | The planted-fault table holds 20 of its 30 rows | The FP datapath, accumulate manager, barrier and monitor shares are drawn when their tests first pass |
 | The message model lets the other agent work on one line only, and the pipeline model has no byte masks, READ or error ops | Larger models ran past five minutes |
