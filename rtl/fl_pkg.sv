@@ -341,6 +341,19 @@ package fl_pkg;
     line_poison_t poison;
   } pipe_rsp_t;
 
+  // Control of one pass through the FP lanes. Inputs are in fmt. With
+  // narrow set the sum is rounded once to narrow_fmt (FP64 to FP32, FP32 to
+  // FP16 or BF16), which the outer add of an accumulate combine needs.
+  typedef struct packed {
+    opcode_e     opcode;
+    fp_fmt_e     fmt;
+    logic        narrow;
+    fp_fmt_e     narrow_fmt;
+    round_mode_e rm;
+    logic        ftz_in;
+    logic        ftz_out;
+  } fp_ctrl_t;
+
   // Wake from the barrier or monitor unit to egress
   typedef struct packed {
     wake_kind_e         kind;

@@ -3,6 +3,8 @@ module fl_tb;
   import fl_pkg::*;
   import fl_tb_pkg::*;
   import fl_top_tests_pkg::*;
+  import fl_fp_tests_pkg::*;
+  import fl_sync_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -208,7 +210,19 @@ module fl_tb;
     env.trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("fl_tb: test %s seed %0d variant %s", test_name, seed, HAS_FP ? "F" : "I");
-    tests = new(tbif, HAS_FP, test_name, max_cycles);
+    // FP and accumulate tests, and barrier and monitor tests, live in their own classes
+    if (test_name.substr(0, 2) == "fp_" || test_name.substr(0, 3) == "acc_") begin
+      fl_fp_tests fp_tests;
+      fp_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = fp_tests;
+    end else if (test_name.substr(0, 3) == "bar_" || test_name.substr(0, 3) == "mon_" ||
+                 test_name.substr(0, 4) == "sync_") begin
+      fl_sync_tests sync_tests;
+      sync_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = sync_tests;
+    end else begin
+      tests = new(tbif, HAS_FP, test_name, max_cycles);
+    end
     tests.run_test(test_name);
   end
 

@@ -1723,7 +1723,7 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
-    task run_test(string name);
+    virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
         "int_vec": test_int_vec();
