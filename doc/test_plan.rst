@@ -387,7 +387,7 @@ The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
 their Makefile targets, and the whole list was run with
 ``python3 dv/run_tests.py``. Each run uses ``+verilator+rand+reset+2
-+verilator+seed+1`` and the seed of its line in ``dv/tests/top_tests.txt``
++verilator+seed+1`` and the seed of its line in the test lists ``dv/tests/*_tests.txt``
 or in the unit's ``seeds.txt``.
 
 .. list-table::

@@ -46,7 +46,10 @@ def jobs(build):
         seeds = read_list(unit / "seeds.txt") or [["1"]]
         for row in seeds:
             runs.append((f"unit.{unit.name}.s{row[0]}", binary, [f"+seed={row[0]}"]))
-    for name, seed, variants, *extra in read_list(ROOT / "dv/tests/top_tests.txt"):
+    rows = []
+    for path in sorted((ROOT / "dv/tests").glob("*_tests.txt")):
+        rows += read_list(path)
+    for name, seed, variants, *extra in rows:
         for variant in variants:
             binary = build / f"top_{variant.lower()}" / "Vfl_tb"
             args = [f"+test={name}", f"+seed={seed}"] + extra

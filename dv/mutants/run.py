@@ -62,9 +62,10 @@ def test_plan(test):
         binary = f"build/unit_{unit}/Vfl_{unit}_tb"
         seeds = [row[0] for row in read_list(ROOT / f"dv/unit/{unit}/seeds.txt")] or ["1"]
         return binary, [[f"+seed={seed}"] for seed in seeds]
-    rows = [row for row in read_list(ROOT / "dv/tests/top_tests.txt") if row[0] == test]
+    rows = [row for path in sorted((ROOT / "dv/tests").glob("*_tests.txt"))
+            for row in read_list(path) if row[0] == test]
     if not rows:
-        sys.exit(f"test {test} is not in top_tests.txt")
+        sys.exit(f"test {test} is in no test list")
     # The F build carries every unit, so we run it unless the test is I only
     variant = "f" if any("F" in row[2] for row in rows) else "i"
     runs = [[f"+test={test}", f"+seed={row[1]}"] + row[3:] for row in rows
