@@ -1,6 +1,7 @@
 // Transaction-level reference model of the atomic unit
 package fl_ref_pkg;
   import fl_pkg::*;
+  import fl_sync_pkg::*;
 
   // Class members get explicit initial values, because under +verilator+rand+reset+2 an
   // uninitialized member starts with a random value.
@@ -80,6 +81,9 @@ package fl_ref_pkg;
     int unsigned responses = 0;
     int unsigned commits = 0;
     int unsigned replayed = 0;
+
+    // Barriers and monitors
+    fl_sync_model sync = new();
 
     function void error(string msg);
       errors++;

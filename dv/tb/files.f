@@ -1,4 +1,5 @@
 dv/tb/fl_tb_if.sv
+dv/model/fl_sync_model.sv
 dv/model/fl_ref_model.sv
 dv/tb/fl_tb_pkg.sv
 dv/tests/fl_top_tests.sv

@@ -123,11 +123,12 @@ package fl_tb_pkg;
     endfunction
 
     function int unsigned total_errors();
-      return errors + model.errors;
+      return errors + model.errors + model.sync.errors;
     endfunction
 
     function string first_failure();
-      return first_error != "" ? first_error : model.first_error;
+      if (first_error != "") return first_error;
+      return model.first_error != "" ? model.first_error : model.sync.first_error;
     endfunction
 
     function fl_requester requester(int unsigned rid);
