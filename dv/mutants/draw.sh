@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 usage() {
   echo "usage: dv/mutants/draw.sh [-n] UNIT [TOP_TEST]" >&2
   echo "  -n        print the draw without adding it to the table" >&2
-  echo "  TOP_TEST  test from dv/tests/top_tests.txt, needed when UNIT has no unit testbench" >&2
+  echo "  TOP_TEST  test from a list in dv/tests, needed when UNIT has no unit testbench" >&2
   exit 2
 }
 
@@ -43,7 +43,7 @@ if [[ -f dv/unit/$short/files.f ]]; then
 else
   test=${2:-}
   [[ -n $test ]] || { echo "$unit has no unit testbench, name a top-level test" >&2; exit 2; }
-  grep -q "^$test " dv/tests/top_tests.txt || { echo "$test is not in top_tests.txt" >&2; exit 2; }
+  cat dv/tests/*_tests.txt | grep -q "^$test " || { echo "$test is in no test list" >&2; exit 2; }
 fi
 
 if [[ -f $table ]] && awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
