@@ -15,6 +15,7 @@ rtl/fl_home_acq.sv
 rtl/fl_home_lru.sv
 rtl/fl_home_rack_order.sv
 rtl/fl_home_if.sv
+rtl/fl_barrier.sv
 rtl/fl_line_buffer.sv
 rtl/fl_egress.sv
 rtl/fl_csr.sv

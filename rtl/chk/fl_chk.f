@@ -10,3 +10,5 @@ rtl/chk/fl_line_buffer_bind.sv
 rtl/chk/fl_line_buffer_chk.sv
 rtl/chk/fl_tracker_bind.sv
 rtl/chk/fl_tracker_chk.sv
+rtl/chk/fl_barrier_chk.sv
+rtl/chk/fl_barrier_bind.sv

@@ -1,0 +1,26 @@
+// Checker binding for the barrier unit
+bind fl_barrier fl_barrier_chk u_barrier_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .bar_trk_ready_o     (bar_trk_ready_o),
+    .trk_bar_valid_i     (trk_bar_valid_i),
+    .trk_bar_opcode_i    (trk_bar_opcode_i),
+    .bar_lb_rsp_valid_o  (bar_lb_rsp_valid_o),
+    .bar_lb_rsp_status_o (bar_lb_rsp_status_o),
+    .bar_lb_rsp_info_o   (bar_lb_rsp_info_o),
+    .bar_egr_wake_valid_o(bar_egr_wake_valid_o),
+    .bar_egr_wake_o      (bar_egr_wake_o),
+    .egr_bar_wake_ready_i(egr_bar_wake_ready_i),
+    .bar_csr_wake_o      (bar_csr_wake_o),
+    .clearing_q          (clearing_q),
+    .phase_q             (phase_q),
+    .sweep_rd            (sweep_rd),
+    .rd_valid            (rd_valid),
+    .rd_barrier          (rd_access.barrier),
+    .cmp_valid_q         (cmp_valid_q),
+    .cmp_barrier         (cmp_q.barrier),
+    .port_write          (port_write),
+    .wake_push           (wake_push),
+    .wake_pop            (wake_pop),
+    .wake_full           (wake_full)
+);
