@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants model clean
+.PHONY: all lint test elab mutants model clean fpref
 
 all: lint test elab
 
@@ -49,8 +49,33 @@ $(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
+# FP reference as a shared library for the Python checks and vector generators
+FPREF_LIB := $(BUILD)/fpref/libfl_fp_ref.so
+FPREF_PYTHON ?= python3
+
+$(FPREF_LIB): dv/model/fl_fp_ref.c dv/model/fl_fp_ref.h
+	mkdir -p $(@D)
+	$(CC) -O2 -std=c11 -Wall -Wextra -Werror -fPIC -shared -o $@ $<
+
+# Vectors of the FP datapath unit, one file per seed
+FP_UNIT_SEEDS := $(shell sed 's/\#.*//' dv/unit/fp_datapath/seeds.txt 2>/dev/null)
+FP_UNIT_VECTORS := $(foreach s,$(FP_UNIT_SEEDS),$(BUILD)/unit_fp_datapath/vectors_s$(s).txt)
+
+$(BUILD)/unit_fp_datapath/vectors_s%.txt: dv/unit/fp_datapath/gen_vectors.py $(FPREF_LIB) \
+    dv/fpref/reference.py dv/fpref/stimulus.py dv/fpref/exact_model.py
+	mkdir -p $(@D)
+	python3 dv/unit/fp_datapath/gen_vectors.py --lib $(FPREF_LIB) --seed $* --out $@
+
+# FP reference against softfloatpy, exact rationals and the written cases
+fpref: $(FPREF_LIB)
+	@$(FPREF_PYTHON) -c "import softfloatpy" || { echo "fpref: softfloatpy missing"; exit 1; }
+	$(FPREF_PYTHON) dv/fpref/check_cases.py --lib $(abspath $(FPREF_LIB))
+	$(FPREF_PYTHON) dv/fpref/check_softfloat.py --lib $(abspath $(FPREF_LIB))
+	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB))
+	@echo "fpref: clean"
+
 # Unit and top-level tests, measured targets
-test: $(UNIT_BINS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
+test: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net

@@ -45,7 +45,11 @@ def jobs(build):
         binary = build / f"unit_{unit.name}" / f"Vfl_{unit.name}_tb"
         seeds = read_list(unit / "seeds.txt") or [["1"]]
         for row in seeds:
-            runs.append((f"unit.{unit.name}.s{row[0]}", binary, [f"+seed={row[0]}"]))
+            args = [f"+seed={row[0]}"]
+            # Units with a vector generator read the vectors the Makefile wrote for this seed
+            if (unit / "gen_vectors.py").exists():
+                args.append(f"+vectors={binary.parent}/vectors_s{row[0]}.txt")
+            runs.append((f"unit.{unit.name}.s{row[0]}", binary, args))
     rows = []
     for path in sorted((ROOT / "dv/tests").glob("*_tests.txt")):
         rows += read_list(path)

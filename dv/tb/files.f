@@ -9,3 +9,4 @@ dv/tb/fl_fabric_model.sv
 dv/tb/fl_home_model.sv
 dv/tb/fl_tb.sv
 dv/tb/fl_regs_dpi.c
+dv/model/fl_fp_ref.c

@@ -1,0 +1,10 @@
+// Checker binding for fl_fp_datapath
+bind fl_fp_datapath fl_fp_datapath_chk u_fl_fp_datapath_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lb_fp_valid_i (lb_fp_valid_i),
+    .lb_fp_ctrl_i  (lb_fp_ctrl_i),
+    .fp_lb_valid_o (fp_lb_valid_o),
+    .fp_lb_result_o(fp_lb_result_o),
+    .fp_lb_flags_o (fp_lb_flags_o)
+);

@@ -1,0 +1,87 @@
+// Bound checker of fl_fp_datapath: latency, flags and result shape
+module fl_fp_datapath_chk
+  import fl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports of the checked unit
+    input logic       lb_fp_valid_i,
+    input fp_ctrl_t   lb_fp_ctrl_i,
+    input logic       fp_lb_valid_o,
+    input line_data_t fp_lb_result_o,
+    input fp_flags_t  fp_lb_flags_o
+);
+
+  localparam int unsigned DEPTH = 3;
+
+  logic [DEPTH-1:0] valid_hist_q;
+  logic [DEPTH-1:0] narrow_hist_q;
+  logic active_q;
+
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge. The checker flop
+  // starts from a declared value, which is fine outside the design.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  // Assertions are disabled through a flop, because Verilator reports an
+  // asynchronous reset used in disable iff as SYNCASYNCNET.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!active_q || !reset_seen_q);
+
+  // Pass history, index DEPTH-1 is the pass now in F4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_hist_q  <= '0;
+      narrow_hist_q <= '0;
+    end else begin
+      valid_hist_q  <= {valid_hist_q[DEPTH-2:0], lb_fp_valid_i};
+      narrow_hist_q <= {narrow_hist_q[DEPTH-2:0], lb_fp_valid_i && lb_fp_ctrl_i.narrow};
+    end
+  end
+
+  // Latency
+  a_valid_three_cycles :
+  assert property (fp_lb_valid_o == valid_hist_q[DEPTH-1]);
+
+  // Inputs of a pass
+  a_ctrl_known :
+  assert property (lb_fp_valid_i |-> !$isunknown(lb_fp_ctrl_i));
+
+  a_narrow_only_add :
+  assert property (lb_fp_valid_i && lb_fp_ctrl_i.narrow |-> lb_fp_ctrl_i.opcode == OP_FADD);
+
+  a_narrow_formats :
+  assert property (
+    lb_fp_valid_i && lb_fp_ctrl_i.narrow |->
+        (lb_fp_ctrl_i.fmt == FMT_FP64 && lb_fp_ctrl_i.narrow_fmt == FMT_FP32) ||
+        (lb_fp_ctrl_i.fmt == FMT_FP32 && lb_fp_ctrl_i.narrow_fmt inside {FMT_FP16, FMT_BF16}));
+
+  // Outputs
+  a_no_div_zero :
+  assert property (fp_lb_valid_o |-> !fp_lb_flags_o.div_zero);
+
+  a_narrow_upper_zero :
+  assert property (fp_lb_valid_o && narrow_hist_q[DEPTH-1] |-> fp_lb_result_o[LINE_W-1:LINE_W/2] == '0);
+
+  a_result_known :
+  assert property (fp_lb_valid_o |-> !$isunknown(fp_lb_result_o) && !$isunknown(fp_lb_flags_o));
+
+endmodule
