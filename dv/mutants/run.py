@@ -61,7 +61,12 @@ def test_plan(test):
         unit = test[len("unit."):]
         binary = f"build/unit_{unit}/Vfl_{unit}_tb"
         seeds = [row[0] for row in read_list(ROOT / f"dv/unit/{unit}/seeds.txt")] or ["1"]
-        return binary, [[f"+seed={seed}"] for seed in seeds]
+        runs = [[f"+seed={seed}"] for seed in seeds]
+        # Units with a vector generator read the vectors the Makefile writes for each seed
+        if (ROOT / f"dv/unit/{unit}/gen_vectors.py").exists():
+            for run in runs:
+                run.append(f"+vectors=build/unit_{unit}/vectors_s{run[0][len('+seed='):]}.txt")
+        return binary, runs
     rows = [row for path in sorted((ROOT / "dv/tests").glob("*_tests.txt"))
             for row in read_list(path) if row[0] == test]
     if not rows:
@@ -107,9 +112,10 @@ def make_copy(name):
     return copy
 
 
-def build(copy, binary, args):
-    """Returns None when the binary is built, otherwise the reason."""
-    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary]
+def build(copy, binary, args, runs=()):
+    """Returns None when the binary and its vector files are built, otherwise the reason."""
+    vectors = [arg.split("=", 1)[1] for run in runs for arg in run if arg.startswith("+vectors=")]
+    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary] + vectors
     try:
         proc = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
     except subprocess.TimeoutExpired:
@@ -155,7 +161,7 @@ def run_test(copy, test, args):
 def run_baseline(binary, tests, args):
     """Builds the unchanged design once and runs each test on it."""
     copy = make_copy("base." + pathlib.Path(binary).parent.name)
-    problem = build(copy, binary, args)
+    problem = build(copy, binary, args, [run for test in tests for run in test_plan(test)[1]])
     if problem:
         return {test: ("no-build", problem) for test in tests}
     return {test: run_test(copy, test, args) for test in tests}
@@ -167,8 +173,8 @@ def run_mutant(row, args):
     if problem in ("file gone", "line gone"):
         return "line gone", problem
     note = f"{problem}, " if problem else ""
-    binary, _ = test_plan(row["test"])
-    problem = build(copy, binary, args)
+    binary, runs = test_plan(row["test"])
+    problem = build(copy, binary, args, runs)
     if problem:
         return "no-build", note + problem
     verdict, detail = run_test(copy, row["test"], args)
