@@ -31,6 +31,8 @@ declare -A share=(
 case $unit in
   fl_fabric_ingress) files=(rtl/fl_fabric_ingress.sv rtl/fl_ingress_*.sv) ;;
   fl_home_if) files=(rtl/fl_home_*.sv) ;;
+  fl_fp_datapath) files=(rtl/fl_fp_*.sv) ;;
+  fl_acc_manager) files=(rtl/fl_acc_*.sv) ;;
   *) files=(rtl/"$unit".sv) && shopt -s nullglob && files+=(rtl/"$unit"_*.sv) ;;
 esac
 for file in "${files[@]}"; do
