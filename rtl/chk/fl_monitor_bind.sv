@@ -1,0 +1,25 @@
+// Checker binding for fl_monitor
+bind fl_monitor fl_monitor_chk u_monitor_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .mon_trk_ready_o     (mon_trk_ready_o),
+    .trk_mon_valid_i     (trk_mon_valid_i),
+    .trk_mon_opcode_i    (trk_mon_opcode_i),
+    .mon_egr_wake_valid_o(mon_egr_wake_valid_o),
+    .mon_egr_wake_o      (mon_egr_wake_o),
+    .egr_mon_wake_ready_i(egr_mon_wake_ready_i),
+    .mon_csr_wake_o      (mon_csr_wake_o),
+    .mon_csr_broadcast_o (mon_csr_broadcast_o),
+    .queue_count         (queue_count),
+    .queue_push          (queue_push),
+    .queue_pop           (queue_pop),
+    .head_valid          (head_valid),
+    .broadcast_pending_q (broadcast_pending_q),
+    .arm_count_q         (arm_count_q),
+    .arm_in              (arm_in),
+    .arm_set             (arm_set),
+    .arm_done            (arm_done),
+    .arm_done_set        (arm_done_set),
+    .wake_push           (wake_push),
+    .wake_used           (wake_used)
+);
