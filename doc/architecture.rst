@@ -257,38 +257,55 @@ we do not want the recall bound to depend on the fabric.
 Recall bound
 ------------
 
-The 32 cycles from B valid to the ack on C are budgeted like this for a
-recall that comes just after a grant, with C ready and no other recall ack
-waiting. The release read request is registered, so picking the slot, the
-read and the C register take 4 cycles.
+RECALL_BOUND is 80 cycles. The worst case is eight accumulate lines recalled
+in cycles 0 to 7, each with both halves touched, and the first of them just
+granted with its opening add issued at the end of the 8-cycle first-op wait.
+Every drain needs six passes, and the accumulate manager runs drains in
+frames that start six cycles apart (see FP datapath and accumulate manager).
+The table follows the last line, counting from the first recall, with C
+ready.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 12 12
+   :widths: 64 12 12
 
    * - Step
-     - Integer line
-     - FP line
-   * - Recall registered, looked up in the slot table and C queue
-     - 2
-     - 2
-   * - Grant-first-op wait, at most
-     - 8
-     - 8
-   * - Issue stopped, last operation from IS to WB
-     - 4
+     - Cycles
+     - Cycle reached
+   * - First recall registered, looked up, slot stopped after the
+       grant-first-op wait of 8 cycles
+     - 10
+     - 10
+   * - Frame of another line decided just before the drain request was
+       seen, then the first drain frame six cycles behind it
      - 7
+     - 17
+   * - Drain frames of the first seven lines, six cycles each
+     - 42
+     - 59
+   * - Last line's frame start to its second outer pass at IS
+     - 8
+     - 67
+   * - Outer pass from IS to WB, slot no longer busy
+     - 7
+     - 74
    * - Release pick, read and C register
      - 4
-     - 4
-   * - Total
-     - 18
-     - 21
+     - 78
+   * - Less the seven cycles between the first and the last recall
+     - -7
+     - 71
 
-The testbench has seen at most 17 cycles. An accumulate line also needs its
-drain, four inner and two outer passes through the FP pipeline (about 14
-cycles), which would take an FP line to 35 cycles. That does not fit yet, so
-the first-op wait or the drain has to shrink when accumulate mode is built.
+That leaves nine cycles of margin. The last add to a line is issued in its
+stop cycle at the latest, and its frame starts at least four cycles later in
+every row above, so the partial forwarding never stretches the schedule.
+Drain frames of recalled lines go ahead of every other frame, and no frame
+of another kind starts while one is waiting. An opening pass can hold the
+release read port for at most two cycles, which the margin covers.
+
+An integer or direct FP line needs no drain, and its recall takes 2 cycles
+of lookup, 8 of first-op wait, 4 or 7 for the last operation to reach WB and
+4 for the release, 21 cycles at most. The testbench has seen at most 17.
 
 Retry
 =====
@@ -327,20 +344,367 @@ four stages, and minimum and maximum use the same stages so that every FP
 operation has the same depth. The rounder also takes wide inputs and a narrow
 result, which the outer add of the combine tree needs.
 
-The accumulate manager has eight slots. Each slot holds four partials of up
-to 32 wide elements (1,024 bits), with a valid bit per partial element and a
-touched bit per element in flops. The partial RAM is banked by partial index,
-so one pass can read two partials at once. An accumulate add of up to 32
-bytes fills the eight FP64 lanes in one pass, and a 64-byte FP32 add takes
-two.
+Accumulate slots
+----------------
 
-A combine runs six passes: P0 + P1 and P2 + P3 for each half of the line,
-then the outer add for each half. The outer pass rounds straight to the
-storage format in the line's rounding mode and writes only touched elements.
+``fl_acc_manager`` has eight accumulate slots. A slot is bound to one line
+slot while that line is in accumulate mode and holds everything the line
+needs apart from its data: the storage format and rounding mode of the
+opening add, the FTZ bit of that format read at opening, the valid bits of
+P1 to P3, the touched bits, a live bit and the slot state. The manager also
+keeps a small record per line slot (in accumulate mode, accumulate slot,
+format and rounding mode, and the next partial ``n mod 4``), because the
+trackers and IS look lines up by line slot.
 
-For example, with FP32 elements the wide values are FP64, so a line half is
-eight elements. Pass 1 reads P0 and P1 of half 0 from banks 0 and 1, pass 2
-reads P2 and P3 of half 0 from banks 2 and 3, and so on.
+All the bit vectors use one layout whatever the format. A line half is 32
+storage bytes and widens to one 512-bit row, and we give a bit to every
+16-bit unit of the half, 16 per half and 32 per line. Unit *w* of half *h*
+covers storage bytes ``32h + 2w`` and ``32h + 2w + 1`` and wide bytes ``4w``
+to ``4w + 3`` of the row. An FP32 element owns two units and an FP16 or BF16
+element one, so a mask or a valid vector converts by picking or repeating
+bits. P0 has no valid bits because it is valid everywhere.
+
+The live bit is set by the first add that is not answered ST_ERR_POISON. A
+slot that was opened but is not live has nothing to combine and is freed
+without a pass or a ``cidx``.
+
+When a ninth line opens, the victim is the least recently used slot that is
+accumulating and not already busy with a frame. Use is counted at opening
+and at every add issued.
+
+Partial RAM
+-----------
+
+The partial RAM has four banks, one per partial index, each
+``fl_ram_1r1w`` of 16 rows by 512 bits. Row ``2a + h`` of bank *p* holds half
+*h* of partial *p* of accumulate slot *a*. An add reads one bank and an
+inner pass two, so no pass ever needs two rows of one bank. Only add and
+opening passes write the RAM, at WB, and WB takes one pass per cycle, so the
+write ports never clash. Inner results are never written. The outer pass
+picks them up from the WB register, as shown below.
+
+The RAM is read at IS and returns data in RD. A pass that needs a row
+written by an earlier pass finds it at one of three places, just as in the
+line buffer. Producer and consumer are at least four issue slots apart.
+
+.. list-table:: Partial forwarding, consumer issued *d* cycles after the producer
+   :header-rows: 1
+   :widths: 12 88
+
+   * - *d*
+     - Source
+   * - 4
+     - F1 takes the accumulate WB register. The tag compare is made in RD
+       against the pass in F4, so F1 sees a flop on its mux select.
+   * - 5
+     - RD takes the WB register in place of the RAM data
+   * - 6
+     - RD takes the landed register, because the RAM returned the old row
+       while it was being written
+   * - 7 or more
+     - Partial RAM
+
+Passes
+------
+
+Every accumulate pass goes through the FP lanes as a long operation. It
+holds IS for one cycle and reserves WB six cycles later. The manager gives
+the line buffer the lane inputs at F1 and takes the lane outputs at F4 into
+its own WB register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 28 28
+
+   * - Pass
+     - Inputs at F1
+     - Lane control
+     - Result at WB
+   * - Add
+     - a = P\ *p* half *h* (valid bits of P\ *p*, all for P0), b = operand
+       half *h* widened (operand mask)
+     - FADD in the wide format, RNE, no FTZ
+     - Row of P\ *p*. Flags for the request.
+   * - Open
+     - a = line half *h* widened, b none
+     - As add
+     - Row of P0 (the widened line, bit for bit)
+   * - Inner
+     - a = P0 or P2, b = P1 or P3, half *h*, masked by the touched bits
+     - As add
+     - Not stored. Flags to the combine.
+   * - Outer
+     - a = P0 + P1 and b = P2 + P3 of half *h*, masked by the touched bits
+     - FADD with narrow set, storage format, the slot's rounding mode and
+       FTZ as ``ftz_out``
+     - Touched bytes of half *h* of the line. Flags to the combine.
+   * - Commit
+     - No valid element
+     - As add
+     - Only a drain ``cidx``
+
+Widening happens in RD in one ``fl_fp_widen`` with the slot's FTZ bit. Its
+input is the operand half for an add or the line half from the line buffer
+for an opening pass. Masking the combine inputs with the touched bits keeps
+untouched elements out of the flags, because an untouched element can hold
+a signaling NaN or non-FP data.
+
+Adds
+----
+
+The trackers issue an accumulate add like any long operation. At IS the
+manager looks up the line slot, takes partial *p* = ``n mod 4`` and reads row
+``2a + h`` of bank *p*, where *h* is the first half the request targets. It
+increments ``n`` in the same cycle. Each pass sets the valid and touched
+bits of the units it adds and the live bit in its RD, once the line buffer's
+poison check is known. Add n + 4 goes to the same partial and issues four cycles later at the
+earliest, and it reads the valid bits in its own RD, three cycles after they
+were set. That is the case of DR-16.
+
+An add that turns out poisoned in RD sets no bit, writes no partial and
+takes ``n`` back. No other add to its line may issue in that cycle, so on a
+line with any poisoned chunk the manager holds the line slot for the cycle
+after every add. Lines without poison run one add per cycle.
+
+A lane-wise add with mask bits in both halves needs two passes into the same
+partial. The trackers know this from allocation and pass it with the issue,
+and the manager injects the half 1 pass in the next cycle. The trackers do
+not issue such an add when the next IS is already taken. The line buffer
+keeps the request's record back one cycle and sends it down with the second
+pass, so the request commits once, at *t* + 7, with the OR of both passes'
+flags. The half 1 pass sets its own bits one cycle after the first, so it
+still reads the valid bits from before the request. Two adds later the same partial comes round again at *t* + 4 or
+later, so each of its rows still has four or more cycles between uses.
+
+Frames
+------
+
+Every injected pass except the second half of an add is scheduled in a frame.
+A frame is decided two cycles before it starts, so the IS busy flags the
+trackers see are flops. Frames start six cycles apart, or at least nine
+cycles after the previous one, so that no two passes ever want the same IS.
+
+.. list-table:: Passes of a frame, by cycle after its start
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Frame
+     - 0
+     - 1
+     - 3
+     - 4
+     - 5
+     - 8
+   * - Combine
+     - Inner P0+P1, half 0
+     - Inner P2+P3, half 0
+     - Inner P0+P1, half 1
+     - Inner P2+P3, half 1
+     - Outer, half 0
+     - Outer, half 1
+   * - Open
+     - Open, half 0
+     - Open, half 1
+     -
+     -
+     -
+     -
+   * - Commit
+     - Commit
+     -
+     -
+     -
+     -
+     -
+
+The outer pass of half 0 issues five cycles after the first inner pass. Its
+RD meets P0 + P1 in WB and its F1 meets P2 + P3 in WB, so neither inner
+result needs storage. Half 1 keeps the same distances three cycles later.
+Six passes occupy cycles 0, 1, 3, 4, 5 and 8, and the cycle 8 pass of one
+frame falls in the free cycle 2 of the next, so back-to-back combines use
+every IS slot. A combine leaves out the three passes of a half with no
+touched unit, and those cycles go to the trackers. The last pass of a frame
+carries its end: the drain ``cidx`` if the drain has one, the routing of the
+combine flags, and the state change at its WB.
+
+A combine frame is decided only when the line slot has been held for at
+least one cycle and no add issued to its slot in the previous cycle, so its
+first inner pass is four or more cycles behind the last add. An open frame
+is decided only when the line buffer reports the line slot not busy. Its
+passes read the line RAM at IS, so every earlier write has landed.
+
+The manager decides at most one action per cycle. Requests come from stopped
+line slots (recall or eviction), from the trackers, and from the victim of
+an opening. Recalls go first, evictions next and everything else last, round
+robin within a class. While a frame of a higher class waits, no lower class
+frame starts. Actions that need no pass (freeing a slot that is not live,
+choosing a victim, dropping a request that is no longer needed) are decided
+in the same way but need no frame slot.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - What the manager does
+   * - Accumulate add, same format and rounding mode
+     - IS picks the partial, RD sets the bits, WB writes the row and hands
+       the flags to the line buffer for STICKY.
+   * - First add to a line
+     - The tracker asks for an opening. The manager binds a free slot,
+       latches format, rounding mode and FTZ, clears the bits and runs an
+       open frame. If no slot is free it first drains the least recently
+       used one. The line slot is held until the open frame reaches WB.
+   * - Add of another format or rounding mode
+     - The tracker asks for an opening. The manager drains the line with a
+       ``cidx`` and flags to DRAIN_FLAGS, frees the slot and then opens as
+       above.
+   * - READ
+     - The tracker asks for a snapshot. A combine frame writes the touched
+       bytes of the line RAM and keeps the partials. At its last WB the
+       flags are stored and the line slot is marked ready, and the READ
+       issues and reads the line as usual. The manager hands it the stored
+       flags at its WB, or sends them to DRAIN_FLAGS when the READ is
+       poisoned.
+   * - DRAIN
+     - The tracker asks for a carried drain. The combine frame writes the
+       line and at its last WB the line leaves accumulate mode and the slot
+       keeps the flags. The DRAIN then issues as on a normal line, takes the
+       ``cidx`` and gets the flags, which frees the slot.
+   * - Any other operation
+     - The tracker asks for a drain. The combine frame ends with the drain
+       ``cidx`` and flags to DRAIN_FLAGS, then the operation issues.
+   * - Recall or eviction
+     - The home interface stops the slot. A combine frame drains the line
+       with its ``cidx`` and flags to DRAIN_FLAGS. A slot still keeping
+       flags for a DRAIN gets a commit frame instead, which takes the drain
+       ``cidx`` and sends the flags to DRAIN_FLAGS. The release read waits
+       until the manager lets the slot go.
+   * - Ninth line opening
+     - The victim's line slot is held and drained like a recall, but in the
+       last class. It stays owned in normal mode.
+
+Snapshot and drain writes both go to the line RAM, because once P0 holds the
+widened line the touched bytes of the line RAM are not read again before the
+next drain rewrites them. A snapshot therefore marks the line dirty early,
+which changes nothing, because the final drain writes the same bytes.
+
+Interfaces
+----------
+
+The trackers decide, for the chain head of each line slot, whether it needs
+the manager first. An accumulate add needs an opening when its line slot is
+not in accumulate mode or has another key. A READ needs a snapshot when the
+line slot is in accumulate mode and no snapshot is ready. A DRAIN needs a
+carried drain, and any other line operation a drain, when the line slot is
+in accumulate mode. Such a head does not issue. The trackers send one
+request per cycle for a head that is otherwise ready and whose line slot is
+not held, and the manager holds the line slot from the next cycle until the
+work is done. Only accumulate adds of the right key, a READ with a snapshot
+ready and a DRAIN after its carried drain ever issue to a line slot in
+accumulate mode.
+
+.. list-table:: Manager and trackers
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Signal
+     - Cycle
+     - Meaning
+   * - ``acc_trk_slot_mode_o[s]``, ``acc_trk_slot_key_o[s]``
+     - flop
+     - Line slot *s* is in accumulate mode, with its format and rounding
+       mode
+   * - ``acc_trk_slot_snap_o[s]``
+     - flop
+     - A snapshot of *s* is ready for the READ at the head
+   * - ``acc_trk_slot_hold_o[s]``
+     - flop
+     - Nothing may issue to *s*
+   * - ``acc_trk_is_busy_o``
+     - flop, IS
+     - An injected pass takes IS in this cycle. The trackers issue nothing.
+   * - ``acc_trk_next_busy_o``
+     - flop, IS
+     - The next IS is taken. The trackers issue no two-pass add.
+   * - ``trk_acc_prep_valid_i``, ``trk_acc_prep_i``
+     - IS
+     - Request for line slot, kind (opening, snapshot, carried drain,
+       drain) and the head's format and rounding mode. Always accepted.
+   * - ``trk_acc_issue_valid_i``, ``trk_acc_issue_i``,
+       ``trk_acc_issue_halves_i``
+     - IS
+     - The issue bus, and which halves the request targets (from the mask
+       of a lane-wise request or ``offset[5]`` of a scalar one)
+   * - ``trk_acc_operand_i``
+     - RD
+     - The operand RAM output
+
+.. list-table:: Manager and line buffer
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Signal
+     - Cycle
+     - Meaning
+   * - ``acc_lb_inject_valid_o``, ``acc_lb_inject_o``
+     - flop, IS
+     - An injected pass on a line slot. The line buffer counts it in the
+       slot's busy count, reserves WB *t* + 6, reads the line when the pass
+       is an opening one, and sends the held record of a two-pass add with
+       a second-half pass.
+   * - ``lb_acc_line_i``
+     - RD
+     - The line as read for the pass in RD
+   * - ``lb_acc_poisoned_i``
+     - RD
+     - The request in RD is answered ST_ERR_POISON
+   * - ``lb_acc_slot_poisoned_i[s]``, ``lb_acc_slot_busy_i[s]``
+     - flop
+     - The line has a poisoned chunk. An operation is in flight on *s*.
+   * - ``acc_lb_fp_valid_o`` and the lane inputs
+     - F1
+     - An accumulate pass is in F1. The line buffer takes ``a``, ``b``,
+       their masks and the control from the manager in place of its own.
+   * - ``fp_acc_valid_i``, ``fp_acc_result_i``, ``fp_acc_flags_i``
+     - F4
+     - The lane outputs, also seen by the line buffer
+   * - ``acc_lb_wb_o``
+     - WB
+     - Line write of an outer pass (slot, data, byte mask of the touched
+       bytes of one half), a drain commit (the slot takes a ``cidx`` with no
+       response, a commit for the monitors), and the flags of the request
+       committing in WB (accumulate add, or READ and DRAIN with a combine)
+
+The line buffer writes the line RAM with the byte mask of ``acc_lb_wb_o``,
+sets the slot dirty, and keeps the pass out of its line forwarding, because
+every consumer of those bytes is held until the write has landed. It lowers
+``lb_hif_rd_ready_o`` in a cycle where an opening pass reads the release
+read's bank.
+
+.. list-table:: Manager and home interface
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Signal
+     - Cycle
+     - Meaning
+   * - ``hif_acc_stop_i[s]``, ``hif_acc_recall_i[s]``
+     - flop
+     - Line slot *s* is stopped for release (state SLOT_DRAIN), and whether
+       by a recall
+   * - ``acc_hif_slot_hold_o[s]``
+     - flop
+     - The release of *s* must wait: the line is in accumulate mode, a frame
+       on it has not reached its last WB, or a DRAIN's flags are still kept.
+       The home interface adds it to the busy bit for the release pick.
+
+The manager also gives ``fl_csr`` the DRAIN_FLAGS updates
+(``acc_csr_drain_flags_valid_o``, ``acc_csr_drain_flags_o``) and a pulse per
+drain (``acc_csr_drain_o``), and takes the FTZ bits (``csr_acc_ftz_i``).
 
 Barriers
 ========

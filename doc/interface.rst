@@ -929,7 +929,9 @@ An OP_FADD store form with ``acc`` 1 opens accumulate mode on its line with
 the request's format and rounding mode. Each partial has a valid bit per
 element and the line has a touched bit per element. At opening, P0 is set to
 the whole line widened exactly and is valid in every element, P1 to P3 are
-empty, and no element is touched.
+empty, and no element is touched. The FTZ bit of the storage format is read
+at opening and kept until the line leaves accumulate mode, so a later write
+to FTZ does not change lines that are already open.
 
 The accumulate adds that execute on the line since it opened are numbered
 n = 0, 1, 2 and so on in commit order. Add n goes to partial ``n mod 4``.
@@ -937,7 +939,14 @@ For each target element, the widened operand is added to the partial's
 element when that element is valid, or stored there and marked valid when it
 is empty, and the element is marked touched. Partial adds round to nearest
 even in the wide format and never flush. Their flags go to the requester's
-sticky flags. A request answered ST_ERR_POISON does not advance n.
+sticky flags. A lane-wise add whose mask covers both 32-byte halves of the
+line is one add with one n and one ``cidx``.
+
+An add answered ST_ERR_POISON takes its ``cidx`` but changes no partial,
+touches nothing and does not advance n. A line is in accumulate mode only
+from its first add that is not answered ST_ERR_POISON, so a line whose adds
+were all refused has nothing to drain, and a later operation on it takes no
+drain ``cidx``.
 
 Widening changes the format only. It raises no flag and keeps a NaN quiet or
 signaling, so a signaling NaN raises invalid when it is first added or
@@ -994,10 +1003,21 @@ What ends accumulate mode
      - Drains, then the operation takes the next ``cidx``, whatever its
        outcome
 
-Combine flags that no response carries go to the DRAIN_FLAGS register. DRAIN
-on a line not in accumulate mode takes a ``cidx``, changes nothing and
-returns flags 0. DRAIN, like every line operation, first takes ownership of
-the line.
+A drain caused by an operation takes the ``cidx`` just before that
+operation's. A drain before a release takes the last ``cidx`` of the epoch.
+A READ snapshot changes neither the partials nor n and takes no ``cidx`` of
+its own.
+
+Combine flags that no response carries go to the DRAIN_FLAGS register. This
+includes the snapshot flags of a READ answered ST_ERR_POISON. DRAIN on a
+line not in accumulate mode takes a ``cidx``, changes nothing and returns
+flags 0. DRAIN, like every line operation, first takes ownership of the line.
+
+A READ or DRAIN can be held by egress after its combine. If the line is
+recalled or evicted in that time, the recall or eviction completes the
+drain: a DRAIN's drain then takes its own ``cidx`` and sends its flags to
+DRAIN_FLAGS, and a READ's snapshot is dropped and the line drained as usual.
+The request acquires the line again and finds it in normal mode.
 
 The unit has eight accumulate slots. When more than eight lines accumulate
 at once they evict each other, and each eviction rounds a line to its storage
@@ -1227,9 +1247,8 @@ the unit's queue of not-held acknowledges is full.
 Recall bound
 ------------
 
-At most RECALL_BOUND = 32 cycles pass from the cycle a recall is valid on B
+At most RECALL_BOUND = 80 cycles pass from the cycle a recall is valid on B
 to the cycle its acknowledge is valid on C, provided that:
-
 
 - C is ready whenever it is valid, and
 - no other recall acknowledge is waiting to leave.
@@ -1237,7 +1256,10 @@ to the cycle its acknowledge is valid on C, provided that:
 Each other recall acknowledge waiting ahead adds at most one cycle. The bound
 covers recalls of lines that are idle, lines under a stream of issues, lines
 just granted with their first request waiting, and accumulate lines whose
-partials are still in the adder. The testbench checks it on every recall.
+partials are still in the adder. Its worst case is eight accumulate lines
+recalled in eight consecutive cycles. Their drains share one FP pipeline, so
+the last of them waits for the other seven. The testbench checks the bound on
+every recall.
 
 Protocol models
 ---------------

@@ -54,7 +54,7 @@ package fl_pkg;
   localparam int unsigned FP_WB_DEPTH = 6;
 
   // Ownership
-  localparam int unsigned RECALL_BOUND = 32;
+  localparam int unsigned RECALL_BOUND = 80;
 
   typedef logic [TRK_W-1:0] trk_idx_t;
   typedef logic [SLOT_W-1:0] slot_idx_t;

@@ -1,0 +1,692 @@
+// Unit test of the accumulate manager with the FP lanes and a model of the line RAM and trackers
+module fl_acc_manager_tb;
+  import fl_pkg::*;
+  import fl_acc_pkg::*;
+
+  import "DPI-C" function longint unsigned fl_fp_ref_op(
+    int op,
+    int fmt,
+    int rm,
+    int ftz,
+    longint unsigned a,
+    longint unsigned b,
+    output int flags
+  );
+  import "DPI-C" function longint unsigned fl_fp_ref_widen(
+    int fmt,
+    int ftz,
+    longint unsigned x
+  );
+  import "DPI-C" function longint unsigned fl_fp_ref_narrow_add(
+    int wide_fmt,
+    int narrow_fmt,
+    int rm,
+    int ftz,
+    longint unsigned a,
+    int a_valid,
+    longint unsigned b,
+    int b_valid,
+    output int flags
+  );
+
+  localparam int unsigned LINES = 10;
+  localparam int unsigned STEPS = 3000;
+
+  typedef enum int {
+    K_ADD,
+    K_READ,
+    K_DRAIN,
+    K_OTHER
+  } kind_e;
+
+  typedef struct {
+    kind_e      kind;
+    acc_key_t   key;
+    line_data_t data;
+    byte_mask_t mask;
+  } op_t;
+
+  // Reference state of one line
+  typedef struct {
+    bit              mode;
+    acc_key_t        key;
+    bit              ftz;
+    int              n;
+    longint unsigned part[4][32];
+    bit              valid[4][32];
+    bit              touched[32];
+    line_data_t      line;
+  } ref_line_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT signals
+  logic [3:0] ftz_bits;
+  logic [NUM_SLOT-1:0] mode;
+  acc_key_t [NUM_SLOT-1:0] key;
+  logic [NUM_SLOT-1:0] snap;
+  logic [NUM_SLOT-1:0] hold;
+  logic is_busy;
+  logic next_busy;
+  logic prep_valid;
+  acc_prep_t prep;
+  logic issue_valid;
+  issue_t issue;
+  logic [1:0] halves;
+  operand_t operand_rd;
+  logic inject_valid;
+  acc_inject_t inject;
+  line_data_t line_rd;
+  logic [NUM_SLOT-1:0] slot_busy;
+  logic fp_valid;
+  fp_ctrl_t fp_ctrl;
+  line_data_t fp_a;
+  line_data_t fp_b;
+  byte_mask_t fp_a_valid;
+  byte_mask_t fp_b_valid;
+  logic fp_out_valid;
+  line_data_t fp_result;
+  fp_flags_t fp_flags;
+  acc_wb_t wb;
+  logic [NUM_SLOT-1:0] stop;
+  logic [NUM_SLOT-1:0] stopping;
+  logic [NUM_SLOT-1:0] release_hold;
+  logic drain_flags_valid;
+  fp_flags_t drain_flags;
+  logic drain_event;
+
+  fl_acc_manager u_dut (
+      .clk_i                      (clk),
+      .rst_ni                     (rst_n),
+      .csr_acc_ftz_i              (ftz_bits),
+      .acc_csr_drain_flags_valid_o(drain_flags_valid),
+      .acc_csr_drain_flags_o      (drain_flags),
+      .acc_csr_drain_o            (drain_event),
+      .acc_trk_slot_mode_o        (mode),
+      .acc_trk_slot_key_o         (key),
+      .acc_trk_slot_snap_o        (snap),
+      .acc_trk_slot_hold_o        (hold),
+      .acc_trk_is_busy_o          (is_busy),
+      .acc_trk_next_busy_o        (next_busy),
+      .trk_acc_prep_valid_i       (prep_valid),
+      .trk_acc_prep_i             (prep),
+      .trk_acc_issue_valid_i      (issue_valid),
+      .trk_acc_issue_i            (issue),
+      .trk_acc_issue_halves_i     (halves),
+      .trk_acc_operand_i          (operand_rd),
+      .acc_lb_inject_valid_o      (inject_valid),
+      .acc_lb_inject_o            (inject),
+      .lb_acc_line_i              (line_rd),
+      .lb_acc_poisoned_i          (1'b0),
+      .lb_acc_slot_poisoned_i     ('0),
+      .lb_acc_slot_busy_i         (slot_busy),
+      .acc_lb_fp_valid_o          (fp_valid),
+      .acc_lb_fp_ctrl_o           (fp_ctrl),
+      .acc_lb_fp_a_o              (fp_a),
+      .acc_lb_fp_b_o              (fp_b),
+      .acc_lb_fp_a_valid_o        (fp_a_valid),
+      .acc_lb_fp_b_valid_o        (fp_b_valid),
+      .fp_acc_valid_i             (fp_out_valid),
+      .fp_acc_result_i            (fp_result),
+      .fp_acc_flags_i             (fp_flags),
+      .acc_lb_wb_o                (wb),
+      .hif_acc_stop_i             (stop),
+      .hif_acc_recall_i           (stop),
+      .acc_hif_slot_hold_o        (release_hold)
+  );
+
+  fl_fp_datapath u_lanes (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lb_fp_valid_i  (fp_valid),
+      .lb_fp_ctrl_i   (fp_ctrl),
+      .lb_fp_a_i      (fp_a),
+      .lb_fp_b_i      (fp_b),
+      .lb_fp_a_valid_i(fp_a_valid),
+      .lb_fp_b_valid_i(fp_b_valid),
+      .fp_lb_valid_o  (fp_out_valid),
+      .fp_lb_result_o (fp_result),
+      .fp_lb_flags_o  (fp_flags)
+  );
+
+  // Line RAM and trackers, modelled
+  line_data_t ram[LINES];
+  ref_line_t model[LINES];
+  op_t queue[LINES][$];
+  int inflight[LINES];
+  int busy_until[LINES];
+  int last_prep[LINES];
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  int recall_start[LINES];
+  int recall_worst = 0;
+  int step_count = 0;
+  fp_flags_t drain_flags_seen = '0;
+  fp_flags_t drain_flags_want = '0;
+
+  // Expected results by WB cycle
+  typedef struct {
+    bit         flags_valid;
+    fp_flags_t  flags;
+    bit         check_line;
+    int         line;
+    line_data_t image;
+  } expect_t;
+  expect_t expects[int];
+  bit wb_taken[int];
+  operand_t operand_pending;
+
+  function automatic int elems(fp_fmt_e fmt);
+    return (fmt == FMT_FP32) ? 16 : 32;
+  endfunction
+
+  function automatic int ebytes(fp_fmt_e fmt);
+    return (fmt == FMT_FP32) ? 4 : 2;
+  endfunction
+
+  function automatic int wide_code(fp_fmt_e fmt);
+    return (fmt == FMT_FP32) ? 0 : 1;
+  endfunction
+
+  function automatic longint unsigned get_elem(line_data_t line, fp_fmt_e fmt, int e);
+    return (fmt == FMT_FP32) ? longint'(line[32*e+:32]) : longint'(line[16*e+:16]);
+  endfunction
+
+  function automatic void ref_open(int l, acc_key_t k);
+    model[l].mode = 1'b1;
+    model[l].key = k;
+    model[l].ftz = ftz_bits[k.fmt];
+    model[l].n = 0;
+    for (int e = 0; e < 32; e++) begin
+      model[l].touched[e] = 1'b0;
+      for (int p = 0; p < 4; p++) model[l].valid[p][e] = (p == 0);
+      if (e < elems(k.fmt)) begin
+        model[l].part[0][e] =
+            fl_fp_ref_widen(int'(k.fmt), int'(model[l].ftz), get_elem(model[l].line, k.fmt, e));
+      end
+    end
+  endfunction
+
+  function automatic fp_flags_t ref_add(int l, line_data_t data, byte_mask_t mask);
+    fp_flags_t flags = '0;
+    int p = model[l].n % 4;
+    fp_fmt_e fmt = model[l].key.fmt;
+    for (int e = 0; e < elems(fmt); e++) begin
+      if (mask[ebytes(fmt)*e]) begin
+        longint unsigned w;
+        int f;
+        w = fl_fp_ref_widen(int'(fmt), int'(model[l].ftz), get_elem(data, fmt, e));
+        if (model[l].valid[p][e]) begin
+          model[l].part[p][e] = fl_fp_ref_op(16, wide_code(fmt), 0, 0, model[l].part[p][e], w, f);
+          flags |= fp_flags_t'(f);
+        end else begin
+          model[l].part[p][e]  = w;
+          model[l].valid[p][e] = 1'b1;
+        end
+        model[l].touched[e] = 1'b1;
+      end
+    end
+    model[l].n++;
+    return flags;
+  endfunction
+
+  // Combine into an image of the line
+  function automatic fp_flags_t ref_combine(int l, output line_data_t image);
+    fp_flags_t flags = '0;
+    fp_fmt_e   fmt = model[l].key.fmt;
+    image = model[l].line;
+    for (int e = 0; e < elems(fmt); e++) begin
+      if (model[l].touched[e]) begin
+        longint unsigned i01;
+        longint unsigned i23;
+        longint unsigned out;
+        bit has23;
+        int f;
+        i01 = model[l].part[0][e];
+        if (model[l].valid[1][e]) begin
+          i01 = fl_fp_ref_op(16, wide_code(fmt), 0, 0, i01, model[l].part[1][e], f);
+          flags |= fp_flags_t'(f);
+        end
+        has23 = model[l].valid[2][e] || model[l].valid[3][e];
+        i23   = model[l].valid[2][e] ? model[l].part[2][e] : model[l].part[3][e];
+        if (model[l].valid[2][e] && model[l].valid[3][e]) begin
+          i23 = fl_fp_ref_op(16, wide_code(fmt), 0, 0, model[l].part[2][e], model[l].part[3][e], f);
+          flags |= fp_flags_t'(f);
+        end
+        out = fl_fp_ref_narrow_add(
+            wide_code(
+                fmt
+            ),
+            int'(fmt),
+            int'(model[l].key.rm),
+            int'(model[l].ftz),
+            i01,
+            1,
+            i23,
+            int'(has23),
+            f
+        );
+        flags |= fp_flags_t'(f);
+        if (fmt == FMT_FP32) image[32*e+:32] = out[31:0];
+        else image[16*e+:16] = out[15:0];
+      end
+    end
+    return flags;
+  endfunction
+
+  function automatic fp_flags_t ref_drain(int l);
+    line_data_t image;
+    fp_flags_t  flags;
+    flags = ref_combine(l, image);
+    model[l].line = image;
+    model[l].mode = 1'b0;
+    return flags;
+  endfunction
+
+  // Stimulus values: mostly moderate numbers, some specials
+  function automatic longint unsigned random_value(fp_fmt_e fmt);
+    int pick = $urandom_range(0, 19);
+    unique case (fmt)
+      FMT_FP32: begin
+        if (pick == 0) return 64'h7F80_0001;
+        if (pick == 1) return 64'h0000_0003;
+        if (pick == 2) return 64'h8000_0000;
+        return {32'h0, $urandom_range(0, 1) == 1, 8'(120 + $urandom_range(0, 14)), 23'($urandom)};
+      end
+      FMT_FP16: begin
+        if (pick == 0) return 64'h7C01;
+        if (pick == 1) return 64'h0003;
+        return {48'h0, $urandom_range(0, 1) == 1, 5'(10 + $urandom_range(0, 8)), 10'($urandom)};
+      end
+      default: begin
+        if (pick == 0) return 64'h7F81;
+        if (pick == 1) return 64'h0001;
+        return {48'h0, $urandom_range(0, 1) == 1, 8'(120 + $urandom_range(0, 14)), 7'($urandom)};
+      end
+    endcase
+  endfunction
+
+  function automatic acc_key_t random_key();
+    acc_key_t k;
+    k.fmt = ($urandom_range(0, 3) == 0) ?
+        FMT_FP16 : (($urandom_range(0, 5) == 0) ? FMT_BF16 : FMT_FP32);
+    k.rm = ($urandom_range(0, 3) == 0) ? round_mode_e'($urandom_range(0, 4)) : RM_RNE;
+    return k;
+  endfunction
+
+  function automatic op_t random_op(acc_key_t k);
+    op_t op;
+    int pick = $urandom_range(0, 99);
+    fp_fmt_e fmt = k.fmt;
+    op.data = '0;
+    op.mask = '0;
+    op.kind = (pick < 84) ? K_ADD : (pick < 90) ? K_READ : (pick < 95) ? K_DRAIN : K_OTHER;
+    op.key  = k;
+    for (int e = 0; e < elems(fmt); e++) begin
+      longint unsigned v = random_value(fmt);
+      if (fmt == FMT_FP32) op.data[32*e+:32] = v[31:0];
+      else op.data[16*e+:16] = v[15:0];
+    end
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: op.mask = 64'h0000_0000_0000_000F << (4 * $urandom_range(0, 15));
+      1: op.mask = 64'h0000_0000_FFFF_FFFF;
+      2: op.mask = 64'hFFFF_FFFF_0000_0000;
+      default: op.mask = {$urandom, $urandom};
+    endcase
+    for (int e = 0; e < elems(fmt); e++) begin
+      for (int b = 0; b < ebytes(fmt); b++) op.mask[ebytes(fmt)*e+b] = op.mask[ebytes(fmt)*e];
+    end
+    if (op.mask == '0) op.mask = 64'hF;
+    return op;
+  endfunction
+
+  function automatic acc_prep_e prep_need(int l, op_t op, output bit need);
+    need = 1'b0;
+    unique case (op.kind)
+      K_ADD: begin
+        need = !mode[l] || (key[l] != op.key);
+        return PREP_OPEN;
+      end
+      K_READ: begin
+        need = mode[l] && !snap[l];
+        return PREP_SNAP;
+      end
+      K_DRAIN: begin
+        need = mode[l];
+        return PREP_CARRY;
+      end
+      default: begin
+        need = mode[l];
+        return PREP_DRAIN;
+      end
+    endcase
+  endfunction
+
+  function automatic void error(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Tracker model: one prep and one issue per cycle
+  always @(negedge clk) begin
+    prep_valid <= 1'b0;
+    issue_valid <= 1'b0;
+    issue <= '0;
+    halves <= '0;
+    if (rst_n) begin
+      automatic bit prep_done = 0;
+      automatic bit issued = 0;
+      automatic int start = $urandom_range(0, LINES - 1);
+      for (int k = 0; k < LINES; k++) begin
+        automatic int l = (start + k) % LINES;
+        bit need;
+        acc_prep_e kind;
+        if (queue[l].size() == 0 || stopping[l] || hold[l]) continue;
+        kind = prep_need(l, queue[l][0], need);
+        if (need) begin
+          if (!prep_done && (cycle - last_prep[l] > 1)) begin
+            prep_done = 1;
+            last_prep[l] = cycle;
+            prep_valid <= 1'b1;
+            prep <= '{slot: SLOT_W'(l), kind: kind, key: queue[l][0].key};
+          end
+        end else if (!issued && !is_busy && $urandom_range(0, 3) != 0) begin
+          automatic op_t op = queue[l][0];
+          logic [1:0] h;
+          h = {op.mask[63:32] != '0, op.mask[31:0] != '0};
+          if (op.kind == K_ADD && h == 2'b11 && next_busy) continue;
+          if (op.kind != K_ADD && wb_taken.exists(cycle + 3)) continue;
+          issued = 1;
+          void'(queue[l].pop_front());
+          issue_valid <= 1'b1;
+          issue.slot <= SLOT_W'(l);
+          issue.desc.opcode <= (op.kind == K_ADD) ? OP_FADD : (op.kind == K_READ) ? OP_READ :
+              (op.kind == K_DRAIN) ? OP_DRAIN : OP_ADD;
+          issue.desc.acc <= (op.kind == K_ADD);
+          issue.desc.fmt <= op.key.fmt;
+          issue.desc.rm <= op.key.rm;
+          halves <= (op.kind == K_ADD) ? h : 2'b00;
+          operand_pending = '{data: op.data, mask: op.mask};
+          apply_issue(l, op, h);
+        end
+      end
+    end
+  end
+
+  // The reference sees every request at its issue, in issue order
+  task automatic apply_issue(int l, op_t op, logic [1:0] h);
+    expect_t ex = '{default: 0};
+    int wb_cycle;
+    if ($test$plusargs("trace")) begin
+      $display("%0d issue line %0d kind %0d key %p mask %h model mode %b n %0d", cycle, l, op.kind,
+               op.key, op.mask, model[l].mode, model[l].n);
+    end
+    unique case (op.kind)
+      K_ADD: begin
+        if (!model[l].mode) ref_open(l, op.key);
+        else if (model[l].key != op.key)
+          error($sformatf("line %0d add with another key in mode", l));
+        ex.flags_valid = 1;
+        ex.flags = ref_add(l, op.data, op.mask);
+        wb_cycle = cycle + 6 + ((h == 2'b11) ? 1 : 0);
+        wb_taken[cycle+6] = 1;
+        busy_until[l] = (wb_cycle > busy_until[l]) ? wb_cycle : busy_until[l];
+      end
+      K_READ: begin
+        line_data_t image;
+        ex.check_line = 1;
+        ex.line = l;
+        if (model[l].mode) begin
+          ex.flags_valid = 1;
+          ex.flags = ref_combine(l, image);
+          ex.image = image;
+        end else begin
+          ex.image = model[l].line;
+        end
+        wb_cycle = cycle + 3;
+      end
+      K_DRAIN: begin
+        if (model[l].mode) begin
+          ex.flags_valid = 1;
+          ex.flags = ref_drain(l);
+        end
+        wb_cycle = cycle + 3;
+      end
+      default: begin
+        if (model[l].mode) error($sformatf("line %0d other op in mode", l));
+        wb_cycle = cycle + 3;
+      end
+    endcase
+    if (expects.exists(wb_cycle)) error("two results due in one WB cycle");
+    expects[wb_cycle] = ex;
+  endtask
+
+  // Operand RAM output and line read in RD
+  always @(posedge clk) begin
+    operand_rd <= operand_pending;
+    if (inject_valid && inject.read_line) line_rd <= ram[inject.slot];
+  end
+
+  // Busy per line slot, counted from the cycle after issue to WB
+  int long_wb[int][$];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (inject_valid) begin
+        long_wb[cycle+6].push_back(int'(inject.slot));
+        wb_taken[cycle+6] = 1;
+      end
+      if (issue_valid) begin
+        long_wb[cycle+((issue.desc.opcode==OP_FADD)?6 : 3)].push_back(int'(issue.slot));
+      end
+      for (int l = 0; l < LINES; l++) begin
+        automatic int count = inflight[l];
+        if (inject_valid && inject.slot == SLOT_W'(l)) count++;
+        if (issue_valid && issue.slot == SLOT_W'(l)) count++;
+        if (long_wb.exists(cycle)) foreach (long_wb[cycle][i]) if (long_wb[cycle][i] == l) count--;
+        inflight[l]  <= count;
+        slot_busy[l] <= (count != 0);
+      end
+    end
+  end
+
+  // WB checks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wb.line_write) begin
+        automatic line_data_t image;
+        automatic int l = int'(wb.slot);
+        if (!model[l].mode) begin
+          error($sformatf("line %0d written by a combine while not in mode", l));
+        end else begin
+          void'(ref_combine(l, image));
+          checks++;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (wb.line_mask[b] && (wb.line_data[8*b+:8] !== image[8*b+:8])) begin
+              error($sformatf(
+                    "line %0d combine byte %0d %h, expected %h",
+                    l,
+                    b,
+                    wb.line_data[8*b+:8],
+                    image[8*b+:8]
+                    ));
+              break;
+            end
+          end
+        end
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (wb.line_mask[b]) ram[wb.slot][8*b+:8] <= wb.line_data[8*b+:8];
+        end
+      end
+      if ($test$plusargs("trace") && u_dut.u_slots.pick_action != 0) begin
+        $display("%0d action %0d slot %0d acc %0d end %0d prep %b kind %0d", cycle,
+                 u_dut.u_slots.pick_action, u_dut.u_slots.pick_slot, u_dut.u_slots.pick_acc,
+                 u_dut.u_slots.want_end[u_dut.u_slots.pick_slot],
+                 u_dut.u_slots.prep_valid_q[u_dut.u_slots.pick_slot],
+                 u_dut.u_slots.prep_kind_q[u_dut.u_slots.pick_slot]);
+      end
+      if ($test$plusargs("trace") && fp_valid) begin
+        $display("%0d F1 kind %0d acc %0d half %0d a %h b %h av %h bv %h ctrl %p", cycle,
+                 u_dut.u_datapath.f1_q.state.pass.kind, u_dut.u_datapath.f1_q.state.pass.acc,
+                 u_dut.u_datapath.f1_q.state.pass.half, fp_a[63:0], fp_b[63:0], fp_a_valid[7:0],
+                 fp_b_valid[7:0], fp_ctrl);
+      end
+      if ($test$plusargs("trace") && fp_out_valid) begin
+        $display("%0d F4 result %h flags %b", cycle, fp_result[63:0], fp_flags);
+      end
+      if ($test$plusargs("trace") && prep_valid) begin
+        $display("%0d prep slot %0d kind %0d", cycle, prep.slot, prep.kind);
+      end
+      if ($test$plusargs("trace") && (wb.line_write || wb.drain_commit)) begin
+        $display("%0d wb slot %0d write %b mask %h commit %b data %h", cycle, wb.slot,
+                 wb.line_write, wb.line_mask, wb.drain_commit, wb.line_data[63:0]);
+      end
+      if (wb.drain_commit) begin
+        automatic int l = int'(wb.slot);
+        fp_flags_t want;
+        if (!model[l].mode) error($sformatf("line %0d drained while not in mode", l));
+        if ($test$plusargs("trace")) begin
+          $display("   ref e0: touched %b P0 %h P1 %b %h P2 %b %h P3 %b %h ftz %b rm %0d",
+                   model[l].touched[0], model[l].part[0][0], model[l].valid[1][0],
+                   model[l].part[1][0], model[l].valid[2][0], model[l].part[2][0],
+                   model[l].valid[3][0], model[l].part[3][0], model[l].ftz, model[l].key.rm);
+        end
+        want = ref_drain(l);
+        if ($test$plusargs("trace")) $display("   ref line %h", model[l].line[63:0]);
+        drain_flags_want |= want;
+        checks++;
+        if (!drain_flags_valid || drain_flags != want) begin
+          error($sformatf("line %0d drain flags %b, expected %b", l, drain_flags, want));
+        end
+      end
+      if (drain_flags_valid) drain_flags_seen |= drain_flags;
+      if (expects.exists(cycle)) begin
+        automatic expect_t ex = expects[cycle];
+        checks++;
+        if (ex.flags_valid && (!wb.flags_valid || wb.flags != ex.flags)) begin
+          error($sformatf("flags %b valid %b, expected %b", wb.flags, wb.flags_valid, ex.flags));
+        end
+        if (!ex.flags_valid && wb.flags_valid && wb.flags != '0) error("unexpected flags");
+        if (ex.check_line) begin
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (ram[ex.line][8*b+:8] !== ex.image[8*b+:8]) begin
+              error($sformatf(
+                    "line %0d READ byte %0d %h, expected %h (snapshot %b)",
+                    ex.line,
+                    b,
+                    ram[ex.line][8*b+:8],
+                    ex.image[8*b+:8],
+                    ex.flags_valid
+                    ));
+              break;
+            end
+          end
+        end
+        expects.delete(cycle);
+      end
+    end
+  end
+
+  // Recalls: the tracker stops issuing, the line is drained and released
+  task automatic recall(int l);
+    automatic int start = cycle;
+    // The trackers lose the slot one cycle before the stop reaches the manager
+    stopping[l] = 1'b1;
+    @(posedge clk);
+    stop[l] = 1'b1;
+    while (release_hold[l] || slot_busy[l] || busy_until[l] >= cycle) @(posedge clk);
+    if (cycle - start > recall_worst) recall_worst = cycle - start;
+    if (model[l].mode) error($sformatf("line %0d released in accumulate mode", l));
+    checks++;
+    if (ram[l] !== model[l].line) error($sformatf("line %0d released data differs", l));
+    for (int b = 0; b < LINE_BYTES / 4; b++) ram[l][32*b+:32] = $urandom;
+    model[l].line = ram[l];
+    queue[l].delete();
+    while (hold[l]) @(posedge clk);
+    @(negedge clk);
+    stop[l] = 1'b0;
+    stopping[l] = 1'b0;
+  endtask
+
+  // A stuck request fails the test rather than hanging it
+  always @(posedge clk) begin
+    if (cycle > 400000) begin
+      $display("ERROR watchdog: stuck at step %0d", step_count);
+      for (int l = 0; l < LINES; l++) begin
+        $display("  line %0d queue %0d mode %b hold %b snap %b release_hold %b busy %b stop %b", l,
+                 queue[l].size(), mode[l], hold[l], snap[l], release_hold[l], slot_busy[l],
+                 stop[l]);
+        if (queue[l].size() != 0)
+          $display(
+              "    head kind %0d key %p prep %b last_prep %0d",
+              queue[l][0].kind,
+              queue[l][0].key,
+              u_dut.u_slots.prep_valid_q[l],
+              last_prep[l]
+          );
+      end
+      $display("  states %p frames %p", u_dut.u_slots.state_q, u_dut.u_slots.u_frames.frame_q);
+      $display("TEST acc_manager FAIL watchdog");
+      $finish;
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    stop = '0;
+    stopping = '0;
+    ftz_bits = 4'($urandom);
+    prep_valid = 1'b0;
+    issue_valid = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      for (int b = 0; b < LINE_BYTES / 4; b++) ram[l][32*b+:32] = $urandom;
+      model[l].line = ram[l];
+      model[l].mode = 0;
+      inflight[l]   = 0;
+      busy_until[l] = 0;
+      last_prep[l]  = -10;
+    end
+    slot_busy = '0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    for (int s = 0; s < STEPS; s++) begin
+      automatic int l = $urandom_range(0, LINES - 1);
+      if ($urandom_range(0, 59) == 0) begin
+        recall(l);
+      end else begin
+        // Runs of adds in one format keep lines in accumulate mode
+        automatic acc_key_t k = random_key();
+        if (queue[l].size() > 0 && $urandom_range(0, 7) != 0) k = queue[l][$].key;
+        else if (model[l].mode && $urandom_range(0, 3) != 0) k = model[l].key;
+        queue[l].push_back(random_op(k));
+      end
+      step_count = s;
+      while (queue[l].size() > 6) @(posedge clk);
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+    end
+    for (int l = 0; l < LINES; l++) begin
+      queue[l].push_back('{kind: K_DRAIN, key: '0, data: '0, mask: '0});
+    end
+    repeat (2000) @(posedge clk);
+    for (int l = 0; l < LINES; l++) begin
+      if (queue[l].size() != 0)
+        error($sformatf("line %0d has %0d requests left", l, queue[l].size()));
+      if (model[l].mode) error($sformatf("line %0d still in accumulate mode", l));
+      else if (ram[l] !== model[l].line) error($sformatf("line %0d final data differs", l));
+    end
+    if (drain_flags_seen !== drain_flags_want) error("DRAIN_FLAGS differ");
+    $display("acc_manager: %0d checks, %0d errors, recall drain at most %0d cycles (seed %0d)",
+             checks, errors, recall_worst, seed);
+    if (errors == 0 && checks > 100) $display("TEST acc_manager PASS");
+    else $display("TEST acc_manager FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Assertions for fl_acc_manager
+module fl_acc_manager_chk
+  import fl_pkg::*;
+  import fl_acc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports and internal signals, of which the checks read only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       acc_trk_is_busy_o,
+    input logic                       acc_trk_next_busy_o,
+    input logic        [NUM_SLOT-1:0] acc_trk_slot_mode_o,
+    input acc_key_t    [NUM_SLOT-1:0] acc_trk_slot_key_o,
+    input logic        [NUM_SLOT-1:0] acc_trk_slot_snap_o,
+    input logic        [NUM_SLOT-1:0] acc_trk_slot_hold_o,
+    input logic                       trk_acc_prep_valid_i,
+    input acc_prep_t                  trk_acc_prep_i,
+    input logic                       trk_acc_issue_valid_i,
+    input issue_t                     trk_acc_issue_i,
+    input logic        [         1:0] trk_acc_issue_halves_i,
+    input logic                       acc_lb_inject_valid_o,
+    input acc_inject_t                acc_lb_inject_o,
+    input logic                       acc_lb_fp_valid_o,
+    input logic                       fp_acc_valid_i,
+    input acc_wb_t                    acc_lb_wb_o,
+    input logic        [NUM_SLOT-1:0] hif_acc_stop_i,
+    input logic        [NUM_SLOT-1:0] acc_hif_slot_hold_o,
+    input logic                       acc_csr_drain_flags_valid_o,
+    input fp_flags_t                  acc_csr_drain_flags_o,
+
+    // Internal state
+    input acc_idx_t  [NUM_SLOT-1:0] slot_acc_q,
+    input logic                     rd_valid,
+    input acc_pass_t                rd_pass,
+    input logic                     wb_valid,
+    input acc_pass_t                wb_pass,
+    input logic                     f1_valid_q,
+    input acc_pass_t                f1_pass
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Assertions wait for the first reset, because in simulation the flops
+  // hold random values until their first reset edge.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!active_q || !reset_seen_q);
+
+  logic issue_on_line;
+  slot_idx_t issue_slot;
+  logic issue_add;
+
+  assign issue_on_line = trk_acc_issue_valid_i && !trk_acc_issue_i.err_home;
+  assign issue_slot = trk_acc_issue_i.slot;
+  assign issue_add = issue_on_line && trk_acc_issue_i.desc.acc &&
+      (trk_acc_issue_i.desc.opcode == OP_FADD);
+
+  // Lines in accumulate mode, one accumulate slot each
+  logic bind_clash;
+
+  always_comb begin
+    bind_clash = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      for (int unsigned r = s + 1; r < NUM_SLOT; r++) begin
+        if (acc_trk_slot_mode_o[s] && acc_trk_slot_mode_o[r] && (slot_acc_q[s] == slot_acc_q[r])) begin
+          bind_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_bind_unique :
+  assert property (!bind_clash);
+
+  a_release_waits :
+  assert property ((acc_trk_slot_mode_o & ~acc_hif_slot_hold_o) == '0);
+
+  a_snap_in_mode :
+  assert property ((acc_trk_slot_snap_o & ~acc_trk_slot_mode_o) == '0);
+
+  // Trackers keep out of injected cycles and held slots
+  a_issue_not_injected :
+  assert property (trk_acc_issue_valid_i |-> !acc_trk_is_busy_o);
+
+  a_issue_not_held :
+  assert property (issue_on_line |-> !acc_trk_slot_hold_o[issue_slot]);
+
+  a_two_pass_room :
+  assert property (issue_add && (trk_acc_issue_halves_i == 2'b11) |-> !acc_trk_next_busy_o);
+
+  a_halves_known :
+  assert property (issue_add |-> (trk_acc_issue_halves_i != 2'b00));
+
+  // Only three kinds of request reach a line in accumulate mode
+  a_mode_issue_allowed :
+  assert property (issue_on_line && acc_trk_slot_mode_o[issue_slot] |->
+                   (issue_add && (acc_trk_slot_key_o[issue_slot] ==
+                                  {trk_acc_issue_i.desc.fmt, trk_acc_issue_i.desc.rm})) ||
+                   ((trk_acc_issue_i.desc.opcode == OP_READ) && acc_trk_slot_snap_o[issue_slot]));
+
+  a_add_in_mode :
+  assert property (issue_add |-> acc_trk_slot_mode_o[issue_slot]);
+
+  a_no_issue_when_stopped :
+  assert property (issue_on_line |-> !hif_acc_stop_i[issue_slot]);
+
+  a_prep_not_held :
+  assert property (trk_acc_prep_valid_i |-> !acc_trk_slot_hold_o[trk_acc_prep_i.slot]);
+
+  // Passes
+  a_inject_known :
+  assert property (acc_lb_inject_valid_o |-> !$isunknown(acc_lb_inject_o));
+
+  a_lanes_answer :
+  assert property (acc_lb_fp_valid_o |-> ##3 fp_acc_valid_i);
+
+  a_outer_meets_first_inner :
+  assert property (rd_valid && (rd_pass.kind == PASS_OUTER) |->
+                   wb_valid && (wb_pass.kind == PASS_INNER) && !wb_pass.partial[1] &&
+                   (wb_pass.acc == rd_pass.acc) && (wb_pass.half == rd_pass.half));
+
+  a_outer_meets_second_inner :
+  assert property (f1_valid_q && (f1_pass.kind == PASS_OUTER) |->
+                   wb_valid && (wb_pass.kind == PASS_INNER) && wb_pass.partial[1] &&
+                   (wb_pass.acc == f1_pass.acc) && (wb_pass.half == f1_pass.half));
+
+  a_outer_writes_one_half :
+  assert property (acc_lb_wb_o.line_write |->
+                   ((acc_lb_wb_o.line_mask & (wb_pass.half ? 64'h0000_0000_FFFF_FFFF :
+                                                             64'hFFFF_FFFF_0000_0000)) == '0));
+
+  a_drain_on_owned_line :
+  assert property (acc_lb_wb_o.drain_commit |-> wb_valid && wb_pass.last);
+
+  a_wb_known :
+  assert property (!$isunknown(
+      {
+        acc_lb_wb_o.line_write,
+        acc_lb_wb_o.drain_commit,
+        acc_lb_wb_o.flags_valid,
+        acc_csr_drain_flags_valid_o
+      }
+  ));
+
+  a_drain_flags_known :
+  assert property (acc_csr_drain_flags_valid_o |-> !$isunknown(acc_csr_drain_flags_o));
+
+  a_no_div_zero :
+  assert property (acc_csr_drain_flags_valid_o |-> !acc_csr_drain_flags_o.div_zero);
+
+  // Coverage
+  c_two_pass_add :
+  cover property (issue_add && (trk_acc_issue_halves_i == 2'b11));
+
+  c_recall_in_mode :
+  cover property ((hif_acc_stop_i & acc_trk_slot_mode_o) != '0);
+
+  c_all_slots_busy :
+  cover property ($countones(acc_trk_slot_mode_o) == NUM_ACC);
+
+  c_back_to_back_injection :
+  cover property (acc_trk_is_busy_o ##1 acc_trk_is_busy_o ##1 acc_trk_is_busy_o);
+
+endmodule

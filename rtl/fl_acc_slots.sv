@@ -1,0 +1,678 @@
+// Control of the accumulate slots. We keep the binding of line slots to
+// accumulate slots, pick the partial of every add at IS, decide one action per
+// cycle among the requests of stopped slots, trackers and opening victims, and
+// run the frames that inject opening, combine and commit passes at IS two
+// cycles after their decision. The ends of frames and adds come back from WB.
+module fl_acc_slots
+  import fl_pkg::*;
+  import fl_acc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [3:0] csr_acc_ftz_i,
+
+    // Trackers
+    output logic      [NUM_SLOT-1:0] acc_trk_slot_mode_o,
+    output acc_key_t  [NUM_SLOT-1:0] acc_trk_slot_key_o,
+    output logic      [NUM_SLOT-1:0] acc_trk_slot_snap_o,
+    output logic      [NUM_SLOT-1:0] acc_trk_slot_hold_o,
+    output logic                     acc_trk_is_busy_o,
+    output logic                     acc_trk_next_busy_o,
+    input  logic                     trk_acc_prep_valid_i,
+    input  acc_prep_t                trk_acc_prep_i,
+    input  logic                     trk_acc_issue_valid_i,
+    input  slot_idx_t                trk_acc_issue_slot_i,
+    input  opcode_e                  trk_acc_issue_opcode_i,
+    input  logic                     trk_acc_issue_acc_i,
+    input  logic      [         1:0] trk_acc_issue_halves_i,
+
+    // Line buffer state
+    input logic [NUM_SLOT-1:0] lb_acc_slot_poisoned_i,
+    input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
+    input logic                lb_acc_poisoned_i,
+
+    // Home interface
+    input  logic [NUM_SLOT-1:0] hif_acc_stop_i,
+    input  logic [NUM_SLOT-1:0] hif_acc_recall_i,
+    output logic [NUM_SLOT-1:0] acc_hif_slot_hold_o,
+
+    // Pass entering IS
+    output logic      is_valid_o,
+    output acc_pass_t is_pass_o,
+
+    // Per slot state for the datapath
+    output acc_key_t    [NUM_ACC-1:0]                  slot_key_o,
+    output logic        [NUM_ACC-1:0]                  slot_ftz_o,
+    output line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] slot_valid_o,
+    output line_units_t [NUM_ACC-1:0]                  slot_touched_o,
+
+    // RD and WB events from the datapath. Each stage reads only some fields of
+    // the pass record.
+    input logic        rd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input acc_pass_t   rd_pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input line_units_t rd_units_i,
+    input logic        rd_poisoned_i,
+    input logic        wb_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input acc_pass_t   wb_pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        wb_poisoned_i,
+    input fp_flags_t   wb_flags_i,
+
+    // WB results
+    output logic      wb_drain_commit_o,
+    output logic      wb_flags_valid_o,
+    output fp_flags_t wb_flags_o,
+
+    // Registers
+    output logic      acc_csr_drain_flags_valid_o,
+    output fp_flags_t acc_csr_drain_flags_o,
+    output logic      acc_csr_drain_o
+);
+
+  typedef enum logic [2:0] {
+    ACC_FREE    = 3'd0,
+    ACC_OPEN    = 3'd1,
+    ACC_RUN     = 3'd2,
+    ACC_COMBINE = 3'd3,
+    ACC_CARRY   = 3'd4
+  } acc_state_e;
+
+  typedef enum logic [2:0] {
+    ACT_NONE    = 3'd0,
+    ACT_COMBINE = 3'd1,
+    ACT_COMMIT  = 3'd2,
+    ACT_DISCARD = 3'd3,
+    ACT_OPEN    = 3'd4,
+    ACT_VICTIM  = 3'd5,
+    ACT_CLEAR   = 3'd6
+  } acc_action_e;
+
+  // Flags of a READ or DRAIN on their way from IS to WB
+  typedef struct packed {
+    logic      valid;
+    logic      poisoned;
+    fp_flags_t flags;
+  } carrier_t;
+
+  // Line slot records
+  logic [NUM_SLOT-1:0] mode_q;
+  logic [NUM_SLOT-1:0] mode_d;
+  logic [NUM_SLOT-1:0] carry_q;
+  logic [NUM_SLOT-1:0] carry_d;
+  logic [NUM_SLOT-1:0] snap_q;
+  logic [NUM_SLOT-1:0] snap_d;
+  acc_idx_t [NUM_SLOT-1:0] slot_acc_q;
+  acc_idx_t [NUM_SLOT-1:0] slot_acc_d;
+  acc_key_t [NUM_SLOT-1:0] line_key_q;
+  acc_key_t [NUM_SLOT-1:0] line_key_d;
+  partial_idx_t [NUM_SLOT-1:0] partial_q;
+  partial_idx_t [NUM_SLOT-1:0] partial_d;
+  logic [NUM_SLOT-1:0] prep_valid_q;
+  logic [NUM_SLOT-1:0] prep_valid_d;
+  acc_prep_e [NUM_SLOT-1:0] prep_kind_q;
+  acc_prep_e [NUM_SLOT-1:0] prep_kind_d;
+  acc_key_t [NUM_SLOT-1:0] prep_key_q;
+  acc_key_t [NUM_SLOT-1:0] prep_key_d;
+  logic [NUM_SLOT-1:0] hold_q;
+  logic [NUM_SLOT-1:0] hold_d;
+  logic [NUM_SLOT-1:0] hif_hold_q;
+  logic [NUM_SLOT-1:0] hif_hold_d;
+
+  // Accumulate slot records
+  acc_state_e [NUM_ACC-1:0] state_q;
+  acc_state_e [NUM_ACC-1:0] state_d;
+  slot_idx_t [NUM_ACC-1:0] line_q;
+  slot_idx_t [NUM_ACC-1:0] line_d;
+  acc_key_t [NUM_ACC-1:0] key_q;
+  acc_key_t [NUM_ACC-1:0] key_d;
+  logic [NUM_ACC-1:0] ftz_q;
+  logic [NUM_ACC-1:0] ftz_d;
+  logic [NUM_ACC-1:0] live_q;
+  logic [NUM_ACC-1:0] live_d;
+  logic [NUM_ACC-1:0] victim_q;
+  logic [NUM_ACC-1:0] victim_d;
+  logic [NUM_ACC-1:0] add_recent_q;
+  logic [NUM_ACC-1:0] add_recent_d;
+  line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] valid_q;
+  line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] valid_d;
+  line_units_t [NUM_ACC-1:0] touched_q;
+  line_units_t [NUM_ACC-1:0] touched_d;
+  fp_flags_t [NUM_ACC-1:0] combine_flags_q;
+  fp_flags_t [NUM_ACC-1:0] combine_flags_d;
+  fp_flags_t [NUM_ACC-1:0] kept_flags_q;
+  fp_flags_t [NUM_ACC-1:0] kept_flags_d;
+
+  // Frames, injection and the carrier pipe
+  logic inject_valid_q;
+  acc_pass_t inject_q;
+  carrier_t carrier_rd_q, carrier_ex_q, carrier_wb_q;
+  fp_flags_t add_flags_q;
+
+  // Tracker issue classes
+  slot_idx_t issue_slot;
+  acc_idx_t issue_acc;
+  logic issue_on_line;
+  logic issue_add;
+  logic issue_two;
+  logic issue_read;
+  logic issue_drain;
+  acc_pass_t trk_pass;
+
+  // Decision
+  logic [NUM_ACC-1:0] acc_free;
+  logic free_any;
+  acc_idx_t free_idx;
+  logic [NUM_ACC-1:0] victim_candidate;
+  logic victim_valid;
+  acc_idx_t victim_idx;
+  logic frame_legal;
+  acc_action_e [NUM_SLOT-1:0] want;
+  acc_end_e [NUM_SLOT-1:0] want_end;
+  logic [NUM_SLOT-1:0] want_frame;
+  logic [NUM_SLOT-1:0] class0;
+  logic [NUM_SLOT-1:0] class1;
+  logic [NUM_SLOT-1:0] exec0;
+  logic [NUM_SLOT-1:0] exec1;
+  logic [NUM_SLOT-1:0] exec2;
+  logic [NUM_SLOT-1:0] pick_request;
+  slot_idx_t pick_slot;
+  logic pick_valid;
+  acc_action_e pick_action;
+  acc_idx_t pick_acc;
+  logic frame_start;
+  acc_frame_t frame_new;
+
+  // Tracker issue
+  assign issue_slot = trk_acc_issue_slot_i;
+  assign issue_acc = slot_acc_q[issue_slot];
+  assign issue_on_line = trk_acc_issue_valid_i;
+  assign issue_add = issue_on_line && mode_q[issue_slot] && trk_acc_issue_acc_i &&
+      (trk_acc_issue_opcode_i == OP_FADD);
+  assign issue_two = issue_add && (trk_acc_issue_halves_i == 2'b11);
+  assign issue_read = issue_on_line && snap_q[issue_slot] && (trk_acc_issue_opcode_i == OP_READ);
+  assign issue_drain = issue_on_line && carry_q[issue_slot] && (trk_acc_issue_opcode_i == OP_DRAIN);
+
+  always_comb begin
+    trk_pass = '0;
+    trk_pass.kind = PASS_ADD;
+    trk_pass.acc = issue_acc;
+    trk_pass.slot = issue_slot;
+    trk_pass.half = !trk_acc_issue_halves_i[0];
+    trk_pass.partial = partial_q[issue_slot];
+    trk_pass.first_of_two = issue_two;
+  end
+
+  assign is_valid_o = inject_valid_q || issue_add;
+  assign is_pass_o  = inject_valid_q ? inject_q : trk_pass;
+
+  // Free slot and victim
+  always_comb begin
+    free_idx = '0;
+    for (int i = NUM_ACC - 1; i >= 0; i--) begin
+      acc_free[i] = (state_q[i] == ACC_FREE);
+      if (acc_free[i]) begin
+        free_idx = ACC_W'(i);
+      end
+      victim_candidate[i] = (state_q[i] == ACC_RUN) && !victim_q[i] &&
+          !prep_valid_q[line_q[i]] && !hif_acc_stop_i[line_q[i]];
+    end
+    free_any = (acc_free != '0);
+  end
+
+  fl_acc_lru u_lru (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .first_touch_valid_i (issue_add),
+      .first_touch_i       (issue_acc),
+      .second_touch_valid_i(frame_start && (pick_action == ACT_OPEN)),
+      .second_touch_i      (free_idx),
+      .candidate_i         (victim_candidate),
+      .victim_valid_o      (victim_valid),
+      .victim_o            (victim_idx)
+  );
+
+  // What each line slot wants
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      acc_idx_t a;
+      logic settled;
+      a = slot_acc_q[s];
+      settled = mode_q[s] && (state_q[a] == ACC_RUN) && !add_recent_q[a];
+      want[s] = ACT_NONE;
+      want_end[s] = END_OWN;
+      if (hif_acc_stop_i[s]) begin
+        if (carry_q[s] && (state_q[a] == ACC_CARRY)) begin
+          want[s] = ACT_COMMIT;
+        end else if (settled) begin
+          want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+        end else if (prep_valid_q[s]) begin
+          want[s] = ACT_CLEAR;
+        end
+      end else if (mode_q[s] && victim_q[a]) begin
+        if (settled) begin
+          want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+        end
+      end else if (prep_valid_q[s]) begin
+        unique case (prep_kind_q[s])
+          PREP_OPEN: begin
+            if (mode_q[s]) begin
+              if (line_key_q[s] == prep_key_q[s]) begin
+                want[s] = ACT_CLEAR;
+              end else if (settled) begin
+                want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+              end
+            end else if (!carry_q[s]) begin
+              if (free_any) begin
+                want[s] = ACT_OPEN;
+              end else if ((victim_q == '0) && victim_valid) begin
+                want[s] = ACT_VICTIM;
+              end
+            end
+          end
+          PREP_SNAP: begin
+            if (!mode_q[s] || snap_q[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+              want_end[s] = END_SNAP;
+            end
+          end
+          PREP_CARRY: begin
+            if (!mode_q[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+              want_end[s] = END_CARRY;
+            end
+          end
+          default: begin
+            if (!mode_q[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
+            end
+          end
+        endcase
+      end
+      want_frame[s] = want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+      class0[s] = hif_acc_stop_i[s] && hif_acc_recall_i[s];
+      class1[s] = hif_acc_stop_i[s] && !hif_acc_recall_i[s];
+    end
+  end
+
+  // A frame waits while a frame of a higher class waits. An opening also
+  // needs its line quiet, because the open passes read the line RAM at IS.
+  always_comb begin
+    logic frame0;
+    logic frame1;
+    frame0 = ((want_frame & class0) != '0);
+    frame1 = ((want_frame & class1) != '0);
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      logic go;
+      go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_legal) &&
+          !((want[s] == ACT_OPEN) && lb_acc_slot_busy_i[s]);
+      exec0[s] = go && class0[s];
+      exec1[s] = go && class1[s] && !(want_frame[s] && frame0);
+      exec2[s] = go && !class0[s] && !class1[s] && !(want_frame[s] && (frame0 || frame1));
+    end
+  end
+
+  assign pick_request = (exec0 != '0) ? exec0 : ((exec1 != '0) ? exec1 : exec2);
+
+  fl_arb_rr #(
+      .N(NUM_SLOT)
+  ) u_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pick_request),
+      .advance_i    (1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o  (pick_slot),
+      .grant_valid_o(pick_valid)
+  );
+
+  assign pick_action = pick_valid ? want[pick_slot] : ACT_NONE;
+  assign pick_acc = slot_acc_q[pick_slot];
+  assign frame_start = pick_action inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+
+  always_comb begin
+    frame_new = '0;
+    frame_new.valid = frame_start;
+    frame_new.slot = pick_slot;
+    frame_new.acc = pick_acc;
+    frame_new.ending = want_end[pick_slot];
+    frame_new.halves = {
+      touched_q[pick_acc][LINE_UNITS-1:HALF_UNITS] != '0, touched_q[pick_acc][HALF_UNITS-1:0] != '0
+    };
+    frame_new.count = FRAME_CNT_W'(1);
+    unique case (pick_action)
+      ACT_COMMIT: frame_new.kind = FRAME_COMMIT;
+      ACT_OPEN: begin
+        frame_new.kind = FRAME_OPEN;
+        frame_new.acc  = free_idx;
+      end
+      default: frame_new.kind = FRAME_COMBINE;
+    endcase
+  end
+
+  fl_acc_frames u_frames (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start),
+      .frame_i       (frame_new),
+      .frame_legal_o (frame_legal),
+      .second_valid_i(issue_two),
+      .second_pass_i (trk_pass),
+      .inject_valid_o(inject_valid_q),
+      .inject_o      (inject_q),
+      .next_busy_o   (acc_trk_next_busy_o)
+  );
+
+  assign acc_trk_is_busy_o = inject_valid_q;
+
+  // WB ends
+  logic wb_add;
+  logic wb_combine;
+  logic wb_last;
+  acc_idx_t wb_acc;
+  fp_flags_t wb_total;
+
+  assign wb_add = wb_valid_i && (wb_pass_i.kind == PASS_ADD);
+  assign wb_combine = wb_valid_i && (wb_pass_i.kind inside {PASS_INNER, PASS_OUTER});
+  assign wb_last = wb_valid_i && wb_pass_i.last;
+  assign wb_acc = wb_pass_i.acc;
+  assign wb_total = combine_flags_q[wb_acc] | wb_flags_i;
+
+  // Next state
+  always_comb begin
+    mode_d = mode_q;
+    carry_d = carry_q;
+    snap_d = snap_q;
+    slot_acc_d = slot_acc_q;
+    line_key_d = line_key_q;
+    partial_d = partial_q;
+    prep_valid_d = prep_valid_q;
+    prep_kind_d = prep_kind_q;
+    prep_key_d = prep_key_q;
+    state_d = state_q;
+    line_d = line_q;
+    key_d = key_q;
+    ftz_d = ftz_q;
+    live_d = live_q;
+    victim_d = victim_q;
+    valid_d = valid_q;
+    touched_d = touched_q;
+    combine_flags_d = combine_flags_q;
+    kept_flags_d = kept_flags_q;
+    add_recent_d = '0;
+
+    // Adds at IS take the next partial
+    if (issue_add) begin
+      partial_d[issue_slot]   = partial_q[issue_slot] + 1'b1;
+      add_recent_d[issue_acc] = 1'b1;
+    end
+    if (inject_valid_q && inject_q.second_of_two) begin
+      add_recent_d[inject_q.acc] = 1'b1;
+    end
+
+    // Each add pass sets the bits of its own half in RD, so the second pass of
+    // a two-pass add still sees the valid bits from before the add
+    if (rd_valid_i && (rd_pass_i.kind == PASS_ADD)) begin
+      if (rd_poisoned_i) begin
+        if (!rd_pass_i.second_of_two) begin
+          partial_d[rd_pass_i.slot] = partial_d[rd_pass_i.slot] - 1'b1;
+        end
+      end else begin
+        live_d[rd_pass_i.acc] = 1'b1;
+        touched_d[rd_pass_i.acc] = touched_q[rd_pass_i.acc] | rd_units_i;
+        if (rd_pass_i.partial != '0) begin
+          valid_d[rd_pass_i.acc][rd_pass_i.partial] =
+              valid_q[rd_pass_i.acc][rd_pass_i.partial] | rd_units_i;
+        end
+      end
+    end
+
+    // Carriers at IS
+    if (issue_read) begin
+      snap_d[issue_slot] = 1'b0;
+    end
+    if (issue_drain) begin
+      carry_d[issue_slot] = 1'b0;
+      state_d[issue_acc]  = ACC_FREE;
+    end
+
+    // Combine flags and frame ends at WB
+    if (wb_combine) begin
+      combine_flags_d[wb_acc] = wb_total;
+    end
+    if (wb_last) begin
+      unique case (wb_pass_i.kind)
+        PASS_OPEN: state_d[wb_acc] = ACC_RUN;
+        PASS_COMMIT: begin
+          state_d[wb_acc] = ACC_FREE;
+          carry_d[wb_pass_i.slot] = 1'b0;
+        end
+        default: begin
+          unique case (wb_pass_i.ending)
+            END_SNAP: begin
+              state_d[wb_acc] = ACC_RUN;
+              kept_flags_d[wb_acc] = wb_total;
+              snap_d[wb_pass_i.slot] = 1'b1;
+            end
+            END_CARRY: begin
+              state_d[wb_acc] = ACC_CARRY;
+              kept_flags_d[wb_acc] = wb_total;
+              mode_d[wb_pass_i.slot] = 1'b0;
+              carry_d[wb_pass_i.slot] = 1'b1;
+              snap_d[wb_pass_i.slot] = 1'b0;
+            end
+            default: begin
+              state_d[wb_acc] = ACC_FREE;
+              victim_d[wb_acc] = 1'b0;
+              mode_d[wb_pass_i.slot] = 1'b0;
+              snap_d[wb_pass_i.slot] = 1'b0;
+            end
+          endcase
+        end
+      endcase
+    end
+
+    // New requests from the trackers
+    if (trk_acc_prep_valid_i) begin
+      prep_valid_d[trk_acc_prep_i.slot] = 1'b1;
+      prep_kind_d[trk_acc_prep_i.slot]  = trk_acc_prep_i.kind;
+      prep_key_d[trk_acc_prep_i.slot]   = trk_acc_prep_i.key;
+    end
+
+    // The action of this cycle
+    unique case (pick_action)
+      ACT_COMBINE, ACT_COMMIT: begin
+        state_d[pick_acc] = ACC_COMBINE;
+        combine_flags_d[pick_acc] = '0;
+        if (!(prep_valid_q[pick_slot] && (prep_kind_q[pick_slot] == PREP_OPEN) &&
+              !hif_acc_stop_i[pick_slot])) begin
+          prep_valid_d[pick_slot] = 1'b0;
+        end
+      end
+      ACT_DISCARD: begin
+        state_d[pick_acc]  = ACC_FREE;
+        mode_d[pick_slot]  = 1'b0;
+        snap_d[pick_slot]  = 1'b0;
+        victim_d[pick_acc] = 1'b0;
+        if (!(prep_valid_q[pick_slot] && (prep_kind_q[pick_slot] == PREP_OPEN) &&
+              !hif_acc_stop_i[pick_slot])) begin
+          prep_valid_d[pick_slot] = 1'b0;
+        end
+      end
+      ACT_OPEN: begin
+        state_d[free_idx] = ACC_OPEN;
+        line_d[free_idx] = pick_slot;
+        key_d[free_idx] = prep_key_q[pick_slot];
+        ftz_d[free_idx] = csr_acc_ftz_i[prep_key_q[pick_slot].fmt];
+        live_d[free_idx] = 1'b0;
+        victim_d[free_idx] = 1'b0;
+        valid_d[free_idx] = '0;
+        touched_d[free_idx] = '0;
+        mode_d[pick_slot] = 1'b1;
+        snap_d[pick_slot] = 1'b0;
+        slot_acc_d[pick_slot] = free_idx;
+        line_key_d[pick_slot] = prep_key_q[pick_slot];
+        partial_d[pick_slot] = '0;
+        prep_valid_d[pick_slot] = 1'b0;
+      end
+      ACT_VICTIM: begin
+        victim_d[victim_idx] = 1'b1;
+      end
+      ACT_CLEAR: begin
+        prep_valid_d[pick_slot] = 1'b0;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Holds, from the next state so that they start in the cycle after the cause
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      hold_d[s] = prep_valid_d[s] ||
+          (issue_add && (issue_slot == SLOT_W'(s)) && lb_acc_slot_poisoned_i[s]);
+      hif_hold_d[s] = mode_d[s] || carry_d[s];
+    end
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      if ((state_d[a] inside {ACC_OPEN, ACC_COMBINE}) || victim_d[a]) begin
+        hold_d[line_d[a]] = 1'b1;
+      end
+      if (state_d[a] != ACC_FREE) begin
+        hif_hold_d[line_d[a]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= '0;
+      carry_q <= '0;
+      snap_q <= '0;
+      slot_acc_q <= '0;
+      line_key_q <= '0;
+      partial_q <= '0;
+      prep_valid_q <= '0;
+      prep_kind_q <= '0;
+      prep_key_q <= '0;
+      hold_q <= '0;
+      hif_hold_q <= '0;
+      state_q <= '0;
+      line_q <= '0;
+      key_q <= '0;
+      ftz_q <= '0;
+      live_q <= '0;
+      victim_q <= '0;
+      add_recent_q <= '0;
+      valid_q <= '0;
+      touched_q <= '0;
+      combine_flags_q <= '0;
+      kept_flags_q <= '0;
+    end else begin
+      mode_q <= mode_d;
+      carry_q <= carry_d;
+      snap_q <= snap_d;
+      slot_acc_q <= slot_acc_d;
+      line_key_q <= line_key_d;
+      partial_q <= partial_d;
+      prep_valid_q <= prep_valid_d;
+      prep_kind_q <= prep_kind_d;
+      prep_key_q <= prep_key_d;
+      hold_q <= hold_d;
+      hif_hold_q <= hif_hold_d;
+      state_q <= state_d;
+      line_q <= line_d;
+      key_q <= key_d;
+      ftz_q <= ftz_d;
+      live_q <= live_d;
+      victim_q <= victim_d;
+      add_recent_q <= add_recent_d;
+      valid_q <= valid_d;
+      touched_q <= touched_d;
+      combine_flags_q <= combine_flags_d;
+      kept_flags_q <= kept_flags_d;
+    end
+  end
+
+  assign acc_trk_slot_mode_o = mode_q;
+  assign acc_trk_slot_key_o = line_key_q;
+  assign acc_trk_slot_snap_o = snap_q;
+  assign acc_trk_slot_hold_o = hold_q;
+  assign acc_hif_slot_hold_o = hif_hold_q;
+
+  assign slot_key_o = key_q;
+  assign slot_ftz_o = ftz_q;
+  assign slot_valid_o = valid_q;
+  assign slot_touched_o = touched_q;
+
+  // Carrier flags travel with READ and DRAIN to their WB at t + 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_rd_q <= '0;
+      carrier_ex_q <= '0;
+      carrier_wb_q <= '0;
+      add_flags_q  <= '0;
+    end else begin
+      carrier_rd_q.valid <= issue_read || issue_drain;
+      carrier_rd_q.poisoned <= 1'b0;
+      carrier_rd_q.flags <= kept_flags_q[issue_acc];
+      carrier_ex_q <= carrier_rd_q;
+      carrier_ex_q.poisoned <= carrier_rd_q.valid && lb_acc_poisoned_i;
+      carrier_wb_q <= carrier_ex_q;
+      if (wb_add && wb_pass_i.first_of_two) begin
+        add_flags_q <= wb_poisoned_i ? '0 : wb_flags_i;
+      end
+    end
+  end
+
+  // WB results
+  logic commit_end;
+  logic own_end;
+
+  assign commit_end = wb_last && (wb_pass_i.kind == PASS_COMMIT);
+  assign own_end = wb_last && (wb_pass_i.kind == PASS_OUTER) && (wb_pass_i.ending == END_OWN);
+
+  assign wb_drain_commit_o = commit_end || own_end;
+
+  always_comb begin
+    wb_flags_valid_o = 1'b0;
+    wb_flags_o = '0;
+    if (wb_add && !wb_pass_i.first_of_two) begin
+      wb_flags_valid_o = 1'b1;
+      wb_flags_o = wb_poisoned_i ? '0 : (wb_flags_i | (wb_pass_i.second_of_two ? add_flags_q : '0));
+    end
+    if (carrier_wb_q.valid) begin
+      wb_flags_valid_o = 1'b1;
+      wb_flags_o = carrier_wb_q.poisoned ? '0 : carrier_wb_q.flags;
+    end
+  end
+
+  always_comb begin
+    acc_csr_drain_flags_valid_o = 1'b0;
+    acc_csr_drain_flags_o = '0;
+    if (own_end) begin
+      acc_csr_drain_flags_valid_o = 1'b1;
+      acc_csr_drain_flags_o = wb_total;
+    end else if (commit_end) begin
+      acc_csr_drain_flags_valid_o = 1'b1;
+      acc_csr_drain_flags_o = kept_flags_q[wb_acc];
+    end else if (carrier_wb_q.valid && carrier_wb_q.poisoned) begin
+      acc_csr_drain_flags_valid_o = 1'b1;
+      acc_csr_drain_flags_o = carrier_wb_q.flags;
+    end
+  end
+
+  assign acc_csr_drain_o = own_end ||
+      (wb_last && (wb_pass_i.kind == PASS_OUTER) && (wb_pass_i.ending == END_CARRY));
+
+endmodule
