@@ -338,11 +338,41 @@ their responses in order.
 FP datapath and accumulate manager
 ==================================
 
-The FP datapath has eight FP64 lanes. Each splits into two FP32 or four FP16
-or BF16 lanes, so one pass handles 64 bytes of direct FP data. Add runs in
-four stages, and minimum and maximum use the same stages so that every FP
-operation has the same depth. The rounder also takes wide inputs and a narrow
-result, which the outer add of the combine tree needs.
+The FP datapath has eight 64-bit lanes, and each lane has four slices. The
+FP64 slice takes the whole lane in FP64 and element 0 of the lane in FP32,
+FP16 and BF16. An FP32 slice takes element 1, and two slices with 11-bit
+significands and 8-bit exponents take FP16 and BF16 elements 2 and 3. Every
+slice is the same design sized by its widest format, and narrower formats sit
+in it with their fraction left-aligned, so one pass handles 64 bytes of direct
+FP data. Minimum, maximum and the conversion of a lone operand are turned into
+an add with a zero second operand, so every operation has the same four
+stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - Unpack both operands, order them by magnitude, settle NaN, infinity,
+       invalid and the min and max choice, and compute the alignment distance
+   * - F2
+     - Swap, shift the smaller operand right with guard, round and sticky
+       bits, and add or subtract
+   * - F3
+     - Count leading zeros and shift left, never past the minimum normal
+       exponent of the result format, so subnormal results come out aligned
+   * - F4
+     - Round at the precision of the result format, judge tininess after
+       rounding, apply FTZ, handle overflow, and merge the slice results
+       with the bytes that no element touched
+
+A narrowing pass feeds the exact sum of two wide elements to the same
+rounder with the narrow format selected, so the sum is rounded once. The
+narrow results are packed into the low 256 bits. ``make synth
+SYN_DESIGN=fl_fp_datapath`` gave 128,424 cells and 7,564 flops, with every
+stage meeting 2.5 ns before placement by more than 1 ns.
 
 Accumulate slots
 ----------------
@@ -709,40 +739,74 @@ drain (``acc_csr_drain_o``), and takes the FTZ bits (``csr_acc_ftz_i``).
 Barriers
 ========
 
-Each barrier entry holds its participant count, arrival count, generation,
-timeout, deadline and state bits. The arrival mask (one bit per requester)
-is in a second RAM. Both RAMs are single-port, so every update is a read
-followed by a write.
+Each barrier entry holds its participant count less one, arrival count,
+generation, timeout, deadline, an initialized bit and how the previous
+generation ended, 64 bits in all. The arrival mask is in a second RAM at the
+same address. Both RAMs are single-port, so the port runs in frames of four
+cycles. The sweeper reads one entry in phase 0 and writes it back in phase 2
+when it closes a generation. A request issues only in phase 0, reads in
+phase 1, is compared in phase 2 and writes in phase 3, so the unit takes at
+most one request every four cycles. Barrier throughput is not a target, and
+this keeps every read-modify-write apart from every other. The result waits
+in a delay line and leaves five cycles after issue, in the WB slot that IS
+reserved for it.
 
-The sweeper reads one entry in each idle cycle of the barrier RAM and gets
-at least one slot in four, so it visits all 256 entries within 1,024 cycles.
-Deadlines are kept in ticks of 1,024 cycles against a free-running tick
-counter. Every read-modify-write of an entry, the sweeper's included, blocks
-other accesses to that barrier until its write has landed, so a last arrival
-and a timeout cannot both close one generation.
+If a request names the entry that the sweeper read in the same frame, it
+reads in phase 3 instead, after the sweeper's write, and the next frame takes
+no request. No entry is ever read between another access's read and write,
+so a last arrival and a timeout cannot both close one generation.
 
-After reset the sweeper first clears all 256 entries, and barrier requests
-wait in their trackers until it is done.
+Deadlines count sweeper passes. The sweeper reads in every frame, so a pass
+takes exactly 1,024 cycles while the wake queue has room. A first arrival
+with timeout T sets its deadline to the current pass plus T, plus one more if
+the sweeper has already visited the entry in this pass. The sweeper closes
+the generation on the visit whose pass equals the deadline, which falls
+between T x 1,024 and (T + 1) x 1,024 cycles after the arrival. For example,
+with T = 2, an arrival applied at cycle 5,004, just after the sweeper's visit
+at 5,000, times out at the visit at 8,072.
+
+Wakes wait in a four-entry queue. A request issues only when the queue has
+room for its own wake and one from the sweeper. The sweeper closes a
+generation only when there is room. Otherwise it stays on the entry and the
+pass count stops with it, so timeouts run late while egress holds the queue
+full. After reset we write zeros to all 256 rows of both RAMs, one per cycle,
+and barrier requests wait in their trackers until that is done.
 
 Monitors
 ========
 
-The monitor RAM holds 256 sets of four ways (line tag and requester). Valid
-bits, the overflow flag and a count of queued ARMs per set are in flops. A set
-is occupied while it has a valid entry, its overflow flag or a queued ARM.
+The monitor RAM holds one row per set with four ways of line tag and
+requester. Valid bits, the overflow flag and a count of queued ARMs per set
+are in flops, as is a watched bit for each of the 32 line slots. ARMs and
+DISARMs from IS, lookups from commits on watched slots and lookups from
+notices to occupied sets enter one 16-entry queue, up to three in a cycle. A
+set is occupied while it has a valid way, its overflow flag or a queued ARM.
+The count rises when an ARM enters the queue and falls when the ARM is
+applied, so a grant that lands while the ARM waits still sets the watched
+bit.
 
-ARMs, DISARMs and lookups go through one queue in order. Each owned line has
-a watched bit, set at grant time from the set's occupancy and when an ARM hits
-an owned line. An atomic that commits on a watched line queues a lookup and
-clears the bit, so atomics on unwatched lines cost no RAM access. Counting an
-ARM from the moment it enters the queue means a grant that lands while the
-ARM waits still sets the watched bit.
+A fill sets the slot's watched bit from its set's occupancy, an ARM for an
+owned line sets it, and a commit that queues a lookup clears it. An ARM in
+the same cycle counts for the fill and wins over the clear (DR-19). Commits on
+unwatched slots cost no RAM access.
 
-A lookup in an overflowed set sends a broadcast wake and clears the stored
-entries and the overflow flag. The queued ARM count is left alone, so ARMs
-still waiting are written later and keep the set occupied. A lookup that
-finds the queue full sets the pending broadcast instead of stalling WB.
-Notices never wait on B for the same reason.
+The table is a three-stage pipeline. The head reads its set, the next cycle
+compares the four ways under the valid bits, and the third cycle writes the
+set state, the row of an ARM that took a way, and the wake into a four-entry
+wake queue towards egress. The third stage is forwarded into the compare when
+both hold one set. A read cannot issue while an ARM writes its row, so an ARM
+that writes costs one bubble. Lookups issue only while the wake queue has room
+for them and for the lookups in flight, so nothing stalls after issue. With
+SNP credits withheld, for example, the wake queue fills, lookups wait at the
+head, the queue fills behind them and ready drops for ARM and DISARM.
+
+A lookup that finds the queue full sets the pending broadcast, and further
+lookups are dropped while it is pending, because the broadcast covers them.
+The broadcast, with line 0, enters as soon as there is room. A lookup in an
+overflowed set sends a broadcast with its line and clears the set's valid
+bits and overflow flag but not the ARM count. ARMs still queued therefore
+keep the set occupied and are written afterwards (second review, case 4).
+Notices and commits never wait, so neither B nor WB is ever held.
 
 RAMs
 ====
@@ -778,9 +842,9 @@ the single-port RAMs use fakeram7 macros.
      - 8 fakeregfile 64x64 per bank. A row is one half of one slot's
        partial.
    * - Barrier RAM
-     - 256 x 68
+     - 256 x 64
      - 1P
-     - 2 fakeram7 256x34
+     - 2 fakeram7 256x32
    * - Arrival mask RAM
      - 256 x 256
      - 1P
