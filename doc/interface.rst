@@ -815,8 +815,11 @@ and the Number forms ignore ``rm`` and can raise only invalid.
    * - ``x + (-x)`` for finite x, and ``(+0) + (-0)``
      - +0, except -0 under RDN
    * - Tiny results
-     - Tininess is detected after rounding. Underflow is raised for a tiny
-       inexact result.
+     - Tininess is detected after rounding, that is, when the result rounded
+       to the format's precision with an unbounded exponent is below the
+       smallest normal magnitude. Underflow is raised for a tiny inexact
+       result. For example, FP64 0x380F_FFFF_E800_0000 narrowed to FP32 under
+       RNE gives 0x0080_0000 with underflow and inexact, and +0 with FTZ.
    * - Divide by zero
      - Never raised
 
@@ -1060,7 +1063,9 @@ reset.
 BAR_INIT sets the participant count and timeout. If the current generation
 has arrivals, it is closed as timed out (with its wake) and the generation
 advances. The response carries in ``sync_info`` the generation arrivals must
-now name, with ``timed_out`` 1 when INIT closed one.
+now name, with ``timed_out`` 1 when INIT closed one. An INIT that closes
+nothing answers ``timed_out`` 0 and leaves the record of how the previous
+generation ended as it was.
 
 BAR_ARRIVE naming the current generation counts the arrival and answers at
 once with ST_OK, the generation and the arrival index. A requester may
@@ -1068,14 +1073,18 @@ arrive more than once in a generation. The arrival that reaches the
 participant count closes the generation, advances it by one (modulo 2^16)
 and sends a barrier wake with ``timed_out`` 0 to every requester that
 arrived in it. The response and the wake travel on different channels, so
-either can be seen first.
+either can be seen first. An ST_OK response to BAR_ARRIVE has ``timed_out``
+0, and an ST_ERR_UNSUPPORTED response has ``sync_info`` 0.
 
 The first arrival of a generation starts its timeout when T is nonzero. A
 generation that is still open T x 1,024 cycles after its first arrival was
 applied is closed as timed out, no earlier than that and no later than
 (T + 2) x 1,024 cycles after the arrival. A wake with ``timed_out`` 1 then
 goes to every requester that arrived, and the generation advances as for
-completion.
+completion. The upper limit holds while wakes can leave. When the fabric
+withholds SNP credits long enough to fill the unit's wake queue, timeouts are
+delayed until wakes flow again, because a generation is closed only when its
+wake has room.
 
 BAR_ARRIVE naming any other generation gets ST_BAR_STALE with the current
 generation, arrival 0 and ``timed_out`` telling how the generation before the
@@ -1105,9 +1114,9 @@ When it reaches the table it takes a free way of the set, or does nothing if
 R already watches L. If no way is free, the set's overflow flag is set.
 MON_DISARM(L) removes R's entry for L if there is one and is answered ST_OK.
 
-A lookup for line L runs after every atomic that commits on L with ST_OK or
-ST_CAS_FAIL (accumulate adds included) and after every home-write notice for
-L. It sends one monitor wake with ``line`` L to every requester that has an
+A lookup for line L runs after every operation that commits on L with ST_OK
+or ST_CAS_FAIL (atomics, accumulate adds, READ and DRAIN) and after every
+home-write notice for L. It sends one monitor wake with ``line`` L to every requester that has an
 entry for L and frees those entries. A lookup that finds its set overflowed
 sends a broadcast wake to all 256 requesters and then clears the set's stored
 entries and overflow flag.
@@ -1124,7 +1133,10 @@ broadcast instead of waiting. One broadcast wake, with ``line`` 0, is then
 sent as soon as the queue has room. It clears no entry.
 
 Wakes may be spurious but are never missed. A requester must recheck its
-condition after any wake and arm again if it still wants to wait. A wake can
+condition after any wake and arm again if it still wants to wait. The wake
+that the guarantee promises for an atomic or notice is a monitor wake for L,
+or a broadcast wake, sent after that atomic committed or that notice was
+transferred. A broadcast sent earlier does not count for it. A wake can
 be seen before or after the response of the atomic that caused it. Monitor
 and barrier requests never take ownership of a line.
 
