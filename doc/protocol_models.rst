@@ -227,12 +227,26 @@ Pipeline model
 
 ``model/pipeline.m`` follows the execute pipeline one clock cycle per rule
 firing. It has three trackers and two lines in two slots, and both slots sit
-in one RAM bank so that they share its read and write ports. In every cycle a
-new request may arrive for either line, as an integer or an FP op, ordered or
-not. Any of the cycles may also bring a recall of an open line or a grant of a
-released one. Every op adds one to its line, and each op is numbered in
-acceptance order per line, so the value an op writes back must equal its
-number plus one.
+in one RAM bank so that they share its read and write ports. Each line is
+split into two byte groups. In every cycle a new request may arrive for
+either line, as an integer or an FP op, ordered or not, and it picks the byte
+group it touches. Any of the cycles may also bring a recall of an open line or
+a grant of a released one. Every op adds one to its own byte group.
+
+When an op is accepted it records the line as a sequential replay in
+acceptance order would show it, with both byte groups. That image is the
+fetch data the op must return. Its result, which is the same image with its
+own group incremented, must match the whole line that it carries to WB. So an
+integer add to bytes 8 to 15 that writes back ahead of an FP add to bytes 0
+to 3 accepted before it is caught even though their bytes never overlap. The
+values are kept relative to the last commit of each byte group, which keeps
+the state small and changes nothing that is checked.
+
+A third source of work is a burst of FP ops to lines outside the model. They
+sit in the other bank and only take WB slots, so they stand for a hot FP line
+that issues in every cycle the modelled trackers leave free. A burst may
+start while an integer op waits, and it runs for as long as an integer op
+waits on an open slot.
 
 An op that issues in cycle 0 reads the line at cycle 1 (RD). An integer op
 executes at cycle 2 (EX) and writes back at cycle 3. An FP op goes through F1
@@ -250,8 +264,15 @@ WB slot reservation (DR-2)        IS keeps a vector of reserved writeback cycles
 Forwarding by tag (DR-1)          EX and F1 take the result of the youngest older op of the same
                                   line when that op is in WB in the same cycle. RD takes the WB
                                   write data when the rows match.
-Behind an FP op                   An integer or FP op issues at least four cycles after the
-                                  youngest in-flight FP op of its line (``FP_GAP``).
+Behind an FP op (DR-15)           An integer or FP op issues at least four cycles after the
+                                  youngest in-flight FP op of its line (``FP_GAP``), whatever
+                                  bytes the two touch. Ops on one line then reach WB in issue
+                                  order, and the whole line image that forwarding carries is
+                                  always up to date. ``INT_BEHIND_FP_ANY_BYTES`` narrows the
+                                  rule for integer ops to FP ops on their own bytes.
+Integer op held for its WB slot   When an integer op could issue but for its WB slot, no FP op
+(DR-17)                           issues in that cycle, neither a tracker nor an op of the burst
+                                  (``INT_WAIT_STOPS_FP``).
 Ordered writeback                 IS holds an ordered op until its writeback cycle falls after
                                   that of the youngest in-flight ordered op.
 Recall                            The slot stops taking issues from the cycle after the recall.
@@ -267,37 +288,56 @@ The properties checked are these.
 =========================================== ===============================================================
 Property                                    How it is checked
 =========================================== ===============================================================
-Exactly once, in issue order                At WB the written value equals the sequential reference, and ops
-                                            of one line commit in acceptance order.
+Exactly once, in issue order                At WB the whole line image equals the sequential reference in
+                                            both byte groups, and ops of one line commit in acceptance
+                                            order.
 One writeback per cycle                     At most one op is in WB in any cycle, and the reservation vector
                                             matches the pipeline.
 Ordered commits                             Ordered ops commit in acceptance order.
 Recall                                      The release read finds no issued op of its line in flight, and
                                             it reads the value that includes every issued op.
 RAM ports                                   A release read and an RD never read one bank in the same cycle.
+Integer op wait (DR-17)                     A counter in the state counts the cycles in a row in which an
+                                            integer op is held only for its WB slot. An invariant keeps it
+                                            at three or less (``WAIT_BOUND``).
 Deadlock freedom                            From every state, a state with no waiting or in-flight op is
                                             reachable.
 =========================================== ===============================================================
 
+The bound of three comes from the FP ops issued in the three cycles before
+the integer op became ready. Their WB cycles are the ones it wants in the
+next three cycles, and the rule keeps any later FP op from taking the fourth.
+
 Cover points show that integer ops issue back to back on one line, that an
-integer op takes an FP result four cycles after the FP op issued, that an
-ordered integer op is held behind an ordered FP op, and that release reads
-happen.
+integer op takes an FP result four cycles after the FP op issued, that an FP
+op and an integer op on one line and different bytes are in flight together,
+that an ordered integer op is held behind an ordered FP op, that an integer
+op is held for its WB slot for all three cycles of the bound, and that
+release reads happen.
 
 Left out of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Byte masks. Every op on a line is taken to overlap every other, which is
-  the worst case for the hazard rules.
+* Byte masks beyond two groups. Ordered ops always touch group 0, because
+  the ordered rule does not look at bytes and the extra choice made the run
+  too long.
 * Accumulate mode, its partials and the F4 to F1 forwarding between
-  partials, READ, DRAIN, and err_home pass-through ops.
+  partials, READ, DRAIN, and err_home pass-through ops. READ follows the
+  same rules as an integer op that leaves the line alone.
+* Light FP traffic on other lines. Other-line FP ops come only in bursts
+  that fill every free issue cycle. A burst starts only while an integer op
+  waits, both slots are open and the previous burst is out of reach of the
+  WB slots, and no new request arrives while it runs. Home events still
+  happen during a burst. With bursts that could start and stop in any
+  cycle, the model grew past two million states and did not finish in five
+  minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
 * Two banks. With one bank the model exercises every port conflict between
   the two slots.
-* More than three trackers. Four trackers give 2,257,432 states, which the
-  safety checks pass in about 70 s, but the liveness check then runs past
-  five minutes.
+* More than three trackers. With four trackers, the earlier version of this
+  model without byte groups or bursts had 2,257,432 states, and its liveness
+  check ran past five minutes.
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,19 +400,51 @@ op issues to it, and RACK_DATA must carry that op's result.
 2. An op to X, in the same bank, issues at cycle 0, so its RD and the
    release read both use the bank's read port at cycle 1.
 
+**P8. Integer op on other bytes overtakes an FP op**
+(``INT_BEHIND_FP_ANY_BYTES`` false, so an integer op waits only behind FP
+ops on its own bytes). This is DR-15 in the design review.
+
+1. FP add F to bytes group 0 of X is accepted and issues at cycle 0. Its WB
+   is at cycle 6.
+2. Integer add I to bytes group 1 of X is accepted after F and issues at
+   cycle 1. Its RD at cycle 2 reads X without F's add.
+3. I writes back at cycle 4, ahead of F. Its fetch data is the whole line
+   without F's add, although F was accepted first.
+
+The directed test ``fp_dr15_gaps`` sends same-line FP then integer
+pairs on disjoint bytes at every issue gap from 0 to 7. Every fetch must
+match a replay in acceptance order.
+
+**P9. FP ops keep an integer op from its WB slot** (``INT_WAIT_STOPS_FP``
+false). This is DR-17 in the design review.
+
+1. FP add F to X issues at cycle 0, and integer add I to X must wait for it
+   until cycle 4.
+2. A burst of FP ops to other lines issues at cycles 1, 2 and 3, which takes
+   WB cycles 7, 8 and 9.
+3. At cycle 4 I wants WB cycle 7 and is held. Without the rule another FP op
+   issues and takes cycle 10.
+4. I is held at cycles 4 to 7, one more than the bound. The burst goes on
+   while I waits, so I can be held for as long as the burst lasts.
+
+With the rule, no FP op issues at cycles 4 to 6, and I issues at cycle 7.
+The directed test ``fp_dr17_int_beside_fp`` measures the latency of integer
+fetches to one line while FP ops issue every cycle to other lines, and
+checks the worst case against a fixed bound.
+
 Results
 -------
 
 Neither model found a fault in the specified rules. Every counterexample
 below comes from switching one rule off. Both models were run with two
 verifier threads on the shared build machine while other jobs ran, so run
-times vary by about a factor of two.
+times vary by up to a factor of four.
 
 ================= ============ ============== ============ ======== ========
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
-``messages.m``    4,156,150    17,964,412     60 to 140 s  300 MB   pass
-``pipeline.m``    309,944      1,303,224      32 to 43 s   20 MB    pass
+``messages.m``    4,156,150    17,964,412     60 to 262 s  300 MB   pass
+``pipeline.m``    192,754      1,030,092      87 to 92 s   14 MB    pass
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is
@@ -394,14 +466,20 @@ M4   ``RETRY_ORDERED_WHILE_UNSENT``                 306,246 ordered stream commi
 M5   ``C_LINE_ORDER``                               55,064  not-held ack overtakes the release of the line
 M6   ``RETRY_IN_ORDER``                             967,518 ordered stream commits out of order
 M7   ``CREDIT_TO_OWNER``                            24,819  credits never exceed retried requests
-P1   ``RD_TAKES_WB``                                122,843 op result differs from the sequential reference
-P2   ``EX_FORWARD``                                 47,225  op result differs from the sequential reference
-P3   ``FP_GAP`` set to 3                            421,448 op result differs from the sequential reference
-P4   ``WB_RESERVE``                                 274,892 two writebacks in one cycle
-P5   ``ORDERED_WB_RULE``                            109,075 ordered ops commit out of order
-P6   ``BUSY_COUNTS_ISSUE``                          12,866  release read while an issued op has not committed
-P7   ``BANK_BLOCK``                                 1,703   release read and RD share a bank read port
+P1   ``RD_TAKES_WB``                                199,613 op result differs from the sequential reference
+P2   ``EX_FORWARD``                                 111,277 op result differs from the sequential reference
+P3   ``FP_GAP`` set to 3                            290,821 op result differs from the sequential reference
+P4   ``WB_RESERVE``                                 180,439 two writebacks in one cycle
+P5   ``ORDERED_WB_RULE``                            121,997 ordered ops commit out of order
+P6   ``BUSY_COUNTS_ISSUE``                          40,436  release read while an issued op has not committed
+P7   ``BANK_BLOCK``                                 3,661   release read and RD share a bank read port
+P8   ``INT_BEHIND_FP_ANY_BYTES``                    117,438 op result differs from the sequential reference
+P9   ``INT_WAIT_STOPS_FP``                          186,053 an integer op held for its WB slot issues within the
+                                                            bound
 ==== ============================================== ======= =====================================================
+
+The pipeline counterexamples took between 0.2 s (P7) and 54 s (P3) each.
+P8 took 17 s and P9 39 s.
 
 We also ran the message model with credits granted only in the step in which
 a tracker frees, instead of whenever a free unreserved tracker exists. It
@@ -482,6 +560,12 @@ one.
    in-flight FP op of its line. Its RD then meets the producer's F4 and its
    EX or F1 meets the producer's WB. This is how we read "waits until the FP
    result reaches F4". A gap of three loses the update (counterexample P3).
+   The rule holds whatever bytes the two ops touch. Ops on one line then
+   reach WB in issue order, which the whole-line fetch data and the
+   whole-line forwarding both need (counterexample P8).
+#. When an integer op could issue but for its WB slot, no FP op issues in
+   that cycle. The integer op then issues within three cycles however many
+   FP ops wait behind it (counterexample P9).
 #. IS holds an ordered op while its depth is not greater than the number of
    cycles left before the youngest in-flight ordered op writes back.
 #. The busy bit of a slot is a register that includes an op issued in the

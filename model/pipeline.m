@@ -4,10 +4,12 @@ const
   LINES: 2;
   BANKS: 1;
   TRACKERS: 3;
+  GROUPS: 2;
   INT_DEPTH: 3;
   FP_DEPTH: 6;
 
-  -- Every op adds one, so a lost or repeated update flips the value
+  -- Every op adds one to its byte group, so a lost or repeated update flips
+  -- the value
   VALUES: 2;
 
   -- Rules under test, each set false (or FP_GAP lowered) to reproduce its
@@ -19,24 +21,34 @@ const
   ORDERED_WB_RULE: true;
   BUSY_COUNTS_ISSUE: true;
   BANK_BLOCK: true;
+  INT_BEHIND_FP_ANY_BYTES: true;
+  INT_WAIT_STOPS_FP: true;
+
+  -- Longest run of cycles in which an integer op may be held for its WB slot
+  WAIT_BOUND: 3;
 
 type
   -- Line l sits in slot l, which is in bank l mod BANKS. One bank makes the
   -- two slots share their RAM ports.
   line_t: 0..LINES-1;
   bank_t: 0..BANKS-1;
+  group_t: 0..GROUPS-1;
   value_t: 0..VALUES-1;
+  image_t: array [group_t] of value_t;
   age_t: 1..FP_DEPTH;
   class_t: enum { OP_INT, OP_FP };
 
+  -- before is the line as a sequential replay in acceptance order shows it
+  -- to the op, so it is also the fetch data the op must return
   op_t: record
     valid: boolean;
     class: class_t;
     line: line_t;
+    group: group_t;
     ordered: boolean;
-    seq: value_t;
     order_seq: value_t;
-    data: value_t;
+    before: image_t;
+    data: image_t;
   end;
 
   slot_state_t: enum { SLOT_OPEN, SLOT_STOPPED, SLOT_READ, SLOT_RELEASED };
@@ -49,19 +61,27 @@ var
   -- pipe[k] holds the op issued k cycles ago
   pipe: array [age_t] of op_t;
 
+  -- FP ops to lines outside the model by age, and the burst that issues them.
+  -- They are dropped once their WB cycle is out of reach of an integer op
+  -- issued now, because they touch nothing else here.
+  other_fp: array [1..INT_DEPTH] of boolean;
+  burst: boolean;
+
   -- reserved[d] is set when a writeback is due d cycles from now
   reserved: array [0..FP_DEPTH-1] of boolean;
 
-  ram: array [line_t] of value_t;
+  -- Cycles in a row in which an integer op was held for its WB slot
+  slot_wait: 0..WAIT_BOUND + 1;
+
+  ram: array [line_t] of image_t;
   slot_state: array [line_t] of slot_state_t;
   busy: array [line_t] of boolean;
 
-  -- Sequential reference
-  accepted: array [line_t] of value_t;
-  issued: array [line_t] of value_t;
-  committed: array [line_t] of value_t;
+  -- Sequential reference, counted from the last commit of each byte group
+  -- and of the ordered stream
+  accepted: array [line_t] of image_t;
+  issued: array [line_t] of image_t;
   order_accepted: value_t;
-  order_committed: value_t;
 
 function depth(class: class_t): age_t;
 begin
@@ -74,6 +94,16 @@ end;
 function bank(l: line_t): bank_t;
 begin
   return l % BANKS;
+end;
+
+function same_image(a: image_t; b: image_t): boolean;
+begin
+  for g: group_t do
+    if a[g] != b[g] then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 function trackers_in_use(): 0..TRACKERS + FP_DEPTH;
@@ -132,7 +162,8 @@ begin
   return found;
 end;
 
-function can_issue(i: 0..TRACKERS-1; read_bank: 0..BANKS): boolean;
+-- Every issue condition except the WB slot
+function eligible(i: 0..TRACKERS-1; read_bank: 0..BANKS): boolean;
 var
   l: line_t;
   k: 0..FP_DEPTH;
@@ -157,18 +188,15 @@ begin
     end;
   end;
 
-  -- Writeback slot
-  if WB_RESERVE & depth(waiting[i].class) < FP_DEPTH then
-    if reserved[depth(waiting[i].class)] then
-      return false;
-    end;
-  end;
-
   -- Same-line hazard behind an FP op
-  k := youngest_on_line(l);
-  if k != 0 then
-    if pipe[k].class = OP_FP & k < FP_GAP then
-      return false;
+  for k: age_t do
+    if pipe[k].valid & k < FP_GAP then
+      if pipe[k].line = l & pipe[k].class = OP_FP then
+        if waiting[i].class = OP_FP | INT_BEHIND_FP_ANY_BYTES
+           | pipe[k].group = waiting[i].group then
+          return false;
+        end;
+      end;
     end;
   end;
 
@@ -182,6 +210,62 @@ begin
     end;
   end;
   return true;
+end;
+
+function slot_taken(i: 0..TRACKERS-1): boolean;
+begin
+  if WB_RESERVE & waiting[i].class = OP_INT then
+    return reserved[INT_DEPTH] | other_fp[INT_DEPTH];
+  end;
+  return false;
+end;
+
+-- Values are kept relative to the last commit, so a commit takes one off
+-- every count and image of its byte group. This keeps the committed count
+-- out of the state.
+procedure shift_group(l: line_t; g: group_t);
+begin
+  if slot_state[l] != SLOT_RELEASED then
+    ram[l][g] := (ram[l][g] + VALUES - 1) % VALUES;
+  end;
+  accepted[l][g] := (accepted[l][g] + VALUES - 1) % VALUES;
+  issued[l][g] := (issued[l][g] + VALUES - 1) % VALUES;
+  for i := 0 to TRACKERS - 1 do
+    if i < waiting_count then
+      if waiting[i].line = l then
+        waiting[i].before[g] := (waiting[i].before[g] + VALUES - 1) % VALUES;
+      end;
+    end;
+  end;
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].line = l then
+        pipe[k].before[g] := (pipe[k].before[g] + VALUES - 1) % VALUES;
+        if k > 1 then
+          pipe[k].data[g] := (pipe[k].data[g] + VALUES - 1) % VALUES;
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure shift_ordered();
+begin
+  order_accepted := (order_accepted + VALUES - 1) % VALUES;
+  for i := 0 to TRACKERS - 1 do
+    if i < waiting_count then
+      if waiting[i].ordered then
+        waiting[i].order_seq := (waiting[i].order_seq + VALUES - 1) % VALUES;
+      end;
+    end;
+  end;
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].ordered then
+        pipe[k].order_seq := (pipe[k].order_seq + VALUES - 1) % VALUES;
+      end;
+    end;
+  end;
 end;
 
 procedure remove_waiting(i: 0..TRACKERS-1);
@@ -205,26 +289,37 @@ begin
   for k: age_t do
     pipe[k].valid := false;
   end;
+  for k := 1 to INT_DEPTH do
+    other_fp[k] := false;
+  end;
   for d := 0 to FP_DEPTH - 1 do
     reserved[d] := false;
   end;
+  burst := false;
+  slot_wait := 0;
   for l: line_t do
-    ram[l] := 0;
     slot_state[l] := SLOT_OPEN;
     busy[l] := false;
-    accepted[l] := 0;
-    issued[l] := 0;
-    committed[l] := 0;
+    for g: group_t do
+      ram[l][g] := 0;
+      accepted[l][g] := 0;
+      issued[l][g] := 0;
+    end;
   end;
   order_accepted := 0;
-  order_committed := 0;
 end;
 
--- arrival 0 is no request, otherwise it encodes line, class and ordered bit.
--- event 0 is no home event, otherwise a recall or grant of line event - 1.
-ruleset arrival: 0..8; event: 0..LINES do
+-- arrival 0 is no request, otherwise it encodes line, class, ordered bit and
+-- byte group. Ordered ops touch group 0 only, because the ordered rule does
+-- not look at bytes. event 0 is no home event, otherwise a recall or grant of line
+-- event - 1. other starts a burst of FP ops to lines outside the model,
+-- younger than every tracker here and in the other bank. Requests wait while
+-- the burst runs.
+ruleset arrival: 0..12; event: 0..LINES; other: boolean do
   rule "clock"
     (arrival = 0 | trackers_in_use() < TRACKERS)
+    & (other -> arrival = 0 & !burst)
+    & (burst -> arrival = 0)
     & (event = 0 | slot_state[event - 1] = SLOT_OPEN
        | slot_state[event - 1] = SLOT_RELEASED)
   ==>
@@ -234,6 +329,9 @@ ruleset arrival: 0..8; event: 0..LINES do
     read_bank: 0..BANKS;
     wb_bank: 0..BANKS;
     pick: 0..TRACKERS;
+    int_held: boolean;
+    offered: boolean;
+    ready: boolean;
     fresh: op_t;
     l: line_t;
     next_state: array [line_t] of slot_state_t;
@@ -246,22 +344,26 @@ ruleset arrival: 0..8; event: 0..LINES do
     wb := writeback_age();
     if wb != 0 then
       alias op: pipe[wb] do
-        if op.data != (op.seq + 1) % VALUES then
-          error "op result differs from the sequential reference";
-        end;
-        if op.seq != committed[op.line] then
-          error "ops on one line commit out of issue order";
-        end;
-        committed[op.line] := (committed[op.line] + 1) % VALUES;
-        if op.ordered then
-          if op.order_seq != order_committed then
-            error "ordered ops commit out of order";
+        for g: group_t do
+          if op.data[g] != (op.before[g] + (g = op.group ? 1 : 0)) % VALUES then
+            error "op result differs from the sequential reference";
           end;
-          order_committed := (order_committed + 1) % VALUES;
+        end;
+        for g: group_t do
+          if op.before[g] != 0 then
+            error "ops on one line commit out of acceptance order";
+          end;
+        end;
+        if op.ordered & op.order_seq != 0 then
+          error "ordered ops commit out of order";
         end;
         if slot_state[op.line] != SLOT_OPEN & slot_state[op.line] != SLOT_STOPPED then
           error "writeback to a line that is being released";
         end;
+      end;
+      shift_group(pipe[wb].line, pipe[wb].group);
+      if pipe[wb].ordered then
+        shift_ordered();
       end;
     end;
     if WB_RESERVE & (wb != 0) != reserved[0] then
@@ -275,7 +377,7 @@ ruleset arrival: 0..8; event: 0..LINES do
         if youngest_on_line(m) != 0 then
           error "release read while an issued op has not committed";
         end;
-        if ram[m] != issued[m] then
+        if !same_image(ram[m], issued[m]) then
           error "release read misses a committed op";
         end;
         if pipe[1].valid then
@@ -297,7 +399,7 @@ ruleset arrival: 0..8; event: 0..LINES do
       end;
     end;
 
-    -- EX and F1 take the result of the youngest older op on the line
+    -- EX and F1 take the whole line image of the youngest older op on the line
     if pipe[2].valid then
       if EX_FORWARD & wb != 0 then
         producer := 0;
@@ -314,10 +416,10 @@ ruleset arrival: 0..8; event: 0..LINES do
           pipe[2].data := pipe[wb].data;
         end;
       end;
-      pipe[2].data := (pipe[2].data + 1) % VALUES;
+      pipe[2].data[pipe[2].group] := (pipe[2].data[pipe[2].group] + 1) % VALUES;
     end;
 
-    -- Line RAM write
+    -- Line RAM write, whole line
     wb_bank := BANKS;
     if wb != 0 then
       ram[pipe[wb].line] := pipe[wb].data;
@@ -332,11 +434,42 @@ ruleset arrival: 0..8; event: 0..LINES do
       end;
     end;
 
-    -- IS picks the oldest ready tracker
+    -- An integer op held only for its WB slot stops FP issue for the cycle
+    int_held := false;
+    for i := 0 to TRACKERS - 1 do
+      if i < waiting_count then
+        if waiting[i].class = OP_INT & slot_taken(i) & eligible(i, read_bank) then
+          int_held := true;
+        end;
+      end;
+    end;
+    if int_held then
+      if slot_wait <= WAIT_BOUND then
+        slot_wait := slot_wait + 1;
+      end;
+    else
+      slot_wait := 0;
+    end;
+
+    -- A burst offers an FP op in every cycle for as long as an integer op
+    -- waits on an open slot. A new one starts only once the last is out of
+    -- reach.
+    offered := (burst | other & forall k: 1..INT_DEPTH do !other_fp[k] end
+                & forall m: line_t do slot_state[m] = SLOT_OPEN end)
+               & exists i: 0..TRACKERS-1 do
+                   i < waiting_count & waiting[i].class = OP_INT
+                   & slot_state[waiting[i].line] = SLOT_OPEN
+                 end;
+
+    -- IS picks the oldest ready tracker, then the FP op of another line
     pick := TRACKERS;
     for i := 0 to TRACKERS - 1 do
       if pick = TRACKERS & i < waiting_count then
-        if can_issue(i, read_bank) then
+        ready := !slot_taken(i) & eligible(i, read_bank);
+        if waiting[i].class = OP_FP & INT_WAIT_STOPS_FP & int_held then
+          ready := false;
+        end;
+        if ready then
           pick := i;
         end;
       end;
@@ -352,8 +485,12 @@ ruleset arrival: 0..8; event: 0..LINES do
         end;
       end;
     end;
+    for k := INT_DEPTH to 2 by -1 do
+      other_fp[k] := other_fp[k - 1];
+    end;
     undefine pipe[1];
     pipe[1].valid := false;
+    other_fp[1] := false;
     for d := 0 to FP_DEPTH - 2 do
       reserved[d] := reserved[d + 1];
     end;
@@ -363,13 +500,16 @@ ruleset arrival: 0..8; event: 0..LINES do
       pipe[1] := waiting[pick];
       undefine pipe[1].data;
       l := waiting[pick].line;
-      issued[l] := (issued[l] + 1) % VALUES;
+      issued[l][waiting[pick].group] := (issued[l][waiting[pick].group] + 1) % VALUES;
       if reserved[depth(waiting[pick].class) - 1] & WB_RESERVE then
         error "writeback slot reserved twice";
       end;
       reserved[depth(waiting[pick].class) - 1] := true;
       remove_waiting(pick);
+    elsif offered & !(INT_WAIT_STOPS_FP & int_held) then
+      other_fp[1] := true;
     end;
+    burst := offered;
 
     -- Busy is registered, so it sees this cycle's issue only from the next cycle on
     for m: line_t do
@@ -409,9 +549,10 @@ ruleset arrival: 0..8; event: 0..LINES do
       else
         fresh.class := OP_FP;
       end;
-      fresh.ordered := (arrival - 1) / 4 = 1;
-      fresh.seq := accepted[fresh.line];
-      accepted[fresh.line] := (accepted[fresh.line] + 1) % VALUES;
+      fresh.ordered := ((arrival - 1) / 4) % 2 = 1;
+      fresh.group := (arrival - 1) / 8;
+      fresh.before := accepted[fresh.line];
+      accepted[fresh.line][fresh.group] := (accepted[fresh.line][fresh.group] + 1) % VALUES;
       if fresh.ordered then
         fresh.order_seq := order_accepted;
         order_accepted := (order_accepted + 1) % VALUES;
@@ -421,6 +562,9 @@ ruleset arrival: 0..8; event: 0..LINES do
     end;
   end;
 end;
+
+invariant "an integer op held for its WB slot issues within the bound"
+  slot_wait <= WAIT_BOUND;
 
 liveness "every accepted op commits"
   waiting_count = 0 & forall k: age_t do !pipe[k].valid end;
@@ -434,9 +578,17 @@ cover "FP op forwards to an integer op"
   & pipe[1].class = OP_INT & pipe[5].class = OP_FP
   & forall k: 2..4 do !pipe[k].valid | pipe[k].line != pipe[1].line end;
 
+cover "FP and integer ops on one line and different bytes in flight together"
+  pipe[1].valid & pipe[5].valid & pipe[1].line = pipe[5].line
+  & pipe[1].group != pipe[5].group
+  & pipe[1].class = OP_INT & pipe[5].class = OP_FP;
+
 cover "ordered integer op held behind an ordered FP op"
   waiting_count > 0 & waiting[0].ordered & waiting[0].class = OP_INT
   & pipe[1].valid & pipe[1].ordered & pipe[1].class = OP_FP;
+
+cover "integer op held for its WB slot for the whole bound"
+  slot_wait = WAIT_BOUND;
 
 cover "release read"
   slot_state[0] = SLOT_READ;
