@@ -1,7 +1,8 @@
 // Flufftail-AMO top. Requests enter at fabric ingress, wait in the
 // trackers until their line is owned, execute in the line buffer's
 // pipeline and leave through egress. The home interface takes and
-// gives back line ownership. HAS_FP selects variant F (1) or I (0).
+// gives back line ownership, and the barrier and monitor units take their
+// requests at issue and send wakes. HAS_FP selects variant F (1) or I (0).
 module fl_amo
   import fl_pkg::*;
 #(
@@ -75,9 +76,9 @@ module fl_amo
   output logic irq_o
 );
 
-  // Feature bits read by software: FP datapath, accumulate mode, barriers,
-  // monitors. None of these units is instantiated in this build yet.
-  localparam logic [3:0] BUILD_FEATURES = 4'b0000;
+  // Feature bits read by software: monitors, barriers, accumulate mode,
+  // FP datapath. Accumulate mode is not in this build.
+  localparam logic [3:0] BUILD_FEATURES = {1'b1, 1'b1, 1'b0, HAS_FP};
 
   logic rst_n;
 
@@ -111,11 +112,47 @@ module fl_amo
   logic lb_trk_wb_free_int;
   logic lb_trk_wb_free_fp;
   logic egr_trk_rsp_avail;
+  logic bar_trk_ready;
+  logic mon_trk_ready;
   logic trk_lb_issue_valid;
   issue_t trk_lb_issue;
   operand_t trk_lb_operand;
   logic lb_trk_free_valid;
   trk_idx_t lb_trk_free;
+
+  // Barriers
+  logic trk_bar_valid;
+  opcode_e trk_bar_opcode;
+  logic [ARG_W-1:0] trk_bar_arg;
+  req_id_t trk_bar_rid;
+  logic bar_lb_rsp_valid;
+  status_e bar_lb_rsp_status;
+  bar_info_t bar_lb_rsp_info;
+  logic bar_egr_wake_valid;
+  wake_t bar_egr_wake;
+  logic egr_bar_wake_ready;
+  logic bar_csr_wake;
+
+  // Monitors
+  logic trk_mon_valid;
+  opcode_e trk_mon_opcode;
+  line_addr_t trk_mon_line;
+  req_id_t trk_mon_rid;
+  logic hif_mon_fill_valid;
+  slot_idx_t hif_mon_fill_slot;
+  line_addr_t hif_mon_fill_line;
+  line_addr_t [NUM_SLOT-1:0] hif_mon_slot_line;
+  logic [NUM_SLOT-1:0] hif_mon_slot_owned;
+  logic hif_mon_notice_valid;
+  line_addr_t hif_mon_notice_line;
+  logic lb_mon_commit_valid;
+  slot_idx_t lb_mon_commit_slot;
+  line_addr_t lb_mon_commit_line;
+  logic mon_egr_wake_valid;
+  wake_t mon_egr_wake;
+  logic egr_mon_wake_ready;
+  logic mon_csr_wake;
+  logic mon_csr_broadcast;
 
   // Home interface and line buffer
   logic hif_lb_fill_valid;
@@ -141,16 +178,13 @@ module fl_amo
   pipe_rsp_t lb_egr_rsp;
   err_report_t lb_csr_err;
   logic lb_csr_commit;
+  logic lb_csr_flags_valid;
+  req_id_t lb_csr_flags_rid;
+  fp_flags_t lb_csr_flags;
 
   // Registers
   csr_cfg_t csr_cfg;
   csr_events_t csr_events;
-
-  // Wake sources not present yet, so their ready goes unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic egr_bar_wake_ready;
-  logic egr_mon_wake_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   fl_reset_sync u_reset_sync (
     .clk_i      (clk_i),
@@ -203,9 +237,19 @@ module fl_amo
     .lb_trk_wb_free_int_i     (lb_trk_wb_free_int),
     .lb_trk_wb_free_fp_i      (lb_trk_wb_free_fp),
     .egr_trk_rsp_avail_i      (egr_trk_rsp_avail),
+    .bar_trk_ready_i          (bar_trk_ready),
+    .mon_trk_ready_i          (mon_trk_ready),
     .trk_lb_issue_valid_o     (trk_lb_issue_valid),
     .trk_lb_issue_o           (trk_lb_issue),
     .trk_lb_operand_o         (trk_lb_operand),
+    .trk_bar_valid_o          (trk_bar_valid),
+    .trk_bar_opcode_o         (trk_bar_opcode),
+    .trk_bar_arg_o            (trk_bar_arg),
+    .trk_bar_rid_o            (trk_bar_rid),
+    .trk_mon_valid_o          (trk_mon_valid),
+    .trk_mon_opcode_o         (trk_mon_opcode),
+    .trk_mon_line_o           (trk_mon_line),
+    .trk_mon_rid_o            (trk_mon_rid),
     .lb_trk_free_valid_i      (lb_trk_free_valid),
     .lb_trk_free_i            (lb_trk_free)
   );
@@ -250,6 +294,13 @@ module fl_amo
     .lb_hif_slot_dirty_i      (lb_hif_slot_dirty),
     .lb_hif_touch_valid_i     (lb_hif_touch_valid),
     .lb_hif_touch_slot_i      (lb_hif_touch_slot),
+    .hif_mon_fill_valid_o     (hif_mon_fill_valid),
+    .hif_mon_fill_slot_o      (hif_mon_fill_slot),
+    .hif_mon_fill_line_o      (hif_mon_fill_line),
+    .hif_mon_slot_line_o      (hif_mon_slot_line),
+    .hif_mon_slot_owned_o     (hif_mon_slot_owned),
+    .hif_mon_notice_valid_o   (hif_mon_notice_valid),
+    .hif_mon_notice_line_o    (hif_mon_notice_line),
     .hif_csr_err_o            (hif_csr_err),
     .hif_csr_acquire_o        (hif_csr_acquire),
     .hif_csr_recall_o         (hif_csr_recall),
@@ -257,7 +308,9 @@ module fl_amo
     .hif_csr_notice_o         (hif_csr_notice)
   );
 
-  fl_line_buffer u_line_buffer (
+  fl_line_buffer #(
+    .HAS_FP(HAS_FP)
+  ) u_line_buffer (
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
     .trk_lb_issue_valid_i  (trk_lb_issue_valid),
@@ -280,10 +333,62 @@ module fl_amo
     .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),
     .lb_hif_touch_valid_o  (lb_hif_touch_valid),
     .lb_hif_touch_slot_o   (lb_hif_touch_slot),
+    .bar_lb_rsp_valid_i    (bar_lb_rsp_valid),
+    .bar_lb_rsp_status_i   (bar_lb_rsp_status),
+    .bar_lb_rsp_info_i     (bar_lb_rsp_info),
+    .lb_mon_commit_valid_o (lb_mon_commit_valid),
+    .lb_mon_commit_slot_o  (lb_mon_commit_slot),
+    .lb_mon_commit_line_o  (lb_mon_commit_line),
     .lb_egr_rsp_valid_o    (lb_egr_rsp_valid),
     .lb_egr_rsp_o          (lb_egr_rsp),
+    .csr_lb_ftz_i          (csr_cfg.ftz),
     .lb_csr_err_o          (lb_csr_err),
-    .lb_csr_commit_o       (lb_csr_commit)
+    .lb_csr_commit_o       (lb_csr_commit),
+    .lb_csr_flags_valid_o  (lb_csr_flags_valid),
+    .lb_csr_flags_rid_o    (lb_csr_flags_rid),
+    .lb_csr_flags_o        (lb_csr_flags)
+  );
+
+  fl_barrier u_barrier (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .bar_trk_ready_o     (bar_trk_ready),
+    .trk_bar_valid_i     (trk_bar_valid),
+    .trk_bar_opcode_i    (trk_bar_opcode),
+    .trk_bar_arg_i       (trk_bar_arg),
+    .trk_bar_rid_i       (trk_bar_rid),
+    .bar_lb_rsp_valid_o  (bar_lb_rsp_valid),
+    .bar_lb_rsp_status_o (bar_lb_rsp_status),
+    .bar_lb_rsp_info_o   (bar_lb_rsp_info),
+    .bar_egr_wake_valid_o(bar_egr_wake_valid),
+    .bar_egr_wake_o      (bar_egr_wake),
+    .egr_bar_wake_ready_i(egr_bar_wake_ready),
+    .bar_csr_wake_o      (bar_csr_wake)
+  );
+
+  fl_monitor u_monitor (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .mon_trk_ready_o       (mon_trk_ready),
+    .trk_mon_valid_i       (trk_mon_valid),
+    .trk_mon_opcode_i      (trk_mon_opcode),
+    .trk_mon_line_i        (trk_mon_line),
+    .trk_mon_rid_i         (trk_mon_rid),
+    .hif_mon_fill_valid_i  (hif_mon_fill_valid),
+    .hif_mon_fill_slot_i   (hif_mon_fill_slot),
+    .hif_mon_fill_line_i   (hif_mon_fill_line),
+    .hif_mon_slot_line_i   (hif_mon_slot_line),
+    .hif_mon_slot_owned_i  (hif_mon_slot_owned),
+    .lb_mon_commit_valid_i (lb_mon_commit_valid),
+    .lb_mon_commit_slot_i  (lb_mon_commit_slot),
+    .lb_mon_commit_line_i  (lb_mon_commit_line),
+    .hif_mon_notice_valid_i(hif_mon_notice_valid),
+    .hif_mon_notice_line_i (hif_mon_notice_line),
+    .mon_egr_wake_valid_o  (mon_egr_wake_valid),
+    .mon_egr_wake_o        (mon_egr_wake),
+    .egr_mon_wake_ready_i  (egr_mon_wake_ready),
+    .mon_csr_wake_o        (mon_csr_wake),
+    .mon_csr_broadcast_o   (mon_csr_broadcast)
   );
 
   fl_egress u_egress (
@@ -308,11 +413,11 @@ module fl_amo
     .ing_egr_grant_valid_i(ing_egr_grant_valid),
     .ing_egr_grant_rid_i  (ing_egr_grant_rid),
     .egr_ing_grant_ready_o(egr_ing_grant_ready),
-    .bar_egr_wake_valid_i (1'b0),
-    .bar_egr_wake_i       ('0),
+    .bar_egr_wake_valid_i (bar_egr_wake_valid),
+    .bar_egr_wake_i       (bar_egr_wake),
     .egr_bar_wake_ready_o (egr_bar_wake_ready),
-    .mon_egr_wake_valid_i (1'b0),
-    .mon_egr_wake_i       ('0),
+    .mon_egr_wake_valid_i (mon_egr_wake_valid),
+    .mon_egr_wake_i       (mon_egr_wake),
     .egr_mon_wake_ready_o (egr_mon_wake_ready)
   );
 
@@ -325,6 +430,9 @@ module fl_amo
     csr_events.recall = hif_csr_recall;
     csr_events.eviction = hif_csr_eviction;
     csr_events.notice = hif_csr_notice;
+    csr_events.bar_wake = bar_csr_wake;
+    csr_events.mon_wake = mon_csr_wake;
+    csr_events.broadcast = mon_csr_broadcast;
   end
 
   fl_csr #(
@@ -348,7 +456,12 @@ module fl_amo
     .lb_csr_err_i (lb_csr_err),
     .hif_csr_err_i(hif_csr_err),
     .csr_events_i (csr_events),
-    .csr_irq_o    (irq_o)
+    .csr_irq_o    (irq_o),
+    .lb_csr_flags_valid_i       (lb_csr_flags_valid),
+    .lb_csr_flags_rid_i         (lb_csr_flags_rid),
+    .lb_csr_flags_i             (lb_csr_flags),
+    .acc_csr_drain_flags_valid_i(1'b0),
+    .acc_csr_drain_flags_i      ('0)
   );
 
 endmodule

@@ -15,7 +15,22 @@ rtl/fl_home_acq.sv
 rtl/fl_home_lru.sv
 rtl/fl_home_rack_order.sv
 rtl/fl_home_if.sv
+rtl/fl_fp_pkg.sv
+rtl/fl_fp_unpack.sv
+rtl/fl_fp_prep.sv
+rtl/fl_fp_align_add.sv
+rtl/fl_fp_normalize.sv
+rtl/fl_fp_round.sv
+rtl/fl_fp_unit.sv
+rtl/fl_fp_datapath.sv
+rtl/fl_fp_widen.sv
 rtl/fl_barrier.sv
+rtl/fl_lb_slot_state.sv
+rtl/fl_lb_long_pipe.sv
+rtl/fl_monitor_pkg.sv
+rtl/fl_monitor_queue.sv
+rtl/fl_monitor_table.sv
+rtl/fl_monitor.sv
 rtl/fl_line_buffer.sv
 rtl/fl_egress.sv
 rtl/fl_csr.sv

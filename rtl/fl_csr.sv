@@ -1,7 +1,8 @@
 // APB4 control and status registers. Read data and the error response are
 // registered from the address while PSEL is high, so an access phase always
 // finds them ready and PREADY only drops in reset and the cycle after it.
-// The error log keeps the first error report and counts all of them.
+// The error log keeps the first error report and counts all of them, and
+// STICKY keeps the FP flags of store forms for each requester.
 module fl_csr
   import fl_pkg::*;
 #(
@@ -29,11 +30,19 @@ module fl_csr
     input err_report_t lb_csr_err_i,
     input err_report_t hif_csr_err_i,
     input csr_events_t csr_events_i,
-    output logic csr_irq_o
+    output logic csr_irq_o,
+
+    // FP flags
+    input logic lb_csr_flags_valid_i,
+    input req_id_t lb_csr_flags_rid_i,
+    input fp_flags_t lb_csr_flags_i,
+    input logic acc_csr_drain_flags_valid_i,
+    input fp_flags_t acc_csr_drain_flags_i
 );
 
   localparam int unsigned DATA_W = 32;
   localparam int unsigned FTZ_W = 4;
+  localparam int unsigned FLAGS_W = $bits(fp_flags_t);
   localparam int unsigned STICKY_SEL_W = REQ_W;
   localparam int unsigned ERR_SOURCES = 3;
   localparam int unsigned ERR_SOURCES_W = $clog2(ERR_SOURCES + 1);
@@ -63,6 +72,14 @@ module fl_csr
   logic [STICKY_SEL_W-1:0] sticky_sel_q;
   logic irq_enable_q;
   logic irq_q;
+  fp_flags_t sticky_q[NUM_REQ];
+  fp_flags_t sticky_d[NUM_REQ];
+  logic [NUM_REQ-1:0] sticky_clear_hit;
+  logic [NUM_REQ-1:0] sticky_raise_hit;
+  fp_flags_t drain_flags_q;
+  fp_flags_t drain_flags_d;
+  logic sticky_clear;
+  logic drain_flags_clear;
 
   // Error log
   logic err_valid_q;
@@ -89,6 +106,10 @@ module fl_csr
   word_t cnt_recall_q;
   word_t cnt_evict_q;
   word_t cnt_notice_q;
+  word_t cnt_drain_q;
+  word_t cnt_bar_wake_q;
+  word_t cnt_mon_wake_q;
+  word_t cnt_broadcast_q;
 
   // Protection attributes are ignored, and no register field sits above
   // bit 15, so these inputs are deliberately left unread.
@@ -128,7 +149,14 @@ module fl_csr
         read_data[FTZ_W-1:0] = ftz_q;
         addr_writable = 1'b1;
       end
-      REG_DRAIN_FLAGS, REG_STICKY: addr_writable = 1'b1;
+      REG_DRAIN_FLAGS: begin
+        read_data[FLAGS_W-1:0] = HAS_FP ? drain_flags_q : '0;
+        addr_writable = 1'b1;
+      end
+      REG_STICKY: begin
+        read_data[FLAGS_W-1:0] = HAS_FP ? sticky_q[sticky_sel_q] : '0;
+        addr_writable = 1'b1;
+      end
       REG_STICKY_SEL: begin
         read_data[STICKY_SEL_W-1:0] = sticky_sel_q;
         addr_writable = 1'b1;
@@ -156,6 +184,10 @@ module fl_csr
       REG_CNT_RECALL: read_data = cnt_recall_q;
       REG_CNT_EVICT: read_data = cnt_evict_q;
       REG_CNT_NOTICE: read_data = cnt_notice_q;
+      REG_CNT_DRAIN: read_data = cnt_drain_q;
+      REG_CNT_BAR_WAKE: read_data = cnt_bar_wake_q;
+      REG_CNT_MON_WAKE: read_data = cnt_mon_wake_q;
+      REG_CNT_BROADCAST: read_data = cnt_broadcast_q;
       default: addr_mapped = 1'b0;
     endcase
   end
@@ -207,6 +239,55 @@ module fl_csr
       irq_enable_q <= 1'b0;
     end else if (write_en && (apb_paddr_i == REG_IRQ_ENABLE)) begin
       irq_enable_q <= apb_pwdata_i[0];
+    end
+  end
+
+  // Sticky and drain flags
+  // A flag raised in the cycle of its clear stays set.
+  assign sticky_clear = write_en && (apb_paddr_i == REG_STICKY);
+  assign drain_flags_clear = write_en && (apb_paddr_i == REG_DRAIN_FLAGS);
+
+  // Each requester's flags are written only in a cycle with a clear or a
+  // raise for it
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_REQ; r++) begin
+      sticky_clear_hit[r] = sticky_clear && (sticky_sel_q == req_id_t'(r));
+      sticky_raise_hit[r] = lb_csr_flags_valid_i && (lb_csr_flags_rid_i == req_id_t'(r));
+      sticky_d[r] = sticky_q[r];
+      if (sticky_clear_hit[r]) begin
+        sticky_d[r] = sticky_d[r] & ~fp_flags_t'(apb_pwdata_i[FLAGS_W-1:0]);
+      end
+      if (sticky_raise_hit[r]) begin
+        sticky_d[r] = sticky_d[r] | lb_csr_flags_i;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_sticky
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sticky_q[r] <= '0;
+      end else if (HAS_FP && (sticky_clear_hit[r] || sticky_raise_hit[r])) begin
+        sticky_q[r] <= sticky_d[r];
+      end
+    end
+  end
+
+  always_comb begin
+    drain_flags_d = drain_flags_q;
+    if (drain_flags_clear) begin
+      drain_flags_d = drain_flags_d & ~fp_flags_t'(apb_pwdata_i[FLAGS_W-1:0]);
+    end
+    if (acc_csr_drain_flags_valid_i) begin
+      drain_flags_d = drain_flags_d | acc_csr_drain_flags_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_flags_q <= '0;
+    end else if (HAS_FP && (drain_flags_clear || acc_csr_drain_flags_valid_i)) begin
+      drain_flags_q <= drain_flags_d;
     end
   end
 
@@ -343,6 +424,38 @@ module fl_csr
       cnt_notice_q <= '0;
     end else if (csr_events_i.notice) begin
       cnt_notice_q <= cnt_notice_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_drain_q <= '0;
+    end else if (csr_events_i.drain) begin
+      cnt_drain_q <= cnt_drain_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_bar_wake_q <= '0;
+    end else if (csr_events_i.bar_wake) begin
+      cnt_bar_wake_q <= cnt_bar_wake_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_mon_wake_q <= '0;
+    end else if (csr_events_i.mon_wake) begin
+      cnt_mon_wake_q <= cnt_mon_wake_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_broadcast_q <= '0;
+    end else if (csr_events_i.broadcast) begin
+      cnt_broadcast_q <= cnt_broadcast_q + 1'b1;
     end
   end
 

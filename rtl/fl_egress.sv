@@ -114,6 +114,11 @@ module fl_egress
   logic dat_bypass;
   logic dat_advance;
   logic dat_read_q;
+  logic dat_upper_valid_q;
+  req_id_t dat_upper_rid_q;
+  beat_data_t dat_upper_data_q;
+  beat_poison_t dat_upper_poison_q;
+  logic dat_upper_send;
   logic dat_read_beat_q;
   logic dat_read_last_q;
   req_id_t dat_read_rid_q;
@@ -332,12 +337,17 @@ module fl_egress
   // DAT out beat choice
   // A stored entry is read from the RAM and leaves two cycles later. The
   // entry being filled can skip the RAM for its first beat, but only when
-  // no RAM read is in flight, because that read owns the output flop.
+  // no RAM read is in flight, because that read owns the output flop. The
+  // second beat of a bypassed entry is kept for one cycle and leaves right
+  // behind the first, which keeps a lane-wise fetch within its latency
+  // budget. Without a credit in that cycle it is read from the RAM later.
   assign dat_skip = dat_head_valid && (dat_head_beats == '0);
-  assign dat_read = dat_stored && (dat_head_beats != '0) && (dato_credit_q != '0);
+  assign dat_upper_send = dat_upper_valid_q && (dato_credit_q != '0);
+  assign dat_read = dat_stored && (dat_head_beats != '0) && (dato_credit_q != '0) &&
+      !dat_upper_valid_q;
   assign dat_bypass = !dat_stored && lb_egr_rsp_valid_i && (dat_head_beats != '0)
       && (dato_credit_q != '0) && !dat_read_q;
-  assign dato_send = dat_read || dat_bypass;
+  assign dato_send = dat_read || dat_bypass || dat_upper_send;
   assign dat_advance = dat_skip || (dato_send && dat_head_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,6 +375,23 @@ module fl_egress
     end
   end
 
+  // Second beat of a bypassed entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_upper_valid_q <= 1'b0;
+    end else begin
+      dat_upper_valid_q <= dat_bypass && !dat_head_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_bypass) begin
+      dat_upper_rid_q <= dat_head_rid;
+      dat_upper_data_q <= lb_egr_rsp_i.data[LINE_W-1:BEAT_W];
+      dat_upper_poison_q <= lb_egr_rsp_i.poison[LINE_POISON_W-1:BEAT_POISON_W];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (dat_read) begin
       dat_read_beat_q <= dat_beat_q;
@@ -375,7 +402,12 @@ module fl_egress
 
   // DAT out flit
   always_comb begin
-    if (dat_bypass) begin
+    if (dat_upper_send) begin
+      dato_flit.rid = dat_upper_rid_q;
+      dato_flit.data = dat_upper_data_q;
+      dato_flit.poison = dat_upper_poison_q;
+      dato_flit.last = 1'b1;
+    end else if (dat_bypass) begin
       dato_flit.rid = dat_head_rid;
       dato_flit.data = lb_egr_rsp_i.data[BEAT_W-1:0];
       dato_flit.poison = lb_egr_rsp_i.poison[BEAT_POISON_W-1:0];
@@ -393,12 +425,12 @@ module fl_egress
     if (!rst_ni) begin
       dato_valid_q <= 1'b0;
     end else begin
-      dato_valid_q <= dat_read_q || dat_bypass;
+      dato_valid_q <= dat_read_q || dat_bypass || dat_upper_send;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dat_read_q || dat_bypass) begin
+    if (dat_read_q || dat_bypass || dat_upper_send) begin
       dato_flit_q <= dato_flit;
     end
   end

@@ -7,11 +7,7 @@
 module fl_fabric_ingress
   import fl_pkg::*;
 #(
-    // FP and accumulate requests are refused in both builds until the FP
-    // datapath is present, so the variant does not change ingress yet.
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit HAS_FP = 1'b1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -173,7 +169,9 @@ module fl_fabric_ingress
   );
 
   // Checks and operand placement
-  fl_ingress_decode u_decode (
+  fl_ingress_decode #(
+      .HAS_FP(HAS_FP)
+  ) u_decode (
       .req_i        (hdr_head),
       .first_beat_i (beat_first),
       .second_beat_i(beat_second),

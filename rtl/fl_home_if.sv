@@ -56,6 +56,15 @@ module fl_home_if
     input logic lb_hif_touch_valid_i,
     input slot_idx_t lb_hif_touch_slot_i,
 
+    // Monitor unit
+    output logic hif_mon_fill_valid_o,
+    output slot_idx_t hif_mon_fill_slot_o,
+    output line_addr_t hif_mon_fill_line_o,
+    output line_addr_t [NUM_SLOT-1:0] hif_mon_slot_line_o,
+    output logic [NUM_SLOT-1:0] hif_mon_slot_owned_o,
+    output logic hif_mon_notice_valid_o,
+    output line_addr_t hif_mon_notice_line_o,
+
     // Registers
     output err_report_t hif_csr_err_o,
     output logic hif_csr_acquire_o,
@@ -656,6 +665,15 @@ module fl_home_if
   assign hif_trk_slot_line_o   = slot_line_q;
   assign hif_trk_slot_owned_o  = slot_owned_q;
   assign hif_trk_slot_urgent_o = is_stop & slot_first_q;
+
+  // Grants, slot tags and notices for the monitor unit
+  assign hif_mon_fill_valid_o   = grant_ok;
+  assign hif_mon_fill_slot_o    = fill_slot;
+  assign hif_mon_fill_line_o    = grant_line;
+  assign hif_mon_slot_line_o    = slot_line_q;
+  assign hif_mon_slot_owned_o   = slot_owned_q;
+  assign hif_mon_notice_valid_o = notice_fire;
+  assign hif_mon_notice_line_o  = home_hif_b_i.line;
 
   // Error log and counters
 

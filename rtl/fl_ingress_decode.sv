@@ -3,7 +3,9 @@
 // operand moved to the line position of its target bytes.
 module fl_ingress_decode
   import fl_pkg::*;
-(
+#(
+    parameter bit HAS_FP = 1'b1
+) (
     input req_flit_t req_i,
     input dat_flit_t first_beat_i,
     input dat_flit_t second_beat_i,
@@ -14,6 +16,10 @@ module fl_ingress_decode
 );
 
   localparam int unsigned MAX_ELEM_SIZE = 4;
+
+  // Accumulate mode is not built yet. Until it is, acc = 1 and DRAIN are
+  // refused in both variants, and setting this bit lets them through.
+  localparam bit ACC_MODE_BUILT = 1'b0;
 
   function automatic byte_mask_t size_bytes(size_e size);
     byte_mask_t mask;
@@ -28,6 +34,14 @@ module fl_ingress_decode
       default: mask = '0;
     endcase
     return mask;
+  endfunction
+
+  function automatic size_e format_size(fp_fmt_e fmt);
+    unique case (fmt)
+      FMT_FP64: return SZ_8;
+      FMT_FP32: return SZ_4;
+      default:  return SZ_2;
+    endcase
   endfunction
 
   function automatic line_data_t expand_bytes(byte_mask_t mask);
@@ -68,17 +82,29 @@ module fl_ingress_decode
   line_data_t scalar_image;
   logic aligned;
   logic int_op;
+  logic fp_op;
   logic read_op;
   logic scalar_size_ok;
   logic mask_uniform;
+  logic shape_ok;
   logic int_ok;
+  logic fp_ok;
+  logic acc_ok;
   logic read_ok;
+  logic drain_ok;
+  logic barrier_ok;
+  logic monitor_ok;
+  // Only the participant count of a BAR_INIT argument is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bar_init_arg_t init_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign offset = req_i.addr[OFFSET_W-1:0];
   assign scalar_bytes = size_bytes(req_i.size);
   assign align_bits = OFFSET_W'((7'd1 << req_i.size) - 7'd1);
   assign aligned = ((offset & align_bits) == '0) && (scalar_bytes != '0);
   assign int_op = is_int_op(req_i.opcode);
+  assign fp_op = is_fp_op(req_i.opcode);
   assign read_op = (req_i.opcode == OP_READ);
   assign scalar_size_ok = (req_i.size <= SZ_16);
 
@@ -98,18 +124,32 @@ module fl_ingress_decode
 
   // Format checks
   always_comb begin
-    int_ok = 1'b0;
-    if (int_op && !req_i.acc && scalar_size_ok) begin
+    shape_ok = 1'b0;
+    if (scalar_size_ok) begin
       if (req_i.vec) begin
-        int_ok = (offset == '0) && mask_uniform && (req_i.opcode != OP_CAS);
+        shape_ok = (offset == '0) && mask_uniform && (req_i.opcode != OP_CAS);
       end else begin
-        int_ok = aligned;
+        shape_ok = aligned;
       end
     end
   end
 
+  assign int_ok = int_op && !req_i.acc && shape_ok;
+  assign fp_ok = HAS_FP && fp_op && shape_ok && (req_i.size == format_size(
+      req_i.fmt
+  )) && (req_i.rm <= RM_RMM) && (!req_i.acc || acc_ok);
+  assign acc_ok = ACC_MODE_BUILT && (req_i.opcode == OP_FADD) && !req_i.fetch &&
+      (req_i.fmt != FMT_FP64);
   assign read_ok = read_op && !req_i.acc && !req_i.vec && aligned;
-  assign unsupported_o = !(int_ok || read_ok);
+  assign drain_ok = ACC_MODE_BUILT && HAS_FP && (req_i.opcode == OP_DRAIN) && !req_i.acc;
+
+  assign init_arg = req_i.arg;
+  assign barrier_ok = !req_i.acc && ((req_i.opcode == OP_BAR_ARRIVE) ||
+      ((req_i.opcode == OP_BAR_INIT) && (init_arg.participants != '0) &&
+       (ARG_W'(init_arg.participants) <= ARG_W'(MAX_PARTICIPANTS))));
+  assign monitor_ok = !req_i.acc && is_monitor_op(req_i.opcode);
+
+  assign unsupported_o = !(int_ok || fp_ok || read_ok || drain_ok || barrier_ok || monitor_ok);
 
   // Operand beats and poison
   assign beats_o = req_beats(req_i);
@@ -136,6 +176,12 @@ module fl_ingress_decode
     alloc_o.desc.txn = req_i.txn;
     alloc_o.desc.line = req_i.addr[PADDR_W-1:OFFSET_W];
     alloc_o.desc.offset = offset;
+    alloc_o.arg = req_i.arg;
+
+    // Barrier requests have no line, and their errors are logged with line 0
+    if (is_barrier_op(req_i.opcode)) begin
+      alloc_o.desc.line = '0;
+    end
 
     if (read_op) begin
       alloc_o.operand.mask = rotate_mask(scalar_bytes, offset);

@@ -1,12 +1,15 @@
-// The line buffer holds the owned lines and runs the integer execute
-// pipeline on them. An op issued by the trackers (IS) reads its line from the
-// data RAM into RD, goes through the ALU in EX and writes the line back in WB,
-// three cycles after issue. Ops on one line can issue back to back because we
-// forward the line by slot tag from the WB register into EX, and from the WB
-// write data or the write that landed during the RAM read into RD.
+// The line buffer holds the owned lines and runs the execute pipeline on them.
+// An op issued by the trackers (IS) reads its line from the data RAM into RD.
+// Integer ops and READ go through the ALU in EX and write back three cycles
+// after issue, and FP ops run F1 to F4 in place of EX and write back after six.
+// We forward whole line images by slot tag from the WB register into EX and F1,
+// and from the WB write data or the write that landed during the RAM read into
+// RD. Barrier and monitor requests take the long path without a line.
 module fl_line_buffer
   import fl_pkg::*;
-(
+#(
+    parameter bit HAS_FP = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,34 +37,49 @@ module fl_line_buffer
     output logic lb_hif_touch_valid_o,
     output slot_idx_t lb_hif_touch_slot_o,
 
+    // Barrier outcome and monitor commits
+    input logic bar_lb_rsp_valid_i,
+    input status_e bar_lb_rsp_status_i,
+    input bar_info_t bar_lb_rsp_info_i,
+    output logic lb_mon_commit_valid_o,
+    output slot_idx_t lb_mon_commit_slot_o,
+    output line_addr_t lb_mon_commit_line_o,
+
     // Responses
     output logic lb_egr_rsp_valid_o,
     output pipe_rsp_t lb_egr_rsp_o,
 
     // Registers
+    input logic [3:0] csr_lb_ftz_i,
     output err_report_t lb_csr_err_o,
-    output logic lb_csr_commit_o
+    output logic lb_csr_commit_o,
+    output logic lb_csr_flags_valid_o,
+    output req_id_t lb_csr_flags_rid_o,
+    output fp_flags_t lb_csr_flags_o
 );
 
   localparam int unsigned ROWS = NUM_SLOT / NUM_BANK;
   localparam int unsigned ROW_W = $clog2(ROWS);
-  localparam int unsigned INFLIGHT_W = $clog2(FP_WB_DEPTH + 1);
   localparam int unsigned CHUNK_BYTES = CHUNK_W / 8;
 
   typedef logic [ROW_W-1:0] row_idx_t;
-  typedef logic [INFLIGHT_W-1:0] inflight_count_t;
 
   // Op in RD
   typedef struct packed {
     logic      on_line;
+    logic      err_home;
+    logic      long_op;
     trk_idx_t  trk;
     slot_idx_t slot;
     req_desc_t desc;
   } rd_stage_t;
 
-  // Op in EX
+  // Op in EX or F1
   typedef struct packed {
     logic         on_line;
+    logic         err_home;
+    logic         long_op;
+    logic         fp_op;
     logic         forward_wb;
     logic         poisoned;
     opcode_e      alu_opcode;
@@ -71,20 +89,6 @@ module fl_line_buffer
     line_poison_t poison;
     operand_t     operand;
   } ex_stage_t;
-
-  // Op in WB
-  typedef struct packed {
-    logic         on_line;
-    logic         write;
-    slot_idx_t    slot;
-    trk_idx_t     trk;
-    req_id_t      rid;
-    txn_id_t      txn;
-    line_addr_t   line;
-    status_e      status;
-    logic [1:0]   beats;
-    line_poison_t poison;
-  } wb_stage_t;
 
   function automatic line_data_t bytes_to_bits(byte_mask_t mask);
     line_data_t bits;
@@ -97,27 +101,15 @@ module fl_line_buffer
   logic port_ready_q;
 
   // Per-slot state
-  logic [NUM_SLOT-1:0] slot_dirty_q;
-  line_poison_t [NUM_SLOT-1:0] slot_poison_q;
-  epoch_t [NUM_SLOT-1:0] slot_epoch_q;
-  cidx_t [NUM_SLOT-1:0] slot_cidx_q;
-  inflight_count_t [NUM_SLOT-1:0] slot_inflight_q;
-  logic [NUM_SLOT-1:0] slot_busy_q;
-  logic [NUM_SLOT-1:0] slot_fill;
-  logic [NUM_SLOT-1:0] slot_commit;
-  logic [NUM_SLOT-1:0] slot_issue;
-
-  // The watched bit has no reader until the monitor table exists. It is
-  // kept reset and cleared on every fill so the grant path is already in place.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_SLOT-1:0] slot_watched_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  line_poison_t [NUM_SLOT-1:0] slot_poison;
+  epoch_t [NUM_SLOT-1:0] slot_epoch;
+  cidx_t [NUM_SLOT-1:0] slot_cidx;
 
   // WB slot reservations
   logic [FP_WB_DEPTH:1] wb_reserved_q;
   logic [FP_WB_DEPTH:1] wb_reserved_d;
-  logic issue_int_is;
-  logic issue_fp_is;
+  logic issue_short_is;
+  logic issue_long_is;
 
   // Data RAM ports
   logic [NUM_BANK-1:0] ram_rd_en;
@@ -136,6 +128,7 @@ module fl_line_buffer
 
   // IS
   logic issue_on_line_is;
+  logic issue_sync_is;
 
   // RD
   logic rd_valid_q;
@@ -149,16 +142,15 @@ module fl_line_buffer
   logic forward_wb_rd;
   ex_stage_t ex_d;
 
-  // EX
+  // EX and F1
   logic ex_valid_q;
   ex_stage_t ex_q;
   line_data_t ex_line_q;
-  logic fp_forward_valid_ex;
-  slot_idx_t fp_forward_slot_ex;
-  line_data_t fp_forward_line_ex;
-  logic wb_hit_ex;
-  logic fp_hit_ex;
   line_data_t line_ex;
+  logic short_ex;
+  logic long_f1;
+  fp_ctrl_t fp_ctrl_f1;
+  byte_mask_t fp_mask_f1;
   line_data_t alu_result_ex;
   logic alu_cas_fail_ex;
   logic [OFFSET_W:0] rsp_bytes_ex;
@@ -167,11 +159,18 @@ module fl_line_buffer
   line_poison_t rsp_chunk_keep_ex;
   line_data_t rsp_data_ex;
   line_poison_t rsp_poison_ex;
-  wb_stage_t wb_d;
+  lb_wb_t wb_ex;
+
+  // F4
+  logic long_valid_f4;
+  lb_wb_t long_wb_f4;
+  line_data_t long_line_f4;
+  line_data_t long_data_f4;
 
   // WB
+  logic wb_take;
   logic wb_valid_q;
-  wb_stage_t wb_q;
+  lb_wb_t wb_q;
   line_data_t wb_line_q;
   line_data_t wb_data_q;
   logic commit_wb;
@@ -204,24 +203,24 @@ module fl_line_buffer
   end
 
   // Issue
-  assign issue_on_line_is = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home;
+  assign issue_sync_is = is_sync_op(trk_lb_issue_i.desc.opcode);
+  assign issue_on_line_is = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home && !issue_sync_is;
   assign lb_hif_touch_valid_o = issue_on_line_is;
   assign lb_hif_touch_slot_o = trk_lb_issue_i.slot;
 
   // WB slot reservations
-  // Integer ops never collide with each other, so only an FP op can hold the
-  // WB slot an integer op needs. The FP issue point is tied off and FP issue
-  // is refused until the FP lanes exist.
-  assign issue_int_is = trk_lb_issue_valid_i;
-  assign issue_fp_is = 1'b0;
+  // Short ops never collide with each other and nothing reserves a cycle
+  // beyond a long op's, so only a long op can hold the cycle a short op needs.
+  assign issue_long_is = trk_lb_issue_valid_i && is_long_op(trk_lb_issue_i.desc.opcode);
+  assign issue_short_is = trk_lb_issue_valid_i && !issue_long_is;
 
   always_comb begin
     for (int k = 1; k < FP_WB_DEPTH; k++) begin
       wb_reserved_d[k] = wb_reserved_q[k+1];
     end
     wb_reserved_d[FP_WB_DEPTH] = 1'b0;
-    wb_reserved_d[INT_WB_DEPTH-1] = wb_reserved_d[INT_WB_DEPTH-1] | issue_int_is;
-    wb_reserved_d[FP_WB_DEPTH-1] = wb_reserved_d[FP_WB_DEPTH-1] | issue_fp_is;
+    wb_reserved_d[INT_WB_DEPTH-1] = wb_reserved_d[INT_WB_DEPTH-1] | issue_short_is;
+    wb_reserved_d[FP_WB_DEPTH-1] = wb_reserved_d[FP_WB_DEPTH-1] | issue_long_is;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +232,7 @@ module fl_line_buffer
   end
 
   assign lb_trk_wb_free_int_o = port_ready_q && !wb_reserved_q[INT_WB_DEPTH];
-  assign lb_trk_wb_free_fp_o  = 1'b0;
+  assign lb_trk_wb_free_fp_o  = port_ready_q && !wb_reserved_q[FP_WB_DEPTH];
 
   // Data RAM banks
   // WB writes the whole line image, the same one it forwards, so the RAM
@@ -298,7 +297,7 @@ module fl_line_buffer
     if (release_valid_q) begin
       release_data_q.slot   <= release_slot_q;
       release_data_q.data   <= ram_rd_data[release_slot_q[0]];
-      release_data_q.poison <= slot_poison_q[release_slot_q];
+      release_data_q.poison <= slot_poison[release_slot_q];
     end
   end
 
@@ -316,7 +315,9 @@ module fl_line_buffer
 
   always_ff @(posedge clk_i) begin
     if (trk_lb_issue_valid_i) begin
-      rd_q.on_line <= !trk_lb_issue_i.err_home;
+      rd_q.on_line <= !trk_lb_issue_i.err_home && !issue_sync_is;
+      rd_q.err_home <= trk_lb_issue_i.err_home;
+      rd_q.long_op <= is_long_op(trk_lb_issue_i.desc.opcode);
       rd_q.trk <= trk_lb_issue_i.trk;
       rd_q.slot <= trk_lb_issue_i.slot;
       rd_q.desc <= trk_lb_issue_i.desc;
@@ -340,7 +341,7 @@ module fl_line_buffer
   end
 
   // RD poison check
-  assign poison_rd = slot_poison_q[rd_q.slot];
+  assign poison_rd = slot_poison[rd_q.slot];
 
   always_comb begin
     for (int c = 0; c < LINE_POISON_W; c++) begin
@@ -348,17 +349,24 @@ module fl_line_buffer
     end
   end
 
-  assign poisoned_rd   = rd_q.on_line && |(chunk_touched_rd & poison_rd);
+  assign poisoned_rd = rd_q.on_line && |(chunk_touched_rd & poison_rd);
 
-  // EX forwarding select
-  // The op now in EX moves to WB together with this one, so the slot
-  // compare is made here and EX sees only a flop on its mux select.
-  assign forward_wb_rd = ex_valid_q && ex_q.on_line && rd_q.on_line && (ex_q.slot == rd_q.slot);
+  // EX and F1 forwarding select
+  // The op that enters WB in the next cycle is either the short op now in EX
+  // or the long op now in F4, never both. It is the youngest older op of the
+  // line whenever it is on our slot, so the compare is made here and EX sees
+  // only a flop on its mux select.
+  assign forward_wb_rd = rd_q.on_line &&
+      ((short_ex && ex_q.on_line && (ex_q.slot == rd_q.slot)) ||
+       (long_valid_f4 && long_wb_f4.on_line && (long_wb_f4.slot == rd_q.slot)));
 
   // Ops that must leave the line alone enter the ALU as READ, which passes
   // the line through. This keeps the poison decision off the EX path.
   always_comb begin
     ex_d.on_line = rd_q.on_line;
+    ex_d.err_home = rd_q.err_home;
+    ex_d.long_op = rd_q.long_op;
+    ex_d.fp_op = rd_q.on_line && is_fp_op(rd_q.desc.opcode);
     ex_d.forward_wb = forward_wb_rd;
     ex_d.poisoned = poisoned_rd;
     ex_d.alu_opcode = OP_READ;
@@ -388,25 +396,10 @@ module fl_line_buffer
     end
   end
 
-  // EX line select
-  // FP results will join here from F4. Until the FP lanes exist the point is
-  // tied off and synthesis removes it.
-  assign fp_forward_valid_ex = 1'b0;
-  assign fp_forward_slot_ex = '0;
-  assign fp_forward_line_ex = '0;
-
-  assign wb_hit_ex = ex_q.forward_wb;
-  assign fp_hit_ex = fp_forward_valid_ex && ex_q.on_line && (fp_forward_slot_ex == ex_q.slot);
-
-  always_comb begin
-    if (wb_hit_ex) begin
-      line_ex = wb_line_q;
-    end else if (fp_hit_ex) begin
-      line_ex = fp_forward_line_ex;
-    end else begin
-      line_ex = ex_line_q;
-    end
-  end
+  // EX and F1 line select
+  assign line_ex  = ex_q.forward_wb ? wb_line_q : ex_line_q;
+  assign short_ex = ex_valid_q && !ex_q.long_op;
+  assign long_f1  = ex_valid_q && ex_q.long_op;
 
   // ALU
   fl_int_alu u_int_alu (
@@ -438,45 +431,94 @@ module fl_line_buffer
   assign rsp_data_ex   = (line_ex >> {ex_q.desc.offset, 3'b000}) & bytes_to_bits(rsp_byte_keep_ex);
   assign rsp_poison_ex = (ex_q.poison >> ex_q.desc.offset[OFFSET_W-1:3]) & rsp_chunk_keep_ex;
 
-  // EX status
+  // EX and F1 status
+  // An FP op writes its line unless it is poisoned. Barrier results are
+  // filled in at F4.
   always_comb begin
-    wb_d.on_line = ex_q.on_line;
-    wb_d.write = ex_q.on_line && is_int_op(ex_q.alu_opcode) && !alu_cas_fail_ex;
-    wb_d.slot = ex_q.slot;
-    wb_d.trk = ex_q.trk;
-    wb_d.rid = ex_q.desc.rid;
-    wb_d.txn = ex_q.desc.txn;
-    wb_d.line = ex_q.desc.line;
-    wb_d.poison = rsp_poison_ex;
-    wb_d.beats = 2'd0;
+    wb_ex = '0;
+    wb_ex.on_line = ex_q.on_line;
+    wb_ex.write = ex_q.on_line &&
+        (is_int_op(ex_q.alu_opcode) ? !alu_cas_fail_ex : (ex_q.fp_op && !ex_q.poisoned));
+    wb_ex.slot = ex_q.slot;
+    wb_ex.trk = ex_q.trk;
+    wb_ex.rid = ex_q.desc.rid;
+    wb_ex.txn = ex_q.desc.txn;
+    wb_ex.line = ex_q.desc.line;
+    wb_ex.poison = rsp_poison_ex;
+    wb_ex.beats = 2'd0;
     if (returns_data_ex) begin
-      wb_d.beats = (rsp_bytes_ex > (OFFSET_W + 1)'(BEAT_BYTES)) ? 2'd2 : 2'd1;
+      wb_ex.beats = (rsp_bytes_ex > (OFFSET_W + 1)'(BEAT_BYTES)) ? 2'd2 : 2'd1;
     end
-    if (!ex_q.on_line) begin
-      wb_d.status = ST_ERR_HOME;
+    if (ex_q.err_home) begin
+      wb_ex.status = ST_ERR_HOME;
     end else if (ex_q.poisoned) begin
-      wb_d.status = ST_ERR_POISON;
+      wb_ex.status = ST_ERR_POISON;
     end else if (alu_cas_fail_ex) begin
-      wb_d.status = ST_CAS_FAIL;
+      wb_ex.status = ST_CAS_FAIL;
     end else begin
-      wb_d.status = ST_OK;
+      wb_ex.status = ST_OK;
     end
   end
 
-  // EX to WB
+  // F1 to F4
+  // A poisoned FP op enters the lanes with empty masks, so its result is the
+  // line bit for bit and forwarding still sees the right image.
+  always_comb begin
+    fp_ctrl_f1 = '0;
+    fp_ctrl_f1.opcode = ex_q.desc.opcode;
+    fp_ctrl_f1.fmt = ex_q.desc.fmt;
+    fp_ctrl_f1.narrow_fmt = ex_q.desc.fmt;
+    fp_ctrl_f1.rm = ex_q.desc.rm;
+    fp_ctrl_f1.ftz_in = csr_lb_ftz_i[ex_q.desc.fmt];
+    fp_ctrl_f1.ftz_out = csr_lb_ftz_i[ex_q.desc.fmt];
+  end
+
+  assign fp_mask_f1 = ex_q.poisoned ? '0 : ex_q.operand.mask;
+
+  fl_lb_long_pipe #(
+      .HAS_FP(HAS_FP)
+  ) u_long_pipe (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .f1_valid_i         (long_f1),
+      .f1_fp_i            (ex_q.fp_op),
+      .f1_barrier_i       (is_barrier_op(ex_q.desc.opcode)),
+      .f1_fetch_i         (ex_q.desc.fetch),
+      .f1_wb_i            (wb_ex),
+      .f1_rsp_data_i      (rsp_data_ex),
+      .f1_fp_ctrl_i       (fp_ctrl_f1),
+      .f1_line_i          (line_ex),
+      .f1_operand_i       (ex_q.operand.data),
+      .f1_mask_i          (fp_mask_f1),
+      .bar_lb_rsp_valid_i (bar_lb_rsp_valid_i),
+      .bar_lb_rsp_status_i(bar_lb_rsp_status_i),
+      .bar_lb_rsp_info_i  (bar_lb_rsp_info_i),
+      .f4_valid_o         (long_valid_f4),
+      .f4_wb_o            (long_wb_f4),
+      .f4_line_o          (long_line_f4),
+      .f4_rsp_data_o      (long_data_f4)
+  );
+
+  // EX or F4 to WB
+  assign wb_take = short_ex || long_valid_f4;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= ex_valid_q;
+      wb_valid_q <= wb_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ex_valid_q) begin
-      wb_q <= wb_d;
+    if (short_ex) begin
+      wb_q <= wb_ex;
       wb_line_q <= alu_result_ex;
       wb_data_q <= rsp_data_ex;
+    end else if (long_valid_f4) begin
+      wb_q <= long_wb_f4;
+      wb_line_q <= long_line_f4;
+      wb_data_q <= long_data_f4;
     end
   end
 
@@ -490,10 +532,12 @@ module fl_line_buffer
     rsp_wb.rid = wb_q.rid;
     rsp_wb.txn = wb_q.txn;
     rsp_wb.status = wb_q.status;
+    rsp_wb.flags = wb_q.sticky ? '0 : wb_q.flags;
     rsp_wb.beats = wb_q.beats;
+    rsp_wb.sync_info = wb_q.sync_info;
     if (wb_q.on_line) begin
-      rsp_wb.epoch = slot_epoch_q[wb_q.slot];
-      rsp_wb.cidx  = slot_cidx_q[wb_q.slot];
+      rsp_wb.epoch = slot_epoch[wb_q.slot];
+      rsp_wb.cidx  = slot_cidx[wb_q.slot];
     end
   end
 
@@ -506,14 +550,28 @@ module fl_line_buffer
   assign lb_trk_free_o = wb_q.trk;
   assign lb_csr_commit_o = commit_wb;
 
+  // Store forms of FP ops keep their flags in their requester's STICKY
+  assign lb_csr_flags_valid_o = wb_valid_q && wb_q.sticky;
+  assign lb_csr_flags_rid_o = wb_q.rid;
+  assign lb_csr_flags_o = wb_q.flags;
+
+  // Monitor lookups
+  assign lb_mon_commit_valid_o = commit_wb && (wb_q.status inside {ST_OK, ST_CAS_FAIL});
+  assign lb_mon_commit_slot_o = wb_q.slot;
+  assign lb_mon_commit_line_o = wb_q.line;
+
+  // Only the barrier unit answers ST_ERR_UNSUPPORTED in the pipeline
   always_comb begin
     lb_csr_err_o = '0;
+    lb_csr_err_o.rid = wb_q.rid;
+    lb_csr_err_o.txn = wb_q.txn;
     if (wb_valid_q && (wb_q.status == ST_ERR_POISON)) begin
       lb_csr_err_o.valid = 1'b1;
       lb_csr_err_o.code  = ERRC_POISON_LINE;
-      lb_csr_err_o.rid   = wb_q.rid;
-      lb_csr_err_o.txn   = wb_q.txn;
       lb_csr_err_o.line  = wb_q.line;
+    end else if (wb_valid_q && (wb_q.status == ST_ERR_UNSUPPORTED)) begin
+      lb_csr_err_o.valid = 1'b1;
+      lb_csr_err_o.code  = ERRC_UNSUPPORTED;
     end
   end
 
@@ -534,59 +592,23 @@ module fl_line_buffer
   end
 
   // Per-slot state
-  always_comb begin
-    for (int s = 0; s < NUM_SLOT; s++) begin
-      slot_fill[s]   = hif_lb_fill_valid_i && (hif_lb_fill_i.slot == SLOT_W'(s));
-      slot_commit[s] = commit_wb && (wb_q.slot == SLOT_W'(s));
-      slot_issue[s]  = issue_on_line_is && (trk_lb_issue_i.slot == SLOT_W'(s));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_dirty_q <= '0;
-      slot_poison_q <= '0;
-      slot_epoch_q <= '0;
-      slot_cidx_q <= '0;
-      slot_watched_q <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOT; s++) begin
-        if (slot_fill[s]) begin
-          slot_dirty_q[s] <= 1'b0;
-          slot_poison_q[s] <= hif_lb_fill_i.poison;
-          slot_epoch_q[s] <= hif_lb_fill_i.epoch;
-          slot_cidx_q[s] <= '0;
-          slot_watched_q[s] <= 1'b0;
-        end else if (slot_commit[s]) begin
-          slot_cidx_q[s] <= slot_cidx_q[s] + 1'b1;
-          if (wb_q.write) begin
-            slot_dirty_q[s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign lb_hif_slot_dirty_o = slot_dirty_q;
-
-  // In-flight scoreboard
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_inflight_q <= '0;
-      slot_busy_q <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOT; s++) begin
-        inflight_count_t count;
-        count = slot_inflight_q[s];
-        if (slot_issue[s] != slot_commit[s]) begin
-          count = slot_issue[s] ? count + 1'b1 : count - 1'b1;
-        end
-        slot_inflight_q[s] <= count;
-        slot_busy_q[s] <= (count != '0);
-      end
-    end
-  end
-
-  assign lb_hif_slot_busy_o = slot_busy_q;
+  fl_lb_slot_state u_slot_state (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fill_valid_i  (hif_lb_fill_valid_i),
+      .fill_slot_i   (hif_lb_fill_i.slot),
+      .fill_poison_i (hif_lb_fill_i.poison),
+      .fill_epoch_i  (hif_lb_fill_i.epoch),
+      .issue_valid_i (issue_on_line_is),
+      .issue_slot_i  (trk_lb_issue_i.slot),
+      .commit_valid_i(commit_wb),
+      .commit_slot_i (wb_q.slot),
+      .commit_write_i(wb_q.write),
+      .slot_poison_o (slot_poison),
+      .slot_epoch_o  (slot_epoch),
+      .slot_cidx_o   (slot_cidx),
+      .slot_dirty_o  (lb_hif_slot_dirty_o),
+      .slot_busy_o   (lb_hif_slot_busy_o)
+  );
 
 endmodule

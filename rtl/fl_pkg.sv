@@ -298,10 +298,11 @@ package fl_pkg;
     byte_mask_t mask;
   } operand_t;
 
-  // Ingress to tracker
+  // Ingress to tracker. arg is kept only for barrier requests.
   typedef struct packed {
-    req_desc_t desc;
-    operand_t  operand;
+    req_desc_t        desc;
+    operand_t         operand;
+    logic [ARG_W-1:0] arg;
   } alloc_t;
 
   // Tracker to line buffer at IS
@@ -333,6 +334,23 @@ package fl_pkg;
     line_data_t   data;
     line_poison_t poison;
   } drain_data_t;
+
+  // Op entering WB, from EX or from F4
+  typedef struct packed {
+    logic             on_line;
+    logic             write;
+    slot_idx_t        slot;
+    trk_idx_t         trk;
+    req_id_t          rid;
+    txn_id_t          txn;
+    line_addr_t       line;
+    status_e          status;
+    logic [1:0]       beats;
+    line_poison_t     poison;
+    fp_flags_t        flags;
+    logic             sticky;
+    logic [ARG_W-1:0] sync_info;
+  } lb_wb_t;
 
   // Completed op from WB to egress
   typedef struct packed {
@@ -390,6 +408,10 @@ package fl_pkg;
     logic recall;
     logic eviction;
     logic notice;
+    logic drain;
+    logic bar_wake;
+    logic mon_wake;
+    logic broadcast;
   } csr_events_t;
 
   // Configuration from the register block
@@ -399,26 +421,30 @@ package fl_pkg;
   } csr_cfg_t;
 
   // Register offsets (byte addresses on APB)
-  localparam logic [11:0] REG_ID          = 12'h000;
-  localparam logic [11:0] REG_VERSION     = 12'h004;
-  localparam logic [11:0] REG_FEATURES    = 12'h008;
-  localparam logic [11:0] REG_CTRL        = 12'h010;
-  localparam logic [11:0] REG_FTZ         = 12'h014;
-  localparam logic [11:0] REG_DRAIN_FLAGS = 12'h018;
-  localparam logic [11:0] REG_STICKY_SEL  = 12'h020;
-  localparam logic [11:0] REG_STICKY      = 12'h024;
-  localparam logic [11:0] REG_ERR_STATUS  = 12'h030;
-  localparam logic [11:0] REG_ERR_INFO    = 12'h034;
-  localparam logic [11:0] REG_ERR_LINE_LO = 12'h038;
-  localparam logic [11:0] REG_ERR_LINE_HI = 12'h03C;
-  localparam logic [11:0] REG_ERR_COUNT   = 12'h040;
-  localparam logic [11:0] REG_IRQ_ENABLE  = 12'h044;
-  localparam logic [11:0] REG_CNT_COMMIT  = 12'h080;
-  localparam logic [11:0] REG_CNT_RETRY   = 12'h084;
-  localparam logic [11:0] REG_CNT_ACQUIRE = 12'h088;
-  localparam logic [11:0] REG_CNT_RECALL  = 12'h08C;
-  localparam logic [11:0] REG_CNT_EVICT   = 12'h090;
-  localparam logic [11:0] REG_CNT_NOTICE  = 12'h094;
+  localparam logic [11:0] REG_ID            = 12'h000;
+  localparam logic [11:0] REG_VERSION       = 12'h004;
+  localparam logic [11:0] REG_FEATURES      = 12'h008;
+  localparam logic [11:0] REG_CTRL          = 12'h010;
+  localparam logic [11:0] REG_FTZ           = 12'h014;
+  localparam logic [11:0] REG_DRAIN_FLAGS   = 12'h018;
+  localparam logic [11:0] REG_STICKY_SEL    = 12'h020;
+  localparam logic [11:0] REG_STICKY        = 12'h024;
+  localparam logic [11:0] REG_ERR_STATUS    = 12'h030;
+  localparam logic [11:0] REG_ERR_INFO      = 12'h034;
+  localparam logic [11:0] REG_ERR_LINE_LO   = 12'h038;
+  localparam logic [11:0] REG_ERR_LINE_HI   = 12'h03C;
+  localparam logic [11:0] REG_ERR_COUNT     = 12'h040;
+  localparam logic [11:0] REG_IRQ_ENABLE    = 12'h044;
+  localparam logic [11:0] REG_CNT_COMMIT    = 12'h080;
+  localparam logic [11:0] REG_CNT_RETRY     = 12'h084;
+  localparam logic [11:0] REG_CNT_ACQUIRE   = 12'h088;
+  localparam logic [11:0] REG_CNT_RECALL    = 12'h08C;
+  localparam logic [11:0] REG_CNT_EVICT     = 12'h090;
+  localparam logic [11:0] REG_CNT_NOTICE    = 12'h094;
+  localparam logic [11:0] REG_CNT_DRAIN     = 12'h098;
+  localparam logic [11:0] REG_CNT_BAR_WAKE  = 12'h09C;
+  localparam logic [11:0] REG_CNT_MON_WAKE  = 12'h0A0;
+  localparam logic [11:0] REG_CNT_BROADCAST = 12'h0A4;
 
   localparam logic [31:0] ID_VALUE = 32'h464C_414D;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -450,6 +476,19 @@ package fl_pkg;
 
   function automatic logic is_sync_op(opcode_e opcode);
     return opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE, OP_MON_ARM, OP_MON_DISARM};
+  endfunction
+
+  function automatic logic is_barrier_op(opcode_e opcode);
+    return opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE};
+  endfunction
+
+  function automatic logic is_monitor_op(opcode_e opcode);
+    return opcode inside {OP_MON_ARM, OP_MON_DISARM};
+  endfunction
+
+  // Ops that reserve the WB cycle FP_WB_DEPTH after issue
+  function automatic logic is_long_op(opcode_e opcode);
+    return is_fp_op(opcode) || is_sync_op(opcode);
   endfunction
 
 endpackage

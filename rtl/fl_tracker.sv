@@ -2,7 +2,8 @@
 // the youngest unissued tracker of its line and behind the youngest live ordered tracker
 // of its requester. A line chain head without a slot acquires the line, and each cycle the
 // oldest ready tracker issues, trackers on urgent slots first. The issued head hands its
-// slot to its line successor, so a hot line issues every cycle.
+// slot to its line successor, so a hot line issues every cycle. Barrier and monitor
+// requests need no line and are handed to their units at issue.
 module fl_tracker
   import fl_pkg::*;
 (
@@ -31,24 +32,37 @@ module fl_tracker
     input logic lb_trk_wb_free_int_i,
     input logic lb_trk_wb_free_fp_i,
     input logic egr_trk_rsp_avail_i,
+    input logic bar_trk_ready_i,
+    input logic mon_trk_ready_i,
 
     // Issue to the execute pipeline
     output logic trk_lb_issue_valid_o,
     output issue_t trk_lb_issue_o,
     output operand_t trk_lb_operand_o,
 
+    // Issue to the barrier and monitor units
+    output logic trk_bar_valid_o,
+    output opcode_e trk_bar_opcode_o,
+    output logic [ARG_W-1:0] trk_bar_arg_o,
+    output req_id_t trk_bar_rid_o,
+    output logic trk_mon_valid_o,
+    output opcode_e trk_mon_opcode_o,
+    output line_addr_t trk_mon_line_o,
+    output req_id_t trk_mon_rid_o,
+
     // Release at WB
     input logic lb_trk_free_valid_i,
     input trk_idx_t lb_trk_free_i
 );
 
-  // An integer op must not reach WB ahead of an FP op it follows on its line or in its
-  // ordered stream, so it waits this many cycles after such an FP op issues.
+  // An op behind an FP op on its line issues at least DEPTH_GAP + 1 cycles after it, so that
+  // its RD meets the FP result in F4 and its EX or F1 meets it in WB. This also keeps a short
+  // op behind a long op in its ordered stream from reaching WB first.
   localparam int unsigned DEPTH_GAP = FP_WB_DEPTH - INT_WB_DEPTH;
 
   typedef struct packed {
     logic      valid;
-    logic      fp;
+    logic      long_op;
     logic      slot_valid;
     slot_idx_t slot;
     trk_idx_t  trk;
@@ -59,7 +73,8 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] valid_q;
   logic           [ NUM_TRK-1:0] issued_q;
   logic           [ NUM_TRK-1:0] lineless_q;
-  logic           [ NUM_TRK-1:0] fp_class_q;
+  logic           [ NUM_TRK-1:0] long_q;
+  logic           [   ARG_W-1:0] arg_q                [  NUM_TRK];
   logic           [ NUM_TRK-1:0] chain_wait_q;
   trk_idx_t                      chain_pred_q         [  NUM_TRK];
   logic           [ NUM_TRK-1:0] chain_tail_q;
@@ -79,7 +94,7 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] valid_d;
   logic           [ NUM_TRK-1:0] issued_d;
   logic           [ NUM_TRK-1:0] lineless_d;
-  logic           [ NUM_TRK-1:0] fp_class_d;
+  logic           [ NUM_TRK-1:0] long_d;
   logic           [ NUM_TRK-1:0] chain_wait_d;
   trk_idx_t                      chain_pred_d         [  NUM_TRK];
   logic           [ NUM_TRK-1:0] chain_tail_d;
@@ -96,7 +111,7 @@ module fl_tracker
   // Allocation
   req_desc_t                     alloc_desc;
   logic                          alloc_lineless;
-  logic                          alloc_fp;
+  logic                          alloc_long;
   logic           [ NUM_TRK-1:0] free_first;
   trk_idx_t                      alloc_idx;
   logic           [ NUM_TRK-1:0] alloc_onehot;
@@ -119,6 +134,9 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] stream_hold;
   logic           [ NUM_TRK-1:0] depth_hold;
   logic           [ NUM_TRK-1:0] slot_open;
+  logic           [ NUM_TRK-1:0] unit_open;
+  logic           [ NUM_TRK-1:0] eligible;
+  logic                          short_slot_wait;
   logic           [ NUM_TRK-1:0] ready;
   logic           [ NUM_TRK-1:0] urgent_ready;
   logic           [ NUM_TRK-1:0] oldest_ready;
@@ -129,8 +147,9 @@ module fl_tracker
   trk_idx_t                      issue_idx;
   logic                          issue_slot_valid;
   slot_idx_t                     issue_slot;
-  logic                          issue_fp;
+  logic                          issue_long;
   req_desc_t                     issue_desc;
+  logic           [   ARG_W-1:0] issue_arg;
 
   // Link events, found through the stored pointers
   logic           [ NUM_TRK-1:0] free_onehot;
@@ -188,7 +207,7 @@ module fl_tracker
   // Free tracker choice
   assign alloc_desc = ing_trk_alloc_i.desc;
   assign alloc_lineless = is_sync_op(alloc_desc.opcode);
-  assign alloc_fp = is_fp_op(alloc_desc.opcode);
+  assign alloc_long = is_long_op(alloc_desc.opcode);
 
   assign free_first = lowest_set(~valid_q);
   assign alloc_idx = trk_index(free_first);
@@ -234,23 +253,38 @@ module fl_tracker
   end
 
   // Readiness
+  // Only FP ops are long ops with a slot, because barrier and monitor requests are lineless.
+  // Holding every op behind an FP op on its line, whatever bytes they touch, keeps WB in
+  // issue order per line, and forwarding works on whole line images anyway.
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       head[i] = valid_q[i] && !issued_q[i] && !chain_wait_q[i];
       stream_hold[i] = stream_wait_q[i] && (!stream_pred_issued_q[i] || stream_commit_q[i]);
       slot_open[i] = slot_valid_q[i] && hif_trk_slot_owned_i[slot_q[i]] &&
           !lb_trk_bank_block_i[slot_q[i][0]];
+      unit_open[i] = !(is_barrier_op(desc_q[i].opcode) && !bar_trk_ready_i) &&
+          !(is_monitor_op(desc_q[i].opcode) && !mon_trk_ready_i);
 
       depth_hold[i] = 1'b0;
       for (int unsigned k = 0; k < DEPTH_GAP; k++) begin
-        depth_hold[i] |= history_q[k].valid && history_q[k].fp && !fp_class_q[i] &&
+        depth_hold[i] |= history_q[k].valid && history_q[k].long_op &&
             ((history_q[k].slot_valid && slot_valid_q[i] && (history_q[k].slot == slot_q[i])) ||
-             (stream_wait_q[i] && (history_q[k].trk == stream_pred_q[i])));
+             (!long_q[i] && stream_wait_q[i] && (history_q[k].trk == stream_pred_q[i])));
       end
 
-      ready[i] = head[i] && !stream_hold[i] && !depth_hold[i] &&
-          (err_home_q[i] || lineless_q[i] || slot_open[i]) &&
-          (fp_class_q[i] ? lb_trk_wb_free_fp_i : lb_trk_wb_free_int_i);
+      eligible[i] = head[i] && !stream_hold[i] && !depth_hold[i] && unit_open[i] &&
+          (err_home_q[i] || lineless_q[i] || slot_open[i]);
+    end
+  end
+
+  // A short op whose WB cycle is taken stops long issue for the cycle. Its cycle is then
+  // free within three cycles, even under a steady stream of FP ops.
+  assign short_slot_wait = !lb_trk_wb_free_int_i && ((eligible & ~long_q) != '0);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      ready[i] = eligible[i] &&
+          (long_q[i] ? (lb_trk_wb_free_fp_i && !short_slot_wait) : lb_trk_wb_free_int_i);
       urgent_ready[i] = ready[i] && slot_valid_q[i] && hif_trk_slot_urgent_i[slot_q[i]];
     end
   end
@@ -273,7 +307,7 @@ module fl_tracker
   always_comb begin
     logic [NUM_TRK-1:0] column;
     issue_slot_valid = (pick_onehot & slot_valid_q) != '0;
-    issue_fp = (pick_onehot & fp_class_q) != '0;
+    issue_long = (pick_onehot & long_q) != '0;
     for (int unsigned b = 0; b < SLOT_W; b++) begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         column[i] = pick_onehot[i] && slot_q[i][b];
@@ -299,6 +333,27 @@ module fl_tracker
   end
 
   assign trk_lb_issue_valid_o = issue_fire;
+
+  // Barrier and monitor issue
+  always_comb begin
+    logic [NUM_TRK-1:0] column;
+    for (int unsigned b = 0; b < ARG_W; b++) begin
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        column[i] = pick_onehot[i] && arg_q[i][b];
+      end
+      issue_arg[b] = |column;
+    end
+  end
+
+  assign trk_bar_valid_o  = issue_fire && is_barrier_op(issue_desc.opcode);
+  assign trk_bar_opcode_o = issue_desc.opcode;
+  assign trk_bar_arg_o    = issue_arg;
+  assign trk_bar_rid_o    = issue_desc.rid;
+
+  assign trk_mon_valid_o  = issue_fire && is_monitor_op(issue_desc.opcode);
+  assign trk_mon_opcode_o = issue_desc.opcode;
+  assign trk_mon_line_o   = issue_desc.line;
+  assign trk_mon_rid_o    = issue_desc.rid;
 
   // Operand RAM
   fl_ram_1r1w #(
@@ -399,7 +454,7 @@ module fl_tracker
     valid_d = valid_q;
     issued_d = issued_q;
     lineless_d = lineless_q;
-    fp_class_d = fp_class_q;
+    long_d = long_q;
     chain_wait_d = chain_wait_q;
     chain_pred_d = chain_pred_q;
     chain_tail_d = chain_tail_q;
@@ -475,7 +530,7 @@ module fl_tracker
         valid_d[i] = 1'b1;
         issued_d[i] = 1'b0;
         lineless_d[i] = alloc_lineless;
-        fp_class_d[i] = alloc_fp;
+        long_d[i] = alloc_long;
         acquiring_d[i] = 1'b0;
         err_home_d[i] = 1'b0;
 
@@ -512,7 +567,7 @@ module fl_tracker
       valid_q <= '0;
       issued_q <= '0;
       lineless_q <= '0;
-      fp_class_q <= '0;
+      long_q <= '0;
       chain_wait_q <= '0;
       chain_pred_q <= '{default: '0};
       chain_tail_q <= '0;
@@ -529,7 +584,7 @@ module fl_tracker
       valid_q <= valid_d;
       issued_q <= issued_d;
       lineless_q <= lineless_d;
-      fp_class_q <= fp_class_d;
+      long_q <= long_d;
       chain_wait_q <= chain_wait_d;
       chain_pred_q <= chain_pred_d;
       chain_tail_q <= chain_tail_d;
@@ -548,6 +603,7 @@ module fl_tracker
   always_ff @(posedge clk_i) begin
     if (ing_trk_alloc_valid_i) begin
       desc_q[alloc_idx] <= alloc_desc;
+      arg_q[alloc_idx]  <= ing_trk_alloc_i.arg;
     end
   end
 
@@ -569,7 +625,7 @@ module fl_tracker
     end else begin
       history_q[0] <= '{
           valid: issue_fire,
-          fp: issue_fp,
+          long_op: issue_long,
           slot_valid: issue_slot_valid,
           slot: issue_slot,
           trk: issue_idx

@@ -3,6 +3,16 @@ package fl_ref_pkg;
   import fl_pkg::*;
   import fl_sync_pkg::*;
 
+  import "DPI-C" function longint unsigned fl_fp_ref_op(int op, int fmt, int rm, int ftz,
+                                                        longint unsigned a, longint unsigned b,
+                                                        output int flags);
+  import "DPI-C" function longint unsigned fl_fp_ref_widen(int fmt, int ftz, longint unsigned x);
+  import "DPI-C" function longint unsigned fl_fp_ref_narrow_add(int wide_fmt, int narrow_fmt,
+                                                                int rm, int ftz,
+                                                                longint unsigned a, int a_valid,
+                                                                longint unsigned b, int b_valid,
+                                                                output int flags);
+
   // Class members get explicit initial values, because under +verilator+rand+reset+2 an
   // uninitialized member starts with a random value.
 
@@ -28,6 +38,15 @@ package fl_ref_pkg;
     beat_data_t rsp_data[2];
     beat_poison_t rsp_poison[2];
     int unsigned beats_seen = 0;
+
+    // Register state when answered
+    logic [3:0] ftz = '0;
+    int unsigned sticky_gen = 0;
+
+    // Replay results
+    bit replayed = 0;
+    status_e want_status = ST_OK;
+    fp_flags_t want_flags = '0;
   endclass
 
   // One ownership epoch of one line, from grant to release
@@ -39,10 +58,24 @@ package fl_ref_pkg;
     line_poison_t start_poison = '0;
     longint t_grant = 0;
     bit released = 0;
+    fp_flags_t drains[$];
+    int unsigned drains_consumed = 0;
     home_c_kind_e release_kind = HC_WB_DIRTY;
     line_data_t release_data = '0;
     line_poison_t release_poison = '0;
     fl_req ops[int];
+  endclass
+
+  // Accumulate state of one line during a replay, in wide elements
+  class fl_acc_state;
+    bit open = 0;
+    fp_fmt_e fmt = FMT_FP32;
+    round_mode_e rm = RM_RNE;
+    bit ftz = 0;
+    int unsigned n = 0;
+    logic [63:0] part[4][32];
+    bit valid[4][32];
+    bit touched[32];
   endclass
 
   class fl_grant_error;
@@ -55,8 +88,7 @@ package fl_ref_pkg;
   typedef enum int {
     IV_EXECUTE,
     IV_UNSUPPORTED,
-    IV_POISON,
-    IV_UNMODELED
+    IV_POISON
   } ingress_verdict_e;
 
   class fl_ref_model;
@@ -85,6 +117,13 @@ package fl_ref_pkg;
     // Barriers and monitors
     fl_sync_model sync = new();
 
+    // Registers as written through APB
+    logic [3:0] ftz = '0;
+    logic [7:0] sticky_sel = '0;
+    int unsigned sticky_gen[int];
+    fp_flags_t sticky_base[int];
+    fp_flags_t drain_base = '0;
+
     function void error(string msg);
       errors++;
       if (first_error == "") first_error = msg;
@@ -112,6 +151,65 @@ package fl_ref_pkg;
       era_cut[era] = 1'b1;
       era++;
       last_ordered_seq.delete();
+      ftz = '0;
+      sticky_sel = '0;
+      sticky_gen.delete();
+      sticky_base.delete();
+      drain_base = '0;
+    endfunction
+
+    // Register writes the testbench made. FTZ is written only while the unit is idle.
+    function void note_reg_write(logic [11:0] addr, logic [31:0] value);
+      if (addr == REG_FTZ && has_fp) ftz = value[3:0];
+      if (addr == REG_STICKY_SEL) sticky_sel = value[7:0];
+      if (addr == REG_DRAIN_FLAGS && has_fp) begin
+        fp_flags_t current = drain_flags_expected();
+        foreach (epochs[key]) epochs[key].drains_consumed = epochs[key].drains.size();
+        drain_base = current & ~fp_flags_t'(value[4:0]);
+      end
+      if (addr == REG_STICKY && has_fp) begin
+        int rid = int'(sticky_sel);
+        sticky_base[rid] = sticky_expected(rid) & ~fp_flags_t'(value[4:0]);
+        sticky_gen[rid] = current_sticky_gen(rid) + 1;
+      end
+    endfunction
+
+    function int unsigned current_sticky_gen(int rid);
+      return sticky_gen.exists(rid) ? sticky_gen[rid] : 0;
+    endfunction
+
+    // Ops whose flags go to the sticky flags of their requester
+    static function bit sticky_source(req_flit_t f);
+      return is_fp_op(f.opcode) && !f.fetch;
+    endfunction
+
+    // Sticky flags of one requester. Valid while the unit is idle, because it replays
+    // every line from the responses seen so far.
+    function fp_flags_t sticky_expected(int rid);
+      fp_flags_t value = sticky_base.exists(rid) ? sticky_base[rid] : '0;
+      int unsigned gen = current_sticky_gen(rid);
+      if (!has_fp) return '0;
+      replay_all();
+      foreach (epochs[key]) begin
+        fl_epoch e = epochs[key];
+        if (e.era != era) continue;
+        foreach (e.ops[c]) begin
+          fl_req r = e.ops[c];
+          if (r.flit.rid == req_id_t'(rid) && r.sticky_gen == gen && r.replayed &&
+              sticky_source(r.flit) && r.want_status == ST_OK)
+            value |= r.want_flags;
+        end
+      end
+      return value;
+    endfunction
+
+    // Expected value of the registers the model follows
+    function logic [31:0] reg_expected(logic [11:0] addr);
+      if (addr == REG_FTZ) return {28'd0, ftz};
+      if (addr == REG_STICKY_SEL) return {24'd0, sticky_sel};
+      if (addr == REG_STICKY) return {27'd0, sticky_expected(int'(sticky_sel))};
+      if (addr == REG_DRAIN_FLAGS) return {27'd0, drain_flags_expected()};
+      return '0;
     endfunction
 
     function void note_grant(epoch_t epoch, line_addr_t line, line_data_t data,
@@ -169,36 +267,53 @@ package fl_ref_pkg;
       return code inside {[5'd0 : 5'd9], [5'd16 : 5'd20], 5'd24, 5'd25, [5'd28 : 5'd31]};
     endfunction
 
+    static function size_e fmt_size(fp_fmt_e fmt);
+      unique case (fmt)
+        FMT_FP64: return SZ_8;
+        FMT_FP32: return SZ_4;
+        default: return SZ_2;
+      endcase
+    endfunction
+
+    // Size, alignment and mask rules shared by integer and FP ops
+    static function bit shape_ok(req_flit_t f);
+      int unsigned bytes = 1 << f.size;
+      if (f.size > SZ_16) return 1'b0;
+      if (!f.vec) return (f.addr % bytes) == 0;
+      if (f.opcode == OP_CAS) return 1'b0;
+      return f.addr[5:0] == 6'd0 && f.mask != '0 && mask_uniform(f.mask, bytes);
+    endfunction
+
     function ingress_verdict_e ingress_verdict(fl_req r, bit credit_held);
       req_flit_t f = r.flit;
       int unsigned bytes = 1 << f.size;
       bit poisoned = 1'b0;
 
       if (!opcode_known(f.opcode)) return IV_UNSUPPORTED;
-      if (is_fp_op(f.opcode) || f.acc) begin
-        if (!has_fp || !fp_present) return IV_UNSUPPORTED;
-        return IV_UNMODELED;
+      if (f.acc) begin
+        if (f.opcode != OP_FADD || f.fetch || f.fmt == FMT_FP64) return IV_UNSUPPORTED;
+        if (!has_fp || !acc_present) return IV_UNSUPPORTED;
       end
-      if (f.opcode == OP_DRAIN) return acc_present && has_fp ? IV_UNMODELED : IV_UNSUPPORTED;
-      if (f.opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE})
-        return bar_present ? IV_UNMODELED : IV_UNSUPPORTED;
-      if (f.opcode inside {OP_MON_ARM, OP_MON_DISARM})
-        return mon_present ? IV_UNMODELED : IV_UNSUPPORTED;
 
-      if (is_int_op(f.opcode)) begin
-        if (f.size > SZ_16) return IV_UNSUPPORTED;
-        if (!f.vec) begin
-          if ((f.addr % bytes) != 0) return IV_UNSUPPORTED;
-        end else begin
-          if (f.opcode == OP_CAS) return IV_UNSUPPORTED;
-          if (f.addr[5:0] != 6'd0) return IV_UNSUPPORTED;
-          if (f.mask == '0) return IV_UNSUPPORTED;
-          if (!mask_uniform(f.mask, bytes)) return IV_UNSUPPORTED;
-        end
+      if (is_fp_op(f.opcode)) begin
+        if (!has_fp || !fp_present) return IV_UNSUPPORTED;
+        if (f.size != fmt_size(f.fmt) || f.rm > RM_RMM || !shape_ok(f)) return IV_UNSUPPORTED;
+      end else if (is_int_op(f.opcode)) begin
+        if (!shape_ok(f)) return IV_UNSUPPORTED;
       end else if (f.opcode == OP_READ) begin
         if (f.vec) return IV_UNSUPPORTED;
         if (f.size > SZ_64) return IV_UNSUPPORTED;
         if ((f.addr % bytes) != 0) return IV_UNSUPPORTED;
+      end else if (f.opcode == OP_DRAIN) begin
+        if (!has_fp || !acc_present) return IV_UNSUPPORTED;
+      end else if (f.opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE}) begin
+        bar_init_arg_t init = f.arg;
+        if (!bar_present) return IV_UNSUPPORTED;
+        if (f.opcode == OP_BAR_INIT &&
+            (init.participants == '0 || init.participants > 11'(MAX_PARTICIPANTS)))
+          return IV_UNSUPPORTED;
+      end else if (f.opcode inside {OP_MON_ARM, OP_MON_DISARM}) begin
+        if (!mon_present) return IV_UNSUPPORTED;
       end
 
       if (f.credit && !credit_held) return IV_UNSUPPORTED;
@@ -210,7 +325,7 @@ package fl_ref_pkg;
 
     static function int unsigned expected_beats(req_flit_t f);
       if (f.opcode == OP_READ) return f.size == SZ_64 ? 2 : 1;
-      if (!f.fetch) return 0;
+      if (f.opcode == OP_DRAIN || is_sync_op(f.opcode) || !f.fetch) return 0;
       return f.vec ? 2 : 1;
     endfunction
 
@@ -294,17 +409,31 @@ package fl_ref_pkg;
       end
     endfunction
 
-    // Executes one op on a line image. Returns the status and the fetch image.
+    // One FP element through the C reference
+    static function logic [63:0] fp_apply(req_flit_t f, logic [3:0] ftz, logic [63:0] old,
+                                          logic [63:0] operand, inout fp_flags_t flags);
+      int raised = 0;
+      int unsigned width = 8 << fmt_size(f.fmt);
+      logic [63:0] keep = width == 64 ? '1 : (64'd1 << width) - 64'd1;
+      logic [63:0] result = fl_fp_ref_op(int'(f.opcode), int'(f.fmt), int'(f.rm),
+                                         int'(ftz[f.fmt]), old & keep, operand & keep, raised);
+      flags |= fp_flags_t'(raised[4:0]);
+      return result & keep;
+    endfunction
+
+    // Executes one op on a line image. Returns the status, the fetch image and the FP flags.
     static function status_e execute(fl_req r, ref line_data_t line, ref line_poison_t poison,
-                                     output line_data_t fetched);
+                                     output line_data_t fetched, output fp_flags_t flags);
       req_flit_t f = r.flit;
       int unsigned bytes = 1 << f.size;
       int unsigned offset = f.addr[5:0];
       line_data_t operand = {r.data[1], r.data[0]};
+      bit fp = is_fp_op(f.opcode);
       bit fail;
       bit any_fail = 1'b0;
 
       fetched = '0;
+      flags = '0;
       if ((chunks_of(target_bytes(f)) & poison) != '0) begin
         fetched = line;
         return ST_ERR_POISON;
@@ -320,10 +449,12 @@ package fl_ref_pkg;
         logic [127:0] old = get_bytes(line, offset, bytes);
         logic [127:0] a = operand[127:0];
         logic [127:0] swap = operand[255:128];
-        logic [127:0] result = int_apply(f.opcode, bytes, old, a, swap, fail);
+        logic [127:0] result;
+        if (fp) result = 128'(fp_apply(f, r.ftz, old[63:0], a[63:0], flags));
+        else result = int_apply(f.opcode, bytes, old, a, swap, fail);
         fetched[127:0] = old;
         line = put_bytes(line, offset, bytes, result);
-        return fail ? ST_CAS_FAIL : ST_OK;
+        return !fp && fail ? ST_CAS_FAIL : ST_OK;
       end
 
       fetched = line;
@@ -331,7 +462,10 @@ package fl_ref_pkg;
         if (f.mask[e]) begin
           logic [127:0] old = get_bytes(line, e, bytes);
           logic [127:0] a = get_bytes(operand, e, bytes);
-          logic [127:0] result = int_apply(f.opcode, bytes, old, a, '0, fail);
+          logic [127:0] result;
+          fail = 1'b0;
+          if (fp) result = 128'(fp_apply(f, r.ftz, old[63:0], a[63:0], flags));
+          else result = int_apply(f.opcode, bytes, old, a, '0, fail);
           any_fail |= fail;
           line = put_bytes(line, e, bytes, result);
         end
@@ -342,7 +476,9 @@ package fl_ref_pkg;
     // Pipeline responses of one ordered stream leave RSP in stream order
     function void note_rsp_flit(fl_req r, bit credit_held);
       int rid = int'(r.flit.rid);
-      if (!r.flit.ordered || ingress_verdict(r, credit_held) != IV_EXECUTE) return;
+      if (!r.flit.ordered || is_sync_op(r.flit.opcode) ||
+          ingress_verdict(r, credit_held) != IV_EXECUTE)
+        return;
       if (last_ordered_seq.exists(rid) && r.id <= last_ordered_seq[rid])
         error($sformatf("%s: ordered request %0d answered after request %0d of its stream",
                         req_name(r), r.id, last_ordered_seq[rid]));
@@ -354,11 +490,20 @@ package fl_ref_pkg;
       ingress_verdict_e verdict = ingress_verdict(r, credit_held);
       rsp_flit_t s = r.rsp;
       string name = req_name(r);
+      bit flagged = is_fp_op(r.flit.opcode) && r.flit.fetch ||
+                    acc_present && r.flit.opcode inside {OP_READ, OP_DRAIN};
+      bit barrier = r.flit.opcode inside {OP_BAR_INIT, OP_BAR_ARRIVE};
       responses++;
+      r.ftz = ftz;
+      r.sticky_gen = current_sticky_gen(int'(r.flit.rid));
+      sync.on_response(r.flit, s, t);
 
-      if (s.flags != '0) error($sformatf("%s: FP flags 0x%0h on an integer response", name, s.flags));
-      if (s.sync_info != '0) error($sformatf("%s: sync_info 0x%0h on a non-barrier response", name,
-                                             s.sync_info));
+      // Flags of a fetch form that executed are checked by the replay
+      if (s.flags != '0 && !(flagged && s.status == ST_OK && verdict == IV_EXECUTE))
+        error($sformatf("%s: FP flags 0x%0h on a %s response", name, s.flags,
+                        flagged ? s.status.name() : "store or integer"));
+      if (s.sync_info != '0 && !barrier)
+        error($sformatf("%s: sync_info 0x%0h on a non-barrier response", name, s.sync_info));
 
       unique case (verdict)
         IV_UNSUPPORTED: begin
@@ -373,12 +518,16 @@ package fl_ref_pkg;
                             name, s.status.name(), s.epoch, s.cidx, s.beats));
           return;
         end
-        IV_UNMODELED: begin
-          error($sformatf("%s: operation present in this build but not modeled", name));
-          return;
-        end
         default: ;
       endcase
+
+      // The sync model checks the content of barrier and monitor responses
+      if (is_sync_op(r.flit.opcode)) begin
+        if (s.epoch != '0 || s.cidx != '0 || s.beats != 0)
+          error($sformatf("%s: epoch %0d cidx %0d beats %0d on a barrier or monitor response",
+                          name, s.epoch, s.cidx, s.beats));
+        return;
+      end
 
       if (s.status == ST_ERR_HOME) begin
         bit seen = 1'b0;
@@ -422,66 +571,262 @@ package fl_ref_pkg;
       end
     endfunction
 
+    // Accumulate mode
+
+    static function fp_fmt_e wide_fmt(fp_fmt_e fmt);
+      return fmt == FMT_FP32 ? FMT_FP64 : FMT_FP32;
+    endfunction
+
+    static function bit is_acc_add(req_flit_t f);
+      return f.acc && f.opcode == OP_FADD;
+    endfunction
+
+    static function void acc_open(fl_acc_state st, line_data_t line, fp_fmt_e fmt,
+                                  round_mode_e rm, bit ftz);
+      int unsigned bytes = 1 << fmt_size(fmt);
+      st.open = 1'b1;
+      st.fmt = fmt;
+      st.rm = rm;
+      st.ftz = ftz;
+      st.n = 0;
+      for (int e = 0; e < LINE_BYTES / bytes; e++) begin
+        st.part[0][e] = fl_fp_ref_widen(int'(fmt), int'(ftz), 64'(get_bytes(line, e * bytes, bytes)));
+        st.valid[0][e] = 1'b1;
+        for (int p = 1; p < 4; p++) st.valid[p][e] = 1'b0;
+        st.touched[e] = 1'b0;
+      end
+    endfunction
+
+    // One accumulate add into partial n mod 4. Returns the flags of the partial adds.
+    static function fp_flags_t acc_add(fl_acc_state st, fl_req r);
+      req_flit_t f = r.flit;
+      int unsigned bytes = 1 << fmt_size(st.fmt);
+      int unsigned p = st.n % 4;
+      line_data_t operand = {r.data[1], r.data[0]};
+      fp_flags_t flags = '0;
+      for (int e = 0; e < LINE_BYTES / bytes; e++) begin
+        logic [63:0] x;
+        if (f.vec ? !f.mask[e*bytes] : (e * bytes != int'(f.addr[5:0]))) continue;
+        x = fl_fp_ref_widen(int'(st.fmt), int'(st.ftz),
+                            64'(get_bytes(operand, f.vec ? e * bytes : 0, bytes)));
+        if (st.valid[p][e]) begin
+          int raised = 0;
+          st.part[p][e] = fl_fp_ref_op(int'(OP_FADD), int'(wide_fmt(st.fmt)), int'(RM_RNE), 0,
+                                       st.part[p][e], x, raised);
+          flags |= fp_flags_t'(raised[4:0]);
+        end else begin
+          st.part[p][e] = x;
+          st.valid[p][e] = 1'b1;
+        end
+        st.touched[e] = 1'b1;
+      end
+      st.n++;
+      return flags;
+    endfunction
+
+    // (P0 + P1) + (P2 + P3) over the touched elements, rounded once to the storage format
+    static function line_data_t acc_combine(fl_acc_state st, line_data_t line,
+                                           output fp_flags_t flags);
+      int unsigned bytes = 1 << fmt_size(st.fmt);
+      int wide = int'(wide_fmt(st.fmt));
+      line_data_t image = line;
+      flags = '0;
+      for (int e = 0; e < LINE_BYTES / bytes; e++) begin
+        logic [63:0] low = st.part[0][e];
+        logic [63:0] high = '0;
+        bit high_valid = 1'b0;
+        logic [63:0] result;
+        int raised = 0;
+        if (!st.touched[e]) continue;
+        if (st.valid[1][e]) begin
+          low = fl_fp_ref_op(int'(OP_FADD), wide, int'(RM_RNE), 0, low, st.part[1][e], raised);
+          flags |= fp_flags_t'(raised[4:0]);
+        end
+        if (st.valid[2][e] && st.valid[3][e]) begin
+          high = fl_fp_ref_op(int'(OP_FADD), wide, int'(RM_RNE), 0, st.part[2][e], st.part[3][e],
+                              raised);
+          flags |= fp_flags_t'(raised[4:0]);
+          high_valid = 1'b1;
+        end else if (st.valid[2][e] || st.valid[3][e]) begin
+          high = st.valid[2][e] ? st.part[2][e] : st.part[3][e];
+          high_valid = 1'b1;
+        end
+        result = fl_fp_ref_narrow_add(wide, int'(st.fmt), int'(st.rm), int'(st.ftz), low, 1,
+                                      high, int'(high_valid), raised);
+        flags |= fp_flags_t'(raised[4:0]);
+        image = put_bytes(image, e * bytes, bytes, 128'(result));
+      end
+      return image;
+    endfunction
+
+    // Replays one epoch in commit order, records what each op should have returned, and
+    // with report set compares it with what was seen. An index without a response is a
+    // drain of an accumulate line. Returns 0 at an index that is missing otherwise.
+    function bit replay_epoch(fl_epoch e, bit report, ref int unsigned last_seq[line_addr_t],
+                              output line_data_t line, output line_poison_t poison);
+      fl_acc_state st = new();
+      int last = -1;
+      string where = $sformatf("line 0x%0h era %0d epoch %0d", e.line, e.era, e.epoch);
+      line = e.start_data;
+      poison = e.start_poison;
+      foreach (e.ops[c]) begin
+        e.ops[c].replayed = 1'b0;
+        if (c > last) last = c;
+      end
+      e.drains.delete();
+
+      for (int c = 0; c <= last; c++) begin
+        fl_req r;
+        req_flit_t f;
+        line_data_t fetched;
+        line_data_t view;
+        line_data_t want;
+        line_poison_t want_poison;
+        fp_flags_t flags;
+        status_e status;
+        line_data_t got;
+
+        if (!e.ops.exists(c)) begin
+          if (st.open) begin
+            line = acc_combine(st, line, flags);
+            st.open = 1'b0;
+            e.drains.push_back(flags);
+            continue;
+          end
+          if (report && !era_cut.exists(e.era))
+            error($sformatf("%s: commit index %0d missing (%0d responses)", where, c,
+                            e.ops.size()));
+          return 1'b0;
+        end
+        r = e.ops[c];
+        f = r.flit;
+        if (report) begin
+          if (last_seq.exists(e.line) && r.port_seq <= last_seq[e.line])
+            error($sformatf("%s cidx %0d: %s committed out of acceptance order", where, c,
+                            req_name(r)));
+          last_seq[e.line] = r.port_seq;
+        end
+
+        // Ops other than a matching accumulate add, READ and DRAIN find the line drained
+        if (st.open && !(f.opcode inside {OP_READ, OP_DRAIN}) &&
+            !(is_acc_add(f) && f.fmt == st.fmt && f.rm == st.rm)) begin
+          if (report)
+            error($sformatf("%s cidx %0d: %s on an accumulate line without a drain index before it",
+                            where, c, req_name(r)));
+          line = acc_combine(st, line, flags);
+          st.open = 1'b0;
+        end
+
+        view = line;
+        if (st.open && f.opcode == OP_READ) view = acc_combine(st, line, flags);
+        else flags = '0;
+        fetch_image(f, view, poison, want, want_poison);
+
+        if (is_acc_add(f)) begin
+          status = (chunks_of(target_bytes(f)) & poison) != '0 ? ST_ERR_POISON : ST_OK;
+          if (status == ST_OK) begin
+            if (!st.open) acc_open(st, line, f.fmt, f.rm, r.ftz[f.fmt]);
+            flags = acc_add(st, r);
+          end
+        end else if (f.opcode == OP_DRAIN) begin
+          status = ST_OK;
+          if (st.open) begin
+            line = acc_combine(st, line, flags);
+            st.open = 1'b0;
+          end
+        end else if (f.opcode == OP_READ && st.open) begin
+          fp_flags_t none;
+          status = execute(r, view, poison, fetched, none);
+          if (status != ST_OK) e.drains.push_back(flags);
+        end else begin
+          status = execute(r, line, poison, fetched, flags);
+        end
+        r.want_status = status;
+        r.want_flags = flags;
+        r.replayed = 1'b1;
+        if (!report) continue;
+
+        replayed++;
+        if (r.rsp.status != status) begin
+          error($sformatf("%s cidx %0d: %s status %s, expected %s", where, c, req_name(r),
+                          r.rsp.status.name(), status.name()));
+          continue;
+        end
+        if (r.rsp.flags != response_flags(r))
+          error($sformatf("%s cidx %0d: %s flags 0x%02h, expected 0x%02h%s", where, c,
+                          req_name(r), r.rsp.flags, response_flags(r), fp_operands(r, want)));
+        if (r.rsp.beats == 0) continue;
+        got = {r.rsp_data[1], r.rsp_data[0]};
+        if (r.rsp.beats == 1) begin
+          want[511:256] = '0;
+          want_poison[7:4] = '0;
+          got[511:256] = '0;
+        end
+        if (got !== want)
+          error($sformatf("%s cidx %0d: %s fetch data byte %0d is 0x%02h, expected 0x%02h%s",
+                          where, c, req_name(r), first_diff(got, want),
+                          got[first_diff(got, want)*8+:8], want[first_diff(got, want)*8+:8],
+                          fp_operands(r, want)));
+        if ({r.rsp_poison[1], r.rsp_poison[0]} !== want_poison)
+          error($sformatf("%s cidx %0d: %s fetch poison 0x%02h, expected 0x%02h", where, c,
+                          req_name(r), {r.rsp_poison[1], r.rsp_poison[0]}, want_poison));
+      end
+
+      // The drain before a release takes the index after the last response
+      if (st.open && e.released) begin
+        fp_flags_t flags;
+        line = acc_combine(st, line, flags);
+        e.drains.push_back(flags);
+      end
+      return 1'b1;
+    endfunction
+
+    function void replay_all();
+      int unsigned last_seq[line_addr_t];
+      foreach (epochs[key]) begin
+        line_data_t line;
+        line_poison_t poison;
+        void'(replay_epoch(epochs[key], 1'b0, last_seq, line, poison));
+      end
+    endfunction
+
+    // Flags a response must carry
+    static function fp_flags_t response_flags(fl_req r);
+      if (r.want_status != ST_OK) return '0;
+      if (is_fp_op(r.flit.opcode) && r.flit.fetch && !r.flit.acc) return r.want_flags;
+      if (r.flit.opcode inside {OP_READ, OP_DRAIN}) return r.want_flags;
+      return '0;
+    endfunction
+
+    // DRAIN_FLAGS of the current era, from the drains no response answered. A drain counts
+    // from the response after its index, so a clear must not fall between the two.
+    function fp_flags_t drain_flags_expected();
+      fp_flags_t value = drain_base;
+      if (!has_fp) return '0;
+      replay_all();
+      foreach (epochs[key])
+        if (epochs[key].era == era)
+          foreach (epochs[key].drains[i])
+            if (i >= epochs[key].drains_consumed) value |= epochs[key].drains[i];
+      return value;
+    endfunction
+
     // Replays every epoch in commit order
     function void check_all();
       int unsigned last_seq[line_addr_t];
       int unsigned current_era = '1;
       foreach (epochs[key]) begin
         fl_epoch e = epochs[key];
-        line_data_t line = e.start_data;
-        line_poison_t poison = e.start_poison;
-        bit gap = 1'b0;
-        int count = e.ops.size();
+        line_data_t line;
+        line_poison_t poison;
         string where = $sformatf("line 0x%0h era %0d epoch %0d", e.line, e.era, e.epoch);
 
         if (e.era != current_era) begin
           last_seq.delete();
           current_era = e.era;
         end
+        if (!replay_epoch(e, 1'b1, last_seq, line, poison)) continue;
 
-        for (int c = 0; c < count; c++) begin
-          fl_req r;
-          line_data_t fetched;
-          line_data_t want;
-          line_poison_t want_poison;
-          status_e status;
-          line_data_t got = {r_data_hi(e, c), r_data_lo(e, c)};
-          if (!e.ops.exists(c)) begin
-            gap = 1'b1;
-            if (!era_cut.exists(e.era))
-              error($sformatf("%s: commit index %0d missing (%0d responses)", where, c, count));
-            break;
-          end
-          r = e.ops[c];
-          if (last_seq.exists(e.line) && r.port_seq <= last_seq[e.line])
-            error($sformatf("%s cidx %0d: %s committed out of acceptance order", where, c,
-                            req_name(r)));
-          last_seq[e.line] = r.port_seq;
-
-          fetch_image(r.flit, line, poison, want, want_poison);
-          status = execute(r, line, poison, fetched);
-          replayed++;
-          if (r.rsp.status != status) begin
-            error($sformatf("%s cidx %0d: %s status %s, expected %s", where, c, req_name(r),
-                            r.rsp.status.name(), status.name()));
-            continue;
-          end
-          if (r.rsp.beats == 0) continue;
-          if (r.rsp.beats == 1) begin
-            want[511:256] = '0;
-            want_poison[7:4] = '0;
-            got[511:256] = '0;
-          end
-          if (got !== want)
-            error($sformatf("%s cidx %0d: %s fetch data byte %0d is 0x%02h, expected 0x%02h",
-                            where, c, req_name(r), first_diff(got, want),
-                            got[first_diff(got, want)*8+:8], want[first_diff(got, want)*8+:8]));
-          if ({r.rsp_poison[1], r.rsp_poison[0]} !== want_poison)
-            error($sformatf("%s cidx %0d: %s fetch poison 0x%02h, expected 0x%02h", where, c,
-                            req_name(r), {r.rsp_poison[1], r.rsp_poison[0]}, want_poison));
-        end
-
-        if (gap) continue;
         if (lost_line.exists((longint'(e.era) << LINE_ADDR_W) | longint'(e.line))) continue;
         if (e.released) begin
           if (e.release_kind inside {HC_WB_DIRTY, HC_RACK_DATA}) begin
@@ -503,6 +848,14 @@ package fl_ref_pkg;
       end
     endfunction
 
+    // Old value and operand of a scalar FP op, for failure messages
+    static function string fp_operands(fl_req r, line_data_t old_image);
+      if (!is_fp_op(r.flit.opcode) || r.flit.vec) return "";
+      return $sformatf(" (fmt %0d rm %0d ftz 0x%0h, old 0x%0h, operand 0x%0h)", r.flit.fmt,
+                       r.flit.rm, r.ftz, old_image[63:0] & ((64'd1 << (8 << r.flit.size)) - 1),
+                       r.data[0][63:0] & ((64'd1 << (8 << r.flit.size)) - 1));
+    endfunction
+
     // Details for a failure report
     function void dump_epoch(fl_epoch e, line_data_t replayed);
       $display("  grant at %0d, %0d ops, released %s", e.t_grant, e.ops.size(),
@@ -519,14 +872,6 @@ package fl_ref_pkg;
     static function int first_diff(line_data_t a, line_data_t b);
       for (int i = 0; i < LINE_BYTES; i++) if (a[i*8+:8] !== b[i*8+:8]) return i;
       return -1;
-    endfunction
-
-    static function beat_data_t r_data_lo(fl_epoch e, int c);
-      return e.ops.exists(c) ? e.ops[c].rsp_data[0] : '0;
-    endfunction
-
-    static function beat_data_t r_data_hi(fl_epoch e, int c);
-      return e.ops.exists(c) ? e.ops[c].rsp_data[1] : '0;
     endfunction
   endclass
 

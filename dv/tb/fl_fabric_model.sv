@@ -205,9 +205,13 @@ module fl_fabric_model
       beat_queue.delete();
     end else begin
       // Link credits from the unit
+      env.model.sync.now = env.now;
       if (req_credit_i) begin
         env.req_credits++;
-        if (env.req_credits_total == 0) env.req_first_credit = env.now;
+        if (env.req_credits_total == 0) begin
+          env.req_first_credit = env.now;
+          env.model.sync.note_out_of_reset(env.now);
+        end
         env.req_credits_total++;
         if (env.req_credits > REQ_CREDITS)
           env.error($sformatf("REQ credits held by the fabric exceed %0d", REQ_CREDITS));
@@ -240,6 +244,13 @@ module fl_fabric_model
         if (!env.model.mon_present && !env.model.bar_present)
           env.error($sformatf("wake of kind %s with no barrier or monitor in the build",
                               snp_flit_i.kind.name()));
+        if (env.trace)
+          $display("[%0d] SNP %s line 0x%0h barrier %0d generation %0d timed_out %0d targets %0h",
+                   env.now, snp_flit_i.kind.name(), snp_flit_i.line, snp_flit_i.barrier,
+                   snp_flit_i.generation, snp_flit_i.timed_out, snp_flit_i.targets);
+        env.snp_log.push_back(snp_flit_i);
+        env.snp_log_time.push_back(env.now);
+        env.model.sync.on_wake(snp_flit_i, env.now);
       end
       match_beats();
 
@@ -255,7 +266,10 @@ module fl_fabric_model
         dato_credit_o <= 1'b1;
         dato_given++;
       end
-      if (snp_given < OUT_CREDIT_MAX && $urandom_range(0, 99) < env.snp_credit_pct) begin
+      // SNP credits start with the first REQ credit, because pulses while the unit is still
+      // in reset are lost and a small cap would then run dry for good
+      if (snp_given < OUT_CREDIT_MAX && snp_given < env.snp_credit_cap &&
+          env.req_credits_total > 0 && $urandom_range(0, 99) < env.snp_credit_pct) begin
         snp_credit_o <= 1'b1;
         snp_given++;
       end
@@ -283,6 +297,7 @@ module fl_fabric_model
         r.t_sent = env.now + 1;
         r.port_seq = env.port_seq++;
         r.era = env.model.era;
+        env.model.sync.on_request(r.flit, r.t_sent);
         q.outstanding++;
         if (env.outstanding.exists(fl_env::key(r.flit.rid, r.flit.txn)))
           env.error($sformatf("testbench reused rid %0d txn %0d", r.flit.rid, r.flit.txn));

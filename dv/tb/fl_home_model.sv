@@ -394,6 +394,7 @@ module fl_home_model
           env.cnt_recall++;
         end else begin
           env.cnt_notice++;
+          env.model.sync.on_notice(b_o.line, env.now);
         end
       end else if (b_valid_o && b_o.kind == HB_NOTICE && since_reset > 3) begin
         env.error($sformatf("home-write notice for line 0x%0h held on B", b_o.line));
@@ -416,6 +417,12 @@ module fl_home_model
       env.stray_recall.delete();
       while (env.notice_request.size() > 0) begin
         automatic line_addr_t l = env.notice_request.pop_front();
+        touch(l);
+        b_queue.push_back('{kind: HB_NOTICE, line: l});
+      end
+      if (env.notice_flood_pct > 0 && env.notice_lines.size() > 0 && !env.home_quiet &&
+          $urandom_range(0, 99) < env.notice_flood_pct) begin
+        automatic line_addr_t l = env.notice_lines[$urandom_range(0, env.notice_lines.size() - 1)];
         touch(l);
         b_queue.push_back('{kind: HB_NOTICE, line: l});
       end

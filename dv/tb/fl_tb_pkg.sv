@@ -49,6 +49,10 @@ package fl_tb_pkg;
     int unsigned rsp_credit_pct = 100;
     int unsigned dato_credit_pct = 100;
     int unsigned snp_credit_pct = 100;
+    // SNP credits the unit may hold at once, so a withheld supply runs dry quickly
+    int unsigned snp_credit_cap = 63;
+    snp_flit_t snp_log[$];
+    longint snp_log_time[$];
     int unsigned dat_lag_pct = 0;
     int unsigned hdr_lag_pct = 0;
     fl_req staged;
@@ -76,6 +80,8 @@ package fl_tb_pkg;
     bit stray_recalls = 0;
     int unsigned grant_log[$];
     line_addr_t notice_request[$];
+    int unsigned notice_flood_pct = 0;
+    line_addr_t notice_lines[$];
     line_data_t mem_data[line_addr_t];
     line_poison_t mem_poison[line_addr_t];
     int unsigned e_stall_cycles = 0;
@@ -183,6 +189,7 @@ package fl_tb_pkg;
         requesters[i].grant_count = 0;
       end
       epoch_count = '0;
+      model.sync.on_reset(now);
       model.note_reset();
     endfunction
   endclass

@@ -5,13 +5,1237 @@ package fl_fp_tests_pkg;
   import fl_tb_pkg::*;
   import fl_top_tests_pkg::*;
 
+  typedef enum int {
+    FK_ZERO,
+    FK_ONE,
+    FK_INF,
+    FK_QNAN,
+    FK_SNAN,
+    FK_MAX,
+    FK_MIN_NORM,
+    FK_MIN_SUB,
+    FK_MAX_SUB
+  } fp_kind_e;
+
+  // Directed case with its expected result, written out by hand
+  typedef struct {
+    fp_fmt_e fmt;
+    opcode_e op;
+    round_mode_e rm;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] result;
+    fp_flags_t flags;
+    string what;
+  } fp_case_t;
+
+  localparam fp_flags_t FL_NV = 5'b10000;
+  localparam fp_flags_t FL_OF = 5'b00100;
+  localparam fp_flags_t FL_UF = 5'b00010;
+  localparam fp_flags_t FL_NX = 5'b00001;
+  localparam fp_flags_t FL_NONE = 5'b00000;
+
+  localparam opcode_e FP_OPS[5] = '{OP_FADD, OP_FMIN, OP_FMAX, OP_FMINNUM, OP_FMAXNUM};
+
+  // Encodings
+
+  function automatic int unsigned exp_bits(fp_fmt_e fmt);
+    unique case (fmt)
+      FMT_FP64: return 11;
+      FMT_FP16: return 5;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned man_bits(fp_fmt_e fmt);
+    unique case (fmt)
+      FMT_FP64: return 52;
+      FMT_FP32: return 23;
+      FMT_FP16: return 10;
+      default: return 7;
+    endcase
+  endfunction
+
+  function automatic int unsigned fp_width(fp_fmt_e fmt);
+    return 1 + exp_bits(fmt) + man_bits(fmt);
+  endfunction
+
+  function automatic size_e fp_size(fp_fmt_e fmt);
+    return fl_ref_model::fmt_size(fmt);
+  endfunction
+
+  function automatic logic [63:0] fp_keep(fp_fmt_e fmt);
+    return fp_width(fmt) == 64 ? '1 : (64'd1 << fp_width(fmt)) - 64'd1;
+  endfunction
+
+  function automatic logic [63:0] fp_sign(fp_fmt_e fmt);
+    return 64'd1 << (fp_width(fmt) - 1);
+  endfunction
+
+  function automatic logic [63:0] fp_const(fp_fmt_e fmt, fp_kind_e kind, bit negative = 1'b0);
+    int unsigned e = exp_bits(fmt);
+    int unsigned m = man_bits(fmt);
+    logic [63:0] inf = ((64'd1 << e) - 64'd1) << m;
+    logic [63:0] v;
+    unique case (kind)
+      FK_ZERO: v = '0;
+      FK_ONE: v = ((64'd1 << (e - 1)) - 64'd1) << m;
+      FK_INF: v = inf;
+      FK_QNAN: v = inf | (64'd1 << (m - 1));
+      FK_SNAN: v = inf | 64'd1;
+      FK_MAX: v = (((64'd1 << e) - 64'd2) << m) | ((64'd1 << m) - 64'd1);
+      FK_MIN_NORM: v = 64'd1 << m;
+      FK_MIN_SUB: v = 64'd1;
+      default: v = (64'd1 << m) - 64'd1;
+    endcase
+    return negative ? v | fp_sign(fmt) : v;
+  endfunction
+
+  // A value of every class, with normals near 1 so sums cancel and round often
+  function automatic logic [63:0] fp_random(fp_fmt_e fmt);
+    int unsigned e = exp_bits(fmt);
+    int unsigned m = man_bits(fmt);
+    logic [63:0] bits = {$urandom(), $urandom()};
+    logic [63:0] fraction = bits & ((64'd1 << m) - 64'd1);
+    logic [63:0] v;
+    unique case ($urandom_range(0, 15))
+      0: v = fp_const(fmt, FK_ZERO);
+      1: v = fp_const(fmt, FK_INF);
+      2: v = fp_const(fmt, FK_QNAN) | (fraction >> 1);
+      3: v = fp_const(fmt, FK_INF) | (fraction >> 1) | 64'd1;
+      4: v = fp_const(fmt, FK_MAX) ^ 64'($urandom_range(0, 3));
+      5: v = fp_const(fmt, FK_MIN_NORM) | 64'($urandom_range(0, 3));
+      6: v = fraction;
+      7: v = fp_const(fmt, FK_ONE);
+      8, 9, 10, 11, 12: begin
+        int unsigned bias = (1 << (e - 1)) - 1;
+        int unsigned exponent = bias + $urandom_range(0, 4) - 2;
+        v = (64'(exponent) << m) | fraction;
+      end
+      default: v = bits;
+    endcase
+    if ($urandom_range(0, 1)) v ^= fp_sign(fmt);
+    return v & fp_keep(fmt);
+  endfunction
+
+  // Second operand for a: its negation, a value of its exponent (half of such sums are
+  // rounding ties), or any value
+  function automatic logic [63:0] fp_partner(fp_fmt_e fmt, logic [63:0] a);
+    logic [63:0] fraction = {$urandom(), $urandom()} & ((64'd1 << man_bits(fmt)) - 64'd1);
+    unique case ($urandom_range(0, 3))
+      0: return a ^ fp_sign(fmt);
+      1: return (a & ~((64'd1 << man_bits(fmt)) - 64'd1)) | fraction;
+      default: return fp_random(fmt);
+    endcase
+  endfunction
+
+  function automatic fl_req make_fp(int unsigned rid, opcode_e op, bit fetch, fp_fmt_e fmt,
+                                    round_mode_e rm, line_addr_t line, int unsigned element,
+                                    logic [63:0] value, bit ordered = 1'b0);
+    int unsigned bytes = 1 << fp_size(fmt);
+    fl_req r = make_scalar(rid, op, fetch, fp_size(fmt), {line, 6'(element * bytes)},
+                           128'(value & fp_keep(fmt)), '0, ordered);
+    r.flit.fmt = fmt;
+    r.flit.rm = rm;
+    return r;
+  endfunction
+
+  function automatic fl_req make_fp_vec(int unsigned rid, opcode_e op, bit fetch, fp_fmt_e fmt,
+                                        round_mode_e rm, line_addr_t line, byte_mask_t mask,
+                                        line_data_t operand, bit ordered = 1'b0);
+    fl_req r = make_vec(rid, op, fetch, fp_size(fmt), line, mask, operand, ordered);
+    r.flit.fmt = fmt;
+    r.flit.rm = rm;
+    return r;
+  endfunction
+
+  function automatic line_data_t fp_image(fp_fmt_e fmt);
+    line_data_t image;
+    int unsigned bytes = 1 << fp_size(fmt);
+    for (int i = 0; i < LINE_BYTES; i += bytes)
+      image = fl_ref_model::put_bytes(image, i, bytes, 128'(fp_random(fmt)));
+    return image;
+  endfunction
+
+  // A random well-formed FP op on a line, scalar or lane-wise
+  function automatic fl_req random_fp_op(int unsigned rid, line_addr_t line, bit ordered,
+                                         int unsigned vec_pct = 25);
+    fp_fmt_e fmt = fp_fmt_e'($urandom_range(0, 3));
+    opcode_e op = $urandom_range(0, 2) == 0 ? FP_OPS[$urandom_range(1, 4)] : OP_FADD;
+    round_mode_e rm = round_mode_e'($urandom_range(0, 4));
+    bit fetch = 1'($urandom_range(0, 1));
+    int unsigned bytes = 1 << fp_size(fmt);
+    fl_req r;
+    if ($urandom_range(0, 99) < vec_pct)
+      r = make_fp_vec(rid, op, fetch, fmt, rm, line, random_element_mask(fp_size(fmt)),
+                      fp_image(fmt), ordered);
+    else
+      r = make_fp(rid, op, fetch, fmt, rm, line, $urandom_range(0, LINE_BYTES / bytes - 1),
+                  fp_random(fmt), ordered);
+    r.flit.arg = $urandom();
+    if (!r.flit.vec) r.flit.mask = {$urandom(), $urandom()};
+    return r;
+  endfunction
+
   class fl_fp_tests extends fl_top_tests;
     function new(virtual fl_tb_if vif, bit has_fp, string test_name, longint max_cycles);
       super.new(vif, has_fp, test_name, max_cycles);
     endfunction
 
+    // Common steps
+
+    task set_ftz(logic [3:0] value);
+      wait_idle();
+      write_reg(REG_FTZ, {28'd0, value});
+    endtask
+
+    // Reads STICKY of each requester and compares it with the model. Call while idle.
+    task check_sticky(int unsigned rids[$]);
+      logic [31:0] value;
+      foreach (rids[i]) begin
+        write_reg(REG_STICKY_SEL, rids[i]);
+        read_reg(REG_STICKY, value);
+        if (value !== env.model.reg_expected(REG_STICKY))
+          env.error($sformatf("STICKY of rid %0d reads 0x%02h, model 0x%02h", rids[i], value,
+                              env.model.reg_expected(REG_STICKY)));
+      end
+    endtask
+
+    task clear_sticky(int unsigned rid, logic [4:0] bits);
+      write_reg(REG_STICKY_SEL, rid);
+      write_reg(REG_STICKY, {27'd0, bits});
+    endtask
+
+    // Fills a line through integer swaps, which every variant executes
+    task fill_line(int unsigned rid, line_addr_t line, line_data_t image);
+      void'(submit(make_vec(rid, OP_SWAP, 1'b0, SZ_8, line, '1, image)));
+    endtask
+
+    // A refusal in variant I, otherwise the status given
+    task expect_fp_status(fl_req r, status_e status);
+      expect_status(r, has_fp && features[0] ? status : ST_ERR_UNSUPPORTED);
+    endtask
+
+    // Directed cases: swap a into its own element, apply the FP fetch op with b, read back
+    fp_case_t cases[$];
+
+    function void add_case(fp_fmt_e fmt, opcode_e op, round_mode_e rm, logic [63:0] a,
+                           logic [63:0] b, logic [63:0] result, fp_flags_t flags, string what);
+      cases.push_back('{fmt, op, rm, a, b, result, flags, what});
+    endfunction
+
+    task run_cases(int unsigned rid, int unsigned line_base);
+      fl_req ops[$];
+      fl_req reads[$];
+      int unsigned used[4] = '{0, 0, 0, 0};
+      foreach (cases[i]) begin
+        fp_case_t c = cases[i];
+        int unsigned bytes = 1 << fp_size(c.fmt);
+        int unsigned per_line = LINE_BYTES / bytes;
+        int unsigned slot = used[c.fmt]++;
+        line_addr_t line = line_at(line_base + 64 * int'(c.fmt) + slot / per_line);
+        int unsigned element = slot % per_line;
+        logic [47:0] addr = {line, 6'(element * bytes)};
+        void'(submit(make_scalar(rid, OP_SWAP, 1'b0, fp_size(c.fmt), addr, 128'(c.a))));
+        ops.push_back(submit(make_fp(rid, c.op, 1'b1, c.fmt, c.rm, line, element, c.b)));
+        reads.push_back(submit(make_req(rid, OP_READ, 1'b1, fp_size(c.fmt), addr)));
+        if (i % 16 == 15) wait_idle();
+      end
+      wait_idle();
+      foreach (cases[i]) begin
+        fp_case_t c = cases[i];
+        string name = $sformatf("%s %s %s rm %0d a 0x%0h b 0x%0h", c.what, c.fmt.name(),
+                                c.op.name(), c.rm, c.a, c.b);
+        logic [63:0] old = ops[i].rsp_data[0][63:0] & fp_keep(c.fmt);
+        logic [63:0] now = reads[i].rsp_data[0][63:0] & fp_keep(c.fmt);
+        if (!ops[i].done || !reads[i].done) continue;
+        if (!(has_fp && features[0])) begin
+          expect_status(ops[i], ST_ERR_UNSUPPORTED);
+          if (now != c.a) env.error($sformatf("%s: refused op changed the line to 0x%0h", name, now));
+          continue;
+        end
+        expect_status(ops[i], ST_OK);
+        if (old != c.a) env.error($sformatf("%s: fetched 0x%0h", name, old));
+        if (now != c.result)
+          env.error($sformatf("%s: result 0x%0h, expected 0x%0h", name, now, c.result));
+        if (ops[i].rsp.flags != c.flags)
+          env.error($sformatf("%s: flags 0x%02h, expected 0x%02h", name, ops[i].rsp.flags,
+                              c.flags));
+      end
+      cases.delete();
+    endtask
+
+    // Requirement corner cases, every format
+
+    task test_fp_corner();
+      start_test();
+      for (int f = 0; f < 4; f++) begin
+        fp_fmt_e fmt = fp_fmt_e'(f);
+        logic [63:0] zero = fp_const(fmt, FK_ZERO);
+        logic [63:0] neg_zero = fp_const(fmt, FK_ZERO, 1'b1);
+        logic [63:0] one = fp_const(fmt, FK_ONE);
+        logic [63:0] neg_one = fp_const(fmt, FK_ONE, 1'b1);
+        logic [63:0] qnan = fp_const(fmt, FK_QNAN);
+        logic [63:0] snan = fp_const(fmt, FK_SNAN);
+        logic [63:0] inf = fp_const(fmt, FK_INF);
+        logic [63:0] max = fp_const(fmt, FK_MAX);
+        logic [63:0] min_sub = fp_const(fmt, FK_MIN_SUB);
+        logic [63:0] min_norm = fp_const(fmt, FK_MIN_NORM);
+        logic [63:0] payload = fp_const(fmt, FK_QNAN, 1'b1) | 64'h5;
+        logic [63:0] x = (one | 64'h3) + (64'd2 << man_bits(fmt));
+
+        // x + (-x) and signed zeros
+        for (int rm = 0; rm <= 4; rm++) begin
+          logic [63:0] exact_zero = rm == RM_RDN ? neg_zero : zero;
+          add_case(fmt, OP_FADD, round_mode_e'(rm), one, neg_one, exact_zero, FL_NONE, "1 + -1");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), x ^ fp_sign(fmt), x, exact_zero, FL_NONE,
+                   "-x + x");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), min_sub, min_sub ^ fp_sign(fmt), exact_zero,
+                   FL_NONE, "subnormal x + -x");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), zero, neg_zero, exact_zero, FL_NONE, "+0 + -0");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), neg_zero, zero, exact_zero, FL_NONE, "-0 + +0");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), neg_zero, neg_zero, neg_zero, FL_NONE,
+                   "-0 + -0");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), zero, zero, zero, FL_NONE, "+0 + +0");
+        end
+
+        // Ties: 1 + (1 + ulp) lies halfway between 2 and its successor, which is odd, and
+        // (1 + ulp) + (1 + 2 ulp) lies halfway between two and three ulps above 2
+        for (int rm = 0; rm <= 4; rm++) begin
+          logic [63:0] two = one + (64'd1 << man_bits(fmt));
+          bit away = rm inside {RM_RUP, RM_RMM};
+          bit away_negative = rm inside {RM_RDN, RM_RMM};
+          add_case(fmt, OP_FADD, round_mode_e'(rm), one, one + 64'd1, away ? two + 64'd1 : two,
+                   FL_NX, "tie to even below");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), one + 64'd1, one + 64'd2,
+                   rm inside {RM_RTZ, RM_RDN} ? two + 64'd1 : two + 64'd2, FL_NX,
+                   "tie to even above");
+          add_case(fmt, OP_FADD, round_mode_e'(rm), neg_one, neg_one + 64'd1,
+                   away_negative ? (two | fp_sign(fmt)) + 64'd1 : two | fp_sign(fmt), FL_NX,
+                   "negative tie");
+        end
+
+        // Signaling and quiet NaNs, canonical results
+        add_case(fmt, OP_FMIN, RM_RNE, snan, one, qnan, FL_NV, "minimum sNaN");
+        add_case(fmt, OP_FMIN, RM_RTZ, one, snan, qnan, FL_NV, "minimum sNaN");
+        add_case(fmt, OP_FMAX, RM_RNE, snan, one, qnan, FL_NV, "maximum sNaN");
+        add_case(fmt, OP_FMINNUM, RM_RNE, snan, one, one, FL_NV, "minimumNumber sNaN");
+        add_case(fmt, OP_FMINNUM, RM_RUP, neg_one, snan, neg_one, FL_NV, "minimumNumber sNaN");
+        add_case(fmt, OP_FMAXNUM, RM_RNE, one, snan, one, FL_NV, "maximumNumber sNaN");
+        add_case(fmt, OP_FMINNUM, RM_RNE, payload, one, one, FL_NONE, "minimumNumber qNaN");
+        add_case(fmt, OP_FMAXNUM, RM_RNE, neg_one, payload, neg_one, FL_NONE, "maximumNumber qNaN");
+        add_case(fmt, OP_FMINNUM, RM_RNE, payload, qnan, qnan, FL_NONE, "minimumNumber two NaNs");
+        add_case(fmt, OP_FMAXNUM, RM_RNE, snan, payload, qnan, FL_NV, "maximumNumber two NaNs");
+        add_case(fmt, OP_FMIN, RM_RNE, payload, one, qnan, FL_NONE, "minimum qNaN");
+        add_case(fmt, OP_FMAX, RM_RDN, one, payload, qnan, FL_NONE, "maximum qNaN");
+        add_case(fmt, OP_FADD, RM_RNE, payload, one, qnan, FL_NONE, "add qNaN");
+        add_case(fmt, OP_FADD, RM_RNE, snan, one, qnan, FL_NV, "add sNaN");
+        add_case(fmt, OP_FADD, RM_RMM, payload, snan, qnan, FL_NV, "add qNaN sNaN");
+        add_case(fmt, OP_FADD, RM_RNE, inf, inf ^ fp_sign(fmt), qnan, FL_NV, "inf + -inf");
+
+        // Minimum and maximum of signed zeros, both orders
+        foreach (FP_OPS[o]) begin
+          bit low = FP_OPS[o] inside {OP_FMIN, OP_FMINNUM};
+          if (FP_OPS[o] == OP_FADD) continue;
+          add_case(fmt, FP_OPS[o], RM_RNE, zero, neg_zero, low ? neg_zero : zero, FL_NONE,
+                   "signed zeros");
+          add_case(fmt, FP_OPS[o], RM_RDN, neg_zero, zero, low ? neg_zero : zero, FL_NONE,
+                   "signed zeros");
+        end
+
+        // Overflow, subnormals and inexact sums
+        add_case(fmt, OP_FADD, RM_RNE, max, max, inf, FL_OF | FL_NX, "overflow");
+        add_case(fmt, OP_FADD, RM_RTZ, max, max, max, FL_OF | FL_NX, "overflow");
+        add_case(fmt, OP_FADD, RM_RDN, max, max, max, FL_OF | FL_NX, "overflow");
+        add_case(fmt, OP_FADD, RM_RUP, max, max, inf, FL_OF | FL_NX, "overflow");
+        add_case(fmt, OP_FADD, RM_RMM, max, max, inf, FL_OF | FL_NX, "overflow");
+        add_case(fmt, OP_FADD, RM_RUP, max ^ fp_sign(fmt), max ^ fp_sign(fmt), max ^ fp_sign(fmt),
+                 FL_OF | FL_NX, "negative overflow");
+        add_case(fmt, OP_FADD, RM_RDN, max ^ fp_sign(fmt), max ^ fp_sign(fmt), inf ^ fp_sign(fmt),
+                 FL_OF | FL_NX, "negative overflow");
+        add_case(fmt, OP_FADD, RM_RNE, min_sub, min_sub, min_sub << 1, FL_NONE, "subnormal sum");
+        add_case(fmt, OP_FADD, RM_RNE, min_norm, min_sub ^ fp_sign(fmt),
+                 fp_const(fmt, FK_MAX_SUB), FL_NONE, "normal to subnormal");
+        add_case(fmt, OP_FADD, RM_RNE, fp_const(fmt, FK_MAX_SUB), min_sub, min_norm, FL_NONE,
+                 "subnormal to normal");
+        add_case(fmt, OP_FADD, RM_RNE, one, min_sub, one, FL_NX, "inexact");
+        add_case(fmt, OP_FADD, RM_RUP, one, min_sub, one + 64'd1, FL_NX, "inexact");
+        add_case(fmt, OP_FADD, RM_RDN, neg_one, min_sub ^ fp_sign(fmt), neg_one + 64'd1, FL_NX,
+                 "inexact");
+        add_case(fmt, OP_FADD, RM_RTZ, neg_one, min_sub ^ fp_sign(fmt), neg_one, FL_NX, "inexact");
+        add_case(fmt, OP_FMIN, RM_RNE, min_sub ^ fp_sign(fmt), zero, min_sub ^ fp_sign(fmt),
+                 FL_NONE, "subnormal minimum");
+      end
+      run_cases(1, 5000);
+      finish_test();
+    endtask
+
+    // Flush-to-zero per format, with the other formats left alone
+    task test_fp_ftz();
+      start_test();
+      for (int on = 0; on < 4; on++) begin
+        fp_fmt_e flushed = fp_fmt_e'(on);
+        set_ftz(4'b0001 << on);
+        for (int f = 0; f < 4; f++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          bit ftz = fmt == flushed;
+          logic [63:0] zero = fp_const(fmt, FK_ZERO);
+          logic [63:0] neg_zero = fp_const(fmt, FK_ZERO, 1'b1);
+          logic [63:0] one = fp_const(fmt, FK_ONE);
+          logic [63:0] min_sub = fp_const(fmt, FK_MIN_SUB);
+          logic [63:0] neg_sub = min_sub | fp_sign(fmt);
+          logic [63:0] min_norm = fp_const(fmt, FK_MIN_NORM);
+          logic [63:0] max_sub = fp_const(fmt, FK_MAX_SUB);
+          add_case(fmt, OP_FADD, RM_RNE, min_norm, neg_sub, ftz ? min_norm : max_sub, FL_NONE,
+                   "subnormal operand");
+          add_case(fmt, OP_FADD, RM_RNE, neg_sub, min_norm, ftz ? min_norm : max_sub, FL_NONE,
+                   "subnormal line value");
+          add_case(fmt, OP_FADD, RM_RNE, min_norm | 64'd1, min_norm | fp_sign(fmt),
+                   ftz ? zero : min_sub, ftz ? FL_UF | FL_NX : FL_NONE, "tiny result");
+          add_case(fmt, OP_FADD, RM_RUP, min_norm | fp_sign(fmt) | 64'd1, min_norm,
+                   ftz ? neg_zero : neg_sub, ftz ? FL_UF | FL_NX : FL_NONE, "negative tiny result");
+          add_case(fmt, OP_FADD, RM_RNE, min_sub, min_sub, ftz ? zero : min_sub << 1, FL_NONE,
+                   "two subnormals");
+          add_case(fmt, OP_FMIN, RM_RNE, neg_sub, one, ftz ? neg_zero : neg_sub, FL_NONE,
+                   "minimum of a negative subnormal");
+          add_case(fmt, OP_FMAXNUM, RM_RNE, max_sub, zero, ftz ? zero : max_sub, FL_NONE,
+                   "maximumNumber of a subnormal");
+          add_case(fmt, OP_FADD, RM_RTZ, one, max_sub, one, ftz ? FL_NONE : FL_NX,
+                   "normal plus subnormal");
+        end
+        run_cases(1 + on, 6000 + 300 * on);
+      end
+
+      // All four at once, then off again, with random traffic checked by the model
+      for (int pass = 0; pass < 3; pass++) begin
+        set_ftz(pass == 0 ? 4'hF : pass == 1 ? 4'($urandom_range(0, 15)) : 4'h0);
+        for (int i = 0; i < 300; i++)
+          void'(submit(random_fp_op(1 + i % 3, line_at(7000 + i % 6), 1'b0, 30)));
+      end
+      wait_idle();
+      begin
+        logic [31:0] value;
+        write_reg(REG_FTZ, 32'hFFFF_FFF5);
+        read_reg(REG_FTZ, value);
+        if (value !== (has_fp ? 32'h5 : 32'h0))
+          env.error($sformatf("FTZ reads 0x%08h after writing 0xFFFF_FFF5", value));
+        write_reg(REG_FTZ, 32'h0);
+      end
+      finish_test();
+    endtask
+
+    // Every format, rounding mode and op, scalar and lane-wise, fetch and store forms
+    task test_fp_ops_sweep();
+      start_test();
+      for (int pass = 0; pass < 2; pass++) begin
+        set_ftz(pass == 0 ? 4'h0 : 4'hF);
+        for (int f = 0; f < 4; f++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          int unsigned bytes = 1 << fp_size(fmt);
+          line_addr_t line = line_at(8000 + 10 * f + pass);
+          fill_line(1 + f, line, fp_image(fmt));
+          foreach (FP_OPS[o])
+            for (int rm = 0; rm <= 4; rm++)
+              for (int form = 0; form < 4; form++) begin
+                bit vec = form[1];
+                bit fetch = form[0];
+                if (vec) begin
+                  void'(submit(make_fp_vec(1 + f, FP_OPS[o], fetch, fmt, round_mode_e'(rm), line,
+                                           random_element_mask(fp_size(fmt)), fp_image(fmt))));
+                end else begin
+                  int unsigned element = $urandom_range(0, LINE_BYTES / bytes - 1);
+                  logic [63:0] a = fp_random(fmt);
+                  logic [63:0] b = fp_partner(fmt, a);
+                  void'(submit(make_scalar(1 + f, OP_SWAP, 1'b0, fp_size(fmt),
+                                           {line, 6'(element * bytes)}, 128'(a))));
+                  void'(submit(make_fp(1 + f, FP_OPS[o], fetch, fmt, round_mode_e'(rm), line,
+                                       element, b)));
+                end
+              end
+        end
+        wait_idle();
+        check_sticky('{1, 2, 3, 4});
+      end
+      finish_test();
+    endtask
+
+    // Sticky flags per requester, through STICKY_SEL and STICKY
+    task test_fp_sticky();
+      logic [31:0] value;
+      line_addr_t line = line_at(8100);
+      fp_fmt_e fmt = FMT_FP32;
+      logic [63:0] one = fp_const(fmt, FK_ONE);
+      logic [63:0] max = fp_const(fmt, FK_MAX);
+      logic [63:0] snan = fp_const(fmt, FK_SNAN);
+      logic [31:0] expected[8] = '{0, 0, 0, 32'h01, 32'h05, 32'h10, 0, 0};
+      bit fp_on;
+      start_test();
+      fp_on = has_fp && features[0];
+
+      fill_line(3, line, '0);
+      void'(submit(make_scalar(3, OP_SWAP, 1'b0, SZ_4, {line, 6'd0}, 128'(one))));
+      void'(submit(make_scalar(3, OP_SWAP, 1'b0, SZ_4, {line, 6'd4}, 128'(max))));
+      void'(submit(make_scalar(3, OP_SWAP, 1'b0, SZ_4, {line, 6'd24}, 128'(max))));
+      wait_idle();
+
+      // Inexact, overflow and invalid stores, flags on fetches, and a flagless store
+      void'(submit(make_fp(3, OP_FADD, 1'b0, fmt, RM_RNE, line, 0, 64'h3000_0000)));
+      void'(submit(make_fp(4, OP_FADD, 1'b0, fmt, RM_RNE, line, 1, max)));
+      void'(submit(make_fp(5, OP_FMINNUM, 1'b0, fmt, RM_RNE, line, 2, snan)));
+      void'(submit(make_fp(6, OP_FADD, 1'b1, fmt, RM_RNE, line, 3, snan)));
+      void'(submit(make_fp(6, OP_FADD, 1'b1, fmt, RM_RNE, line, 6, max)));
+      void'(submit(make_fp(7, OP_FMAX, 1'b0, fmt, RM_RNE, line, 5, one)));
+      wait_idle();
+      check_sticky('{1, 2, 3, 4, 5, 6, 7});
+      for (int rid = 3; rid <= 7; rid++) begin
+        write_reg(REG_STICKY_SEL, rid);
+        read_reg(REG_STICKY, value);
+        if (value !== (fp_on ? expected[rid] : 32'h0))
+          env.error($sformatf("STICKY of rid %0d reads 0x%02h, expected 0x%02h", rid, value,
+                              fp_on ? expected[rid] : 32'h0));
+      end
+
+      // Clearing one bit leaves the others
+      clear_sticky(4, 5'b00100);
+      read_reg(REG_STICKY, value);
+      if (value !== (fp_on ? 32'h01 : 32'h0))
+        env.error($sformatf("STICKY of rid 4 reads 0x%02h after clearing overflow", value));
+      check_sticky('{3, 4, 5});
+      clear_sticky(4, 5'h1F);
+      clear_sticky(3, 5'h1F);
+      check_sticky('{3, 4, 5});
+
+      // New events after a clear, an error status raising nothing, and flush-to-zero
+      env.force_poison[line_at(8101)] = 8'h01;
+      void'(submit(make_fp(3, OP_FADD, 1'b0, fmt, RM_RNE, line_at(8101), 0, max)));
+      void'(submit(make_fp(4, OP_FADD, 1'b0, fmt, RM_RUP, line, 0, 64'h0000_0001)));
+      set_ftz(4'b0010);
+      void'(submit(make_scalar(5, OP_SWAP, 1'b0, SZ_4, {line, 6'd8}, 128'h0080_0001)));
+      void'(submit(make_fp(5, OP_FADD, 1'b0, fmt, RM_RNE, line, 2, 64'h8080_0000)));
+      wait_idle();
+      check_sticky('{3, 4, 5});
+      write_reg(REG_STICKY_SEL, 3);
+      read_reg(REG_STICKY, value);
+      if (value !== 32'h0)
+        env.error($sformatf("STICKY of rid 3 reads 0x%02h after a poisoned store", value));
+      write_reg(REG_STICKY_SEL, 5);
+      read_reg(REG_STICKY, value);
+      if (value !== (fp_on ? 32'h13 : 32'h0))
+        env.error($sformatf("STICKY of rid 5 reads 0x%02h after a flushed tiny sum", value));
+      set_ftz(4'b0000);
+
+      // Random stores from eight requesters
+      for (int i = 0; i < 400; i++)
+        void'(submit(random_fp_op(8 + i % 8, line_at(8110 + i % 5), 1'b0, 30)));
+      wait_idle();
+      check_sticky('{8, 9, 10, 11, 12, 13, 14, 15});
+
+      // DRAIN_FLAGS stays 0 without accumulate mode
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (!features[1] && value !== 32'h0) env.error($sformatf("DRAIN_FLAGS reads 0x%02h", value));
+      finish_test();
+    endtask
+
+    // Malformed FP requests, refused and logged
+    task test_fp_malformed();
+      fl_req bad[$];
+      fl_req maybe[$];
+      fl_req first;
+      fl_req r;
+      line_addr_t line = line_at(8200);
+      logic [31:0] value;
+      start_test();
+      fill_line(1, line, fp_image(FMT_FP16));
+      wait_idle();
+
+      // The first one alone, so the log captures it
+      first = make_fp(2, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 1, 64'h3F80_0000);
+      first.flit.size = SZ_8;
+      void'(submit(first));
+      wait_idle();
+      expect_error_log(ERRC_UNSUPPORTED, 2, first.flit.txn, line, 1, 1'b0);
+
+      for (int f = 0; f < 4; f++)
+        for (int s = 0; s <= 6; s++) begin
+          if (size_e'(s) == fp_size(fp_fmt_e'(f))) continue;
+          r = make_fp(2, FP_OPS[s % 5], 1'(s % 2), fp_fmt_e'(f), RM_RNE, line, 0, '0);
+          r.flit.size = size_e'(s);
+          r.flit.addr[5:0] = '0;
+          bad.push_back(r);
+        end
+      r = make_fp_vec(2, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, '1, '0);
+      r.flit.size = SZ_2;
+      bad.push_back(r);
+      for (int rm = 5; rm <= 7; rm++)
+        foreach (FP_OPS[o]) begin
+          r = make_fp(2, FP_OPS[o], 1'(o % 2), fp_fmt_e'(o % 4), round_mode_e'(rm), line, 0, '0);
+          bad.push_back(r);
+        end
+      bad.push_back(make_fp_vec(2, OP_FADD, 1'b1, FMT_FP16, RM_RNE, line, 64'h0000_0000_0000_0700,
+                                '0));
+      bad.push_back(make_fp_vec(2, OP_FMAX, 1'b0, FMT_FP64, RM_RNE, line, 64'h0000_0000_0000_00F0,
+                                '0));
+      bad.push_back(make_fp_vec(2, OP_FMINNUM, 1'b1, FMT_FP32, RM_RNE, line, '0, '0));
+      r = make_fp_vec(2, OP_FMIN, 1'b1, FMT_BF16, RM_RNE, line, '1, '0);
+      r.flit.addr[5:0] = 6'd32;
+      bad.push_back(r);
+      r = make_fp(2, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, '0);
+      r.flit.addr[5:0] = 6'd2;
+      bad.push_back(r);
+      r = make_fp(2, OP_FMAX, 1'b1, FMT_FP64, RM_RNE, line, 0, '0);
+      r.flit.addr[5:0] = 6'd4;
+      bad.push_back(r);
+
+      // Accumulate requests that are malformed in every build
+      r = make_fp(3, OP_FADD, 1'b0, FMT_FP64, RM_RNE, line, 0, '0);
+      r.flit.acc = 1'b1;
+      bad.push_back(r);
+      r = make_fp(3, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, '0);
+      r.flit.acc = 1'b1;
+      bad.push_back(r);
+      r = make_fp(3, OP_FMAX, 1'b0, FMT_FP16, RM_RNE, line, 0, '0);
+      r.flit.acc = 1'b1;
+      bad.push_back(r);
+      r = make_fp(3, OP_FADD, 1'b0, FMT_FP16, RM_RNE, line, 0, '0);
+      r.flit.acc = 1'b1;
+      r.flit.size = SZ_4;
+      bad.push_back(r);
+
+      // Format checks come before the poison check
+      r = make_fp(3, OP_FADD, 1'b1, FMT_FP16, round_mode_e'(3'd6), line, 0, '0);
+      r.poison[0] = 4'h1;
+      bad.push_back(r);
+
+      // Well formed, refused only while accumulate mode is missing
+      r = make_fp(4, OP_FADD, 1'b0, FMT_BF16, RM_RNE, line, 3, 64'h3F80);
+      r.flit.acc = 1'b1;
+      maybe.push_back(r);
+      maybe.push_back(make_req(4, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+
+      foreach (bad[i]) void'(submit(bad[i]));
+      foreach (maybe[i]) void'(submit(maybe[i]));
+      wait_idle();
+      foreach (bad[i]) expect_status(bad[i], ST_ERR_UNSUPPORTED);
+      foreach (maybe[i]) expect_status(maybe[i], features[1] ? ST_OK : ST_ERR_UNSUPPORTED);
+      expect_error_log(ERRC_UNSUPPORTED, 2, first.flit.txn, line,
+                       1 + bad.size() + (features[1] ? 0 : maybe.size()), 1'b1);
+      clear_error_log();
+
+      // Well-formed FP ops still run
+      void'(submit(make_fp(1, OP_FADD, 1'b1, FMT_FP16, RM_RNE, line, 4, 64'h3C00)));
+      void'(submit(make_fp_vec(1, OP_FMAX, 1'b1, FMT_BF16, RM_RUP, line, 64'hFF00_0000_0000_00FF,
+                               fp_image(FMT_BF16))));
+      wait_idle();
+      read_reg(REG_ERR_COUNT, value);
+      if (value != (has_fp ? 0 : 2))
+        env.error($sformatf("ERR_COUNT %0d after well-formed FP ops", value));
+      finish_test();
+    endtask
+
+    // FP ops on a line with a poisoned chunk, and poisoned FP operands
+    task test_fp_poison();
+      fl_req hit[$];
+      fl_req miss[$];
+      fl_req r;
+      line_addr_t line = line_at(8300);
+      start_test();
+      env.force_poison[line] = 8'b0000_0100;
+      hit.push_back(submit(make_fp(1, OP_FADD, 1'b1, FMT_FP64, RM_RNE, line, 2, 64'h3FF0_0000_0000_0000)));
+      hit.push_back(submit(make_fp(1, OP_FMIN, 1'b1, FMT_FP32, RM_RNE, line, 5, 64'h7F80_0001)));
+      hit.push_back(submit(make_fp_vec(2, OP_FMAXNUM, 1'b1, FMT_FP16, RM_RNE, line,
+                                       64'h0000_0000_00FF_0000, fp_image(FMT_FP16))));
+      hit.push_back(submit(make_fp_vec(2, OP_FADD, 1'b0, FMT_BF16, RM_RDN, line,
+                                       64'h0000_0000_0003_0003, fp_image(FMT_BF16))));
+      hit.push_back(submit(make_fp(3, OP_FADD, 1'b0, FMT_FP32, RM_RNE, line, 4, 64'h7F7F_FFFF)));
+      miss.push_back(submit(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, 64'h3F80_0000)));
+      miss.push_back(submit(make_fp_vec(2, OP_FMIN, 1'b1, FMT_FP16, RM_RNE, line,
+                                        64'hFFFF_0000_FF00_FFFF, fp_image(FMT_FP16))));
+      miss.push_back(submit(make_fp(3, OP_FADD, 1'b0, FMT_FP64, RM_RUP, line, 7, 64'h0000_0000_0000_0001)));
+      hit.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+
+      // Poisoned operand beats
+      r = make_fp(4, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line_at(8301), 0, 64'h3F80_0000);
+      r.poison[0] = 4'b0001;
+      hit.push_back(submit(r));
+      r = make_fp_vec(4, OP_FMAX, 1'b1, FMT_FP64, RM_RNE, line_at(8301), '1, '0);
+      r.poison[1] = 4'b1000;
+      hit.push_back(submit(r));
+      wait_idle();
+      foreach (hit[i]) begin
+        if (hit[i].flit.opcode == OP_READ) expect_status(hit[i], ST_ERR_POISON);
+        else expect_fp_status(hit[i], ST_ERR_POISON);
+        if (hit[i].rsp.flags != '0) env.error("flags on a poisoned FP request");
+      end
+      foreach (miss[i]) expect_fp_status(miss[i], ST_OK);
+      check_sticky('{1, 2, 3});
+      finish_test();
+    endtask
+
+    // Same-line pairs and triples with FP ops at every issue gap (DR-15, DR-1)
+    task test_fp_dr15_gaps();
+      line_addr_t line = line_at(8400);
+      line_data_t image;
+      for (int i = 0; i < LINE_BYTES; i += 4) image[i*8+:32] = 32'h3FC0_0000;
+      start_test();
+      fill_line(1, line, image);
+      wait_idle();
+      for (int gap = 0; gap <= 7; gap++)
+        for (int pattern = 0; pattern < 10; pattern++) begin
+          fl_req set[$];
+          fill_line(1, line, image);
+          wait_idle();
+          unique case (pattern)
+            0: begin
+              set.push_back(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, 64'h3F80_0000));
+              set.push_back(make_vec(2, OP_XOR, 1'b1, SZ_8, line, 64'h0000_0000_0000_FF00, '1));
+            end
+            1: begin
+              set.push_back(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, 64'h3F80_0000));
+              set.push_back(make_scalar(2, OP_ADD, 1'b1, SZ_4, {line, 6'd0}, 128'h1));
+            end
+            2: begin
+              set.push_back(make_fp_vec(1, OP_FMAX, 1'b0, FMT_FP16, RM_RNE, line, '1, fp_image(FMT_FP16)));
+              set.push_back(make_scalar(2, OP_SWAP, 1'b1, SZ_16, {line, 6'd48}, random_value(16)));
+            end
+            3: begin
+              set.push_back(make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd4}, 128'h0040_0000));
+              set.push_back(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RUP, line, 1, 64'h3F80_0001));
+            end
+            4: begin
+              set.push_back(make_scalar(2, OP_SET, 1'b0, SZ_8, {line, 6'd8}, 128'h1));
+              set.push_back(make_fp(1, OP_FMIN, 1'b1, FMT_FP32, RM_RNE, line, 0, 64'hBF80_0000));
+            end
+            5: begin
+              set.push_back(make_fp(1, OP_FADD, 1'b1, FMT_FP64, RM_RNE, line, 3, 64'h3FF0_0000_0000_0000));
+              set.push_back(make_fp(2, OP_FMAXNUM, 1'b1, FMT_FP64, RM_RNE, line, 3, 64'h4000_0000_0000_0000));
+            end
+            6: begin
+              set.push_back(make_fp_vec(1, OP_FADD, 1'b0, FMT_FP16, RM_RTZ, line, 64'h0000_0000_FFFF_0000,
+                                        fp_image(FMT_FP16)));
+              set.push_back(make_fp(2, OP_FADD, 1'b1, FMT_BF16, RM_RNE, line, 20, 64'h3F80));
+            end
+            7: begin
+              set.push_back(make_fp(1, OP_FADD, 1'b0, FMT_FP32, RM_RNE, line, 6, 64'h3F80_0000));
+              set.push_back(make_req(2, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+            end
+            8: begin
+              set.push_back(make_fp_vec(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, '1, image));
+              set.push_back(make_scalar(2, OP_SWAP, 1'b1, SZ_4, {line, 6'd8}, 128'h4000_0000));
+              set.push_back(make_fp(1, OP_FMINNUM, 1'b1, FMT_FP32, RM_RNE, line, 2, 64'h3F00_0000));
+            end
+            default: begin
+              set.push_back(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 0, 64'h3F80_0000));
+              set.push_back(make_req(2, OP_READ, 1'b1, SZ_4, {line, 6'd0}));
+              set.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+            end
+          endcase
+          foreach (set[i]) begin
+            void'(submit(set[i]));
+            if (i + 1 < set.size()) cycles(gap + 1);
+          end
+          wait_idle();
+        end
+      finish_test();
+    endtask
+
+    // P3: FP ops to one element fewer than four cycles apart
+    task test_fp_p3_fp_gap();
+      line_addr_t line = line_at(8500);
+      start_test();
+      for (int f = 0; f < 4; f++) begin
+        fp_fmt_e fmt = fp_fmt_e'(f);
+        fill_line(1, line, fp_image(fmt));
+        wait_idle();
+        for (int gap = 0; gap <= 7; gap++)
+          for (int vec = 0; vec <= 1; vec++) begin
+            fl_req first;
+            fl_req second;
+            if (vec) begin
+              first = make_fp_vec(1, OP_FADD, 1'b1, fmt, RM_RNE, line, '1, fp_image(fmt));
+              second = make_fp_vec(2, OP_FADD, 1'b1, fmt, RM_RUP, line, '1, fp_image(fmt));
+            end else begin
+              first = make_fp(1, OP_FADD, 1'b1, fmt, RM_RNE, line, 1, fp_const(fmt, FK_ONE));
+              second = make_fp(2, OP_FADD, 1'b1, fmt, RM_RNE, line, 1, fp_const(fmt, FK_ONE));
+            end
+            void'(submit(first));
+            cycles(gap + 1);
+            void'(submit(second));
+            wait_idle();
+          end
+      end
+      finish_test();
+    endtask
+
+    // P4: an FP op and an integer op to another line due in WB in the same cycle
+    task test_fp_p4_wb_slots();
+      start_test();
+      for (int i = 0; i < 6; i++) fill_line(1, line_at(8600 + i), fp_image(FMT_FP32));
+      wait_idle();
+      for (int round = 0; round < 4; round++)
+        for (int gap = 0; gap <= 7; gap++) begin
+          line_addr_t x = line_at(8600 + round % 2);
+          line_addr_t y = line_at(8602 + round);
+          void'(submit(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, x, gap, 64'h3F80_0000)));
+          cycles(gap + 1);
+          void'(submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {y, 6'(8 * (gap % 8))}, 128'h1)));
+          wait_idle();
+        end
+
+      // Mixed streams on six lines with a three-cycle offset
+      for (int i = 0; i < 200; i++) begin
+        void'(submit(make_fp(1, OP_FADD, i % 2, FMT_FP32, RM_RNE, line_at(8600 + i % 3), i % 16,
+                             64'h3F80_0000)));
+        cycles(i % 2 == 0 ? 3 : 0);
+        void'(submit(make_scalar(2, OP_XOR, 1'b1, SZ_4, {line_at(8603 + i % 3), 6'(4 * (i % 16))},
+                                 128'(i))));
+      end
+      finish_test();
+    endtask
+
+    // Ops of one ordered stream that reached a line must be answered in stream order.
+    // Refusals made at ingress may leave at any point.
+    task expect_stream_order(fl_req set[$], string what);
+      int last = -1;
+      foreach (set[i]) begin
+        if (!set[i].done || set[i].rsp.epoch == '0) continue;
+        if (last >= 0 && set[i].t_done < set[last].t_done)
+          env.error($sformatf("%s: ordered request %0d (%s) answered before request %0d (%s)", what,
+                              i, set[i].flit.opcode.name(), last, set[last].flit.opcode.name()));
+        last = i;
+      end
+    endtask
+
+    // P5: an ordered integer op behind an ordered FP op to another line
+    task test_fp_p5_ordered();
+      line_addr_t x = line_at(8700);
+      line_addr_t y = line_at(8701);
+      start_test();
+      fill_line(1, x, fp_image(FMT_FP64));
+      fill_line(1, y, '0);
+      wait_idle();
+      for (int gap = 0; gap <= 7; gap++)
+        for (int fetch = 0; fetch <= 1; fetch++) begin
+          fl_req set[$];
+          set.push_back(submit(make_fp(1, OP_FADD, fetch, FMT_FP64, RM_RNE, x, gap, 64'h3FF0_0000_0000_0000, 1'b1)));
+          cycles(gap);
+          set.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {y, 6'(8 * gap)}, 128'h1, '0, 1'b1)));
+          wait_idle();
+          expect_stream_order(set, $sformatf("gap %0d", gap));
+        end
+      finish_test();
+    endtask
+
+    // Ordered FP add to A, ordered integer add to B, and an ordered op behind them
+    task test_fp_r23_ordered_fp_then_int();
+      line_addr_t a = line_at(8800);
+      line_addr_t b = line_at(8801);
+      line_addr_t c = line_at(8802);
+      start_test();
+      fill_line(1, a, fp_image(FMT_FP32));
+      fill_line(1, b, '0);
+      fill_line(1, c, '0);
+      wait_idle();
+      for (int trial = 0; trial < 24; trial++) begin
+        fl_req set[$];
+        int unsigned gap = trial % 4;
+        set.push_back(submit(make_fp(1, OP_FADD, 1'(trial % 2), FMT_FP32, RM_RNE, a, trial % 16,
+                                     64'h3F80_0000, 1'b1)));
+        cycles(gap);
+        set.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {b, 6'd0}, 128'h1, '0, 1'b1)));
+        cycles(gap);
+        unique case ((trial / 4) % 3)
+          0: set.push_back(submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {c, 6'd8}, 128'h1, '0, 1'b1)));
+          1: set.push_back(submit(make_req(1, OP_READ, 1'b1, SZ_64, {a, 6'd0}, 1'b1)));
+          default: set.push_back(submit(make_fp(1, OP_FMAX, 1'b1, FMT_FP32, RM_RNE, c, 4,
+                                                64'h3F80_0000, 1'b1)));
+        endcase
+
+        // An unordered integer op from another requester on B in the middle
+        if (trial >= 12) void'(submit(make_scalar(2, OP_XOR, 1'b1, SZ_8, {b, 6'd0}, 128'h2)));
+        wait_idle();
+        expect_stream_order(set, $sformatf("trial %0d", trial));
+      end
+      finish_test();
+    endtask
+
+    // DR-17: integer fetches to one line while FP ops issue every cycle to other lines
+    task test_fp_dr17_int_beside_fp();
+      line_addr_t hot = line_at(8900);
+      longint worst = 0;
+      longint total = 0;
+      longint stream_start;
+      int unsigned samples = 0;
+      int unsigned passed = 0;
+      real fp_rate;
+      real bound;
+      fl_req stream[$];
+      fl_req probes[$];
+      start_test();
+      void'(submit(make_scalar(9, OP_ADD, 1'b0, SZ_8, {hot, 6'd0}, 128'h1)));
+      for (int i = 0; i < 8; i++) fill_line(1, line_at(8910 + i), fp_image(FMT_FP32));
+      wait_idle();
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 8;
+      stream_start = env.now;
+      for (int i = 0; i < 3000; i++)
+        stream.push_back(submit(make_fp(1 + i % 4, OP_FADD, 1'(i % 3 == 0), FMT_FP32, RM_RNE,
+                                        line_at(8910 + i % 8), i % 16, 64'h3F80_0000)));
+      cycles(100);
+      while (!stream[$].done && env.now < max_cycles - 50000) begin
+        fl_req probe = submit(make_scalar(9, OP_ADD, 1'b1, SZ_8, {hot, 6'd8}, 128'h1));
+        wait_done(probe, 5000);
+        if (probe.done) begin
+          longint latency = probe.t_done - probe.t_sent;
+          if (latency > worst) worst = latency;
+          total += latency;
+          samples++;
+          probes.push_back(probe);
+        end
+        cycles($urandom_range(1, 6));
+      end
+      wait_idle();
+
+      // An FP op accepted after a probe and answered well before it was issued ahead of it.
+      // Eight cycles cover the difference in depth and the data beat.
+      foreach (probes[p])
+        foreach (stream[i])
+          if (stream[i].port_seq > probes[p].port_seq && stream[i].t_done + 8 < probes[p].t_done) begin
+            passed++;
+            break;
+          end
+
+      // With oldest-first issue a probe waits for the FP ops already in trackers, up to 32 of
+      // them at the rate the stream runs. A starved probe waits for the whole stream.
+      fp_rate = real'(stream.size()) / real'(stream[$].t_done - stream_start);
+      bound = 32.0 / fp_rate + 20.0;
+      $display("fl_tb: %0d integer fetches beside %0.2f FP ops per cycle, mean %0.1f, worst %0d cycles, bound %0.0f, %0d passed over",
+               samples, fp_rate, samples ? real'(total) / real'(samples) : 0.0, worst, bound,
+               passed);
+      if (samples < 50) env.error($sformatf("only %0d integer fetches met the FP stream", samples));
+      if (real'(worst) > bound)
+        env.error($sformatf("an integer fetch waited %0d cycles beside FP traffic", worst));
+      if (passed != 0)
+        env.error($sformatf("%0d integer fetches were passed over by younger FP ops", passed));
+      finish_test();
+    endtask
+
+    // Buffer-hit FP fetch latency from the request flit to the last data beat, scalar and
+    // lane-wise. A lane-wise fetch has two operand beats and two data beats.
+    task test_fp_target_latency();
+      line_addr_t line = line_at(9000);
+      longint worst_of[2] = '{0, 0};
+      start_test();
+      fill_line(1, line, fp_image(FMT_FP32));
+      wait_idle();
+      for (int k = 0; k < 40; k++) begin
+        fp_fmt_e fmt = fp_fmt_e'(k % 4);
+        fl_req r;
+        cycles(10);
+        if (k % 8 < 4) r = make_fp(1, FP_OPS[k % 5], 1'b1, fmt, RM_RNE, line, k % 4, fp_random(fmt));
+        else r = make_fp_vec(1, FP_OPS[k % 5], 1'b1, fmt, RM_RNE, line, '1, fp_image(fmt));
+        void'(submit(r));
+        wait_idle();
+        if (r.done && r.rsp.status == ST_OK && r.t_done - r.t_sent > worst_of[r.flit.vec])
+          worst_of[r.flit.vec] = r.t_done - r.t_sent;
+        if (!r.done || r.rsp.status != ST_OK)
+          env.error($sformatf("latency probe %s did not complete", fl_ref_model::req_name(r)));
+      end
+      target("fp_fetch_latency", real'(worst_of[0]), 12.0, 1'b1);
+      target("fp_vec_fetch_latency", real'(worst_of[1]), 12.0, 1'b1);
+      finish_test();
+    endtask
+
+    // FP and integer ops on shared lines and bytes
+    task random_mixed_traffic(int unsigned count, int unsigned requesters, int unsigned lines,
+                              int unsigned line_base, int unsigned ordered_pct,
+                              int unsigned fp_pct, int unsigned bad_pct);
+      for (int i = 0; i < count; i++) begin
+        int unsigned rid = 1 + $urandom_range(0, requesters - 1);
+        line_addr_t line = line_at(line_base + $urandom_range(0, lines - 1));
+        bit ordered = $urandom_range(0, 99) < ordered_pct;
+        fl_req r;
+        if ($urandom_range(0, 99) < bad_pct) make_bad(rid, line, r);
+        else if ($urandom_range(0, 99) < fp_pct) r = random_fp_op(rid, line, ordered);
+        else r = random_int_op(rid, line, ordered, 20, 10);
+        void'(submit(r));
+      end
+    endtask
+
+    task finish_random(int unsigned requesters);
+      int unsigned rids[$];
+      wait_idle();
+      for (int rid = 1; rid <= requesters; rid++) rids.push_back(rid);
+      check_sticky(rids);
+      finish_test();
+    endtask
+
+    task test_fp_rand_mix();
+      int unsigned requesters = $urandom_range(2, 8);
+      start_test();
+      set_ftz(4'($urandom_range(0, 15)));
+      random_mixed_traffic(3000, requesters, $urandom_range(4, 48), 9100, $urandom_range(0, 50),
+                           50, 3);
+      random_knobs();
+      env.core_rate_permille = $urandom_range(10, 60);
+      finish_random(requesters);
+    endtask
+
+    task test_fp_rand_hot();
+      start_test();
+      set_ftz(4'($urandom_range(0, 15)));
+      random_mixed_traffic(4000, 6, 2, 9200, 30, 50, 2);
+      random_knobs();
+      env.rsp_credit_pct = 100;
+      env.dato_credit_pct = 100;
+      env.core_rate_permille = $urandom_range(0, 8);
+      finish_random(6);
+    endtask
+
+    task test_fp_rand_backpressure();
+      start_test();
+      random_mixed_traffic(1500, 4, 16, 9300, 30, 60, 3);
+      random_knobs();
+      env.rsp_credit_pct = $urandom_range(2, 10);
+      env.dato_credit_pct = $urandom_range(2, 10);
+      env.home_c_ready_pct = $urandom_range(10, 40);
+      env.core_rate_permille = $urandom_range(20, 80);
+      wait_idle(350000);
+      finish_random(4);
+    endtask
+
+    // Accumulate mode, which needs FEATURES bit 1
+
+    function fl_req make_acc(int unsigned rid, fp_fmt_e fmt, round_mode_e rm, line_addr_t line,
+                             int unsigned element, logic [63:0] value);
+      fl_req r = make_fp(rid, OP_FADD, 1'b0, fmt, rm, line, element, value);
+      r.flit.acc = 1'b1;
+      return r;
+    endfunction
+
+    function fl_req make_acc_vec(int unsigned rid, fp_fmt_e fmt, round_mode_e rm, line_addr_t line,
+                                 byte_mask_t mask, line_data_t operand);
+      fl_req r = make_fp_vec(rid, OP_FADD, 1'b0, fmt, rm, line, mask, operand);
+      r.flit.acc = 1'b1;
+      return r;
+    endfunction
+
+    task require_accumulate();
+      if (!features[1]) env.error("accumulate mode is missing from this build");
+    endtask
+
+    // The example of the specification: four adds of 2^-30 to 1.0, one per partial
+    task test_acc_example();
+      line_addr_t line = line_at(9400);
+      start_test();
+      require_accumulate();
+      for (int rm = 0; rm <= 4; rm++) begin
+        fl_req drain;
+        fl_req read;
+        logic [31:0] want = rm == RM_RUP ? 32'h3F80_0001 : 32'h3F80_0000;
+        void'(submit(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {line, 6'd8}, 128'h3F80_0000)));
+        for (int i = 0; i < 4; i++)
+          void'(submit(make_acc(1 + i % 2, FMT_FP32, round_mode_e'(rm), line, 2, 64'h3080_0000)));
+        drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_4, {line, 6'd0}));
+        read = submit(make_req(1, OP_READ, 1'b1, SZ_4, {line, 6'd8}));
+        wait_idle();
+        if (read.rsp_data[0][31:0] !== want)
+          env.error($sformatf("rm %0d: accumulated 0x%08h, expected 0x%08h", rm,
+                              read.rsp_data[0][31:0], want));
+        if (drain.rsp.flags !== FL_NX)
+          env.error($sformatf("rm %0d: DRAIN flags 0x%02h, expected inexact", rm, drain.rsp.flags));
+      end
+
+      // Four direct adds give 1 + 2^-21 under RUP
+      begin
+        fl_req read;
+        void'(submit(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {line, 6'd8}, 128'h3F80_0000)));
+        for (int i = 0; i < 4; i++)
+          void'(submit(make_fp(1, OP_FADD, 1'b0, FMT_FP32, RM_RUP, line, 2, 64'h3080_0000)));
+        read = submit(make_req(1, OP_READ, 1'b1, SZ_4, {line, 6'd8}));
+        wait_idle();
+        if (read.rsp_data[0][31:0] !== 32'h3F80_0004)
+          env.error($sformatf("direct adds gave 0x%08h, expected 0x3F80_0004",
+                              read.rsp_data[0][31:0]));
+      end
+      finish_test();
+    endtask
+
+    // DR-4: bytes outside every mask keep their bits, and an exact zero sum stays +0
+    task test_acc_dr04_foreign_bytes();
+      line_addr_t line = line_at(9410);
+      start_test();
+      require_accumulate();
+      for (int rm = 0; rm <= 4; rm++) begin
+        line_data_t image = fp_image(FMT_FP32);
+        fl_req read;
+        image[32*2+:32] = 32'hFFFF_FFFF;
+        image[32*9+:32] = 32'h0000_0000;
+        fill_line(1, line, image);
+        for (int i = 0; i < 6; i++)
+          void'(submit(make_acc_vec(1 + i % 3, FMT_FP32, round_mode_e'(rm), line,
+                                    64'hFFFF_FFFF_FFFF_F0FF, fp_image(FMT_FP32))));
+        void'(submit(make_acc(2, FMT_FP32, round_mode_e'(rm), line, 9, 64'h4000_0000)));
+        void'(submit(make_acc(3, FMT_FP32, round_mode_e'(rm), line, 9, 64'hC000_0000)));
+        void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0})));
+        read = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+        wait_idle();
+        if (read.rsp_data[0][32*2+:32] !== 32'hFFFF_FFFF)
+          env.error($sformatf("rm %0d: word outside every mask reads 0x%08h", rm,
+                              read.rsp_data[0][32*2+:32]));
+      end
+      finish_test();
+    endtask
+
+    task test_acc_dr04_signed_zero();
+      line_addr_t line = line_at(9420);
+      start_test();
+      require_accumulate();
+      for (int f = 1; f < 4; f++) begin
+        fp_fmt_e fmt = fp_fmt_e'(f);
+        for (int rm = 0; rm <= 4; rm++) begin
+          fl_req read;
+          logic [63:0] x = fp_const(fmt, FK_ONE);
+          fill_line(1, line, '0);
+          void'(submit(make_acc(1, fmt, round_mode_e'(rm), line, 1, x)));
+          void'(submit(make_acc(2, fmt, round_mode_e'(rm), line, 1, x ^ fp_sign(fmt))));
+          void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0})));
+          read = submit(make_req(1, OP_READ, 1'b1, fp_size(fmt), {line, 6'(1 << fp_size(fmt))}));
+          wait_idle();
+
+          // P0 + P1 is x + -x in RNE, and the empty P2 and P3 must not bring in a -0
+          if ((read.rsp_data[0][63:0] & fp_keep(fmt)) !== fp_const(fmt, FK_ZERO))
+            env.error($sformatf("%s rm %0d: x + -x accumulated to 0x%0h, expected +0", fmt.name(),
+                                rm, read.rsp_data[0][63:0] & fp_keep(fmt)));
+        end
+      end
+      finish_test();
+    endtask
+
+    // DR-5: more accumulate lines than slots, so slot evictions drain lines mid-stream
+    task test_acc_dr05_slot_rotation();
+      start_test();
+      require_accumulate();
+      for (int i = 0; i < 12; i++) fill_line(1, line_at(9500 + i), fp_image(FMT_BF16));
+      wait_idle();
+      for (int i = 0; i < 1200; i++) begin
+        line_addr_t line = line_at(9500 + i % 12);
+        if (i % 40 == 39) void'(submit(make_req(1 + i % 4, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+        else if ($urandom_range(0, 3) == 0)
+          void'(submit(make_acc_vec(1 + i % 4, FMT_BF16, RM_RNE, line,
+                                    random_element_mask(SZ_2), fp_image(FMT_BF16))));
+        else
+          void'(submit(make_acc(1 + i % 4, FMT_BF16, RM_RNE, line, $urandom_range(0, 31),
+                                fp_random(FMT_BF16))));
+      end
+      wait_idle();
+      check_sticky('{1, 2, 3, 4});
+      finish_test();
+    endtask
+
+    // Everything that ends accumulate mode, with the drain indices checked by the replay
+    task test_acc_mode_changes();
+      line_addr_t line = line_at(9600);
+      logic [31:0] value;
+      start_test();
+      require_accumulate();
+      fill_line(1, line, fp_image(FMT_FP16));
+      wait_idle();
+      for (int round = 0; round < 8; round++) begin
+        for (int i = 0; i < 5; i++)
+          void'(submit(make_acc(1, FMT_FP16, RM_RNE, line, i, fp_random(FMT_FP16))));
+        unique case (round)
+          0: void'(submit(make_scalar(2, OP_ADD, 1'b1, SZ_4, {line, 6'd32}, 128'h1)));
+          1: void'(submit(make_acc(2, FMT_BF16, RM_RNE, line, 7, 64'h3F80)));
+          2: void'(submit(make_acc(2, FMT_FP16, RM_RUP, line, 7, 64'h3C00)));
+          3: void'(submit(make_req(2, OP_READ, 1'b1, SZ_8, {line, 6'd0})));
+          4: void'(submit(make_fp(2, OP_FMIN, 1'b1, FMT_FP16, RM_RNE, line, 3, 64'hBC00)));
+          5: void'(submit(make_req(2, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0})));
+          6: begin
+            wait_idle();
+            recall_line(line);
+          end
+          default: void'(submit(make_req(2, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0})));
+        endcase
+        wait_idle();
+      end
+
+      // DRAIN of a line in normal mode, and FTZ written between opening and the drain
+      void'(submit(make_req(2, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0})));
+      set_ftz(4'b0100);
+      void'(submit(make_acc(1, FMT_FP16, RM_RNE, line, 0, 64'h0001)));
+      set_ftz(4'b0000);
+      void'(submit(make_acc(1, FMT_FP16, RM_RNE, line, 1, 64'h0001)));
+      void'(submit(make_req(2, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0})));
+
+      // A refused first add leaves the line in normal mode
+      env.force_poison[line_at(9601)] = 8'h01;
+      void'(submit(make_acc(3, FMT_FP32, RM_RNE, line_at(9601), 0, 64'h3F80_0000)));
+      void'(submit(make_scalar(3, OP_ADD, 1'b1, SZ_8, {line_at(9601), 6'd8}, 128'h1)));
+      wait_idle();
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
+        env.error($sformatf("DRAIN_FLAGS 0x%02h, model 0x%02h", value,
+                            env.model.reg_expected(REG_DRAIN_FLAGS)));
+      write_reg(REG_DRAIN_FLAGS, 32'h1F);
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== 32'h0) env.error($sformatf("DRAIN_FLAGS 0x%02h after clearing", value));
+      finish_test();
+    endtask
+
+    // Hot FP32 accumulate line at one add per cycle, and integer fetches beside it (DR-17)
+    task test_acc_target_hot_line();
+      line_addr_t line = line_at(9700);
+      line_addr_t other = line_at(9701);
+      longint start;
+      longint worst = 0;
+      real rate;
+      fl_req last;
+      start_test();
+      require_accumulate();
+      fill_line(1, line, fp_image(FMT_FP32));
+      void'(submit(make_scalar(5, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      wait_idle();
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 64;
+      start = env.now;
+      for (int i = 0; i < 2000; i++)
+        last = submit(make_acc(1 + i % 4, FMT_FP32, RM_RNE, line, i % 16, fp_random(FMT_FP32)));
+      while (!last.done && env.now < max_cycles - 50000) begin
+        fl_req probe = submit(make_scalar(5, OP_ADD, 1'b1, SZ_8, {other, 6'd8}, 128'h1));
+        wait_done(probe, 5000);
+        if (probe.done && probe.t_done - probe.t_sent > worst) worst = probe.t_done - probe.t_sent;
+        cycles(8);
+      end
+      wait_idle();
+      rate = 2000.0 / real'(last.t_done - start);
+      target("hot_line_acc_fp32_rate", rate, 0.9, 1'b0);
+      $display("fl_tb: worst integer fetch beside the accumulate line %0d cycles", worst);
+      if (worst > 40) env.error($sformatf("an integer fetch waited %0d cycles beside accumulate adds", worst));
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
+        "fp_corner": test_fp_corner();
+        "fp_ftz": test_fp_ftz();
+        "fp_ops_sweep": test_fp_ops_sweep();
+        "fp_sticky": test_fp_sticky();
+        "fp_malformed": test_fp_malformed();
+        "fp_poison": test_fp_poison();
+        "fp_dr15_gaps": test_fp_dr15_gaps();
+        "fp_p3_fp_gap": test_fp_p3_fp_gap();
+        "fp_p4_wb_slots": test_fp_p4_wb_slots();
+        "fp_p5_ordered": test_fp_p5_ordered();
+        "fp_r23_ordered_fp_then_int": test_fp_r23_ordered_fp_then_int();
+        "fp_dr17_int_beside_fp": test_fp_dr17_int_beside_fp();
+        "fp_target_latency": test_fp_target_latency();
+        "fp_rand_mix": test_fp_rand_mix();
+        "fp_rand_hot": test_fp_rand_hot();
+        "fp_rand_backpressure": test_fp_rand_backpressure();
+        "acc_example": test_acc_example();
+        "acc_dr04_foreign_bytes": test_acc_dr04_foreign_bytes();
+        "acc_dr04_signed_zero": test_acc_dr04_signed_zero();
+        "acc_dr05_slot_rotation": test_acc_dr05_slot_rotation();
+        "acc_mode_changes": test_acc_mode_changes();
+        "acc_target_hot_line": test_acc_target_hot_line();
         default: super.run_test(name);
       endcase
     endtask

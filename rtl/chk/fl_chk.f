@@ -10,5 +10,11 @@ rtl/chk/fl_line_buffer_bind.sv
 rtl/chk/fl_line_buffer_chk.sv
 rtl/chk/fl_tracker_bind.sv
 rtl/chk/fl_tracker_chk.sv
+rtl/chk/fl_fp_datapath_bind.sv
+rtl/chk/fl_fp_datapath_chk.sv
 rtl/chk/fl_barrier_chk.sv
 rtl/chk/fl_barrier_bind.sv
+rtl/chk/fl_lb_long_pipe_chk.sv
+rtl/chk/fl_lb_long_pipe_bind.sv
+rtl/chk/fl_monitor_chk.sv
+rtl/chk/fl_monitor_bind.sv

@@ -91,6 +91,7 @@ module fl_csr_chk
     case (apb_paddr_i)
       12'h000, 12'h004, 12'h008, 12'h034, 12'h038, 12'h03C, 12'h040: read_only = 1'b1;
       12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094: read_only = 1'b1;
+      12'h098, 12'h09C, 12'h0A0, 12'h0A4: read_only = 1'b1;
       12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h030, 12'h044: read_only = 1'b0;
       default: mapped = 1'b0;
     endcase
@@ -133,6 +134,9 @@ module fl_csr_chk
   assert property (write_done && apb_paddr_i == 12'h014 |=> csr_cfg_o.ftz == (HAS_FP ? $past(
       apb_pwdata_i[3:0]
   ) : 4'h0));
+  a_fp_flags_variant_i :
+  assert property (access && !apb_pwrite_i && !HAS_FP &&
+                   (apb_paddr_i == 12'h018 || apb_paddr_i == 12'h024) |-> apb_prdata_o == '0);
   a_ctrl_write :
   assert property (write_done && apb_paddr_i == 12'h010 |=> csr_cfg_o.hold_window == $past(
       apb_pwdata_i[15:0]

@@ -8,6 +8,7 @@ bind fl_line_buffer fl_line_buffer_chk u_line_buffer_chk (
     .lb_trk_free_i         (lb_trk_free_o),
     .lb_trk_bank_block_i   (lb_trk_bank_block_o),
     .lb_trk_wb_free_int_i  (lb_trk_wb_free_int_o),
+    .lb_trk_wb_free_fp_i   (lb_trk_wb_free_fp_o),
     .hif_lb_fill_valid_i   (hif_lb_fill_valid_i),
     .hif_lb_fill_slot_i    (hif_lb_fill_i.slot),
     .lb_hif_bank_wr_free_i (lb_hif_bank_wr_free_o),
@@ -20,5 +21,7 @@ bind fl_line_buffer fl_line_buffer_chk u_line_buffer_chk (
     .lb_egr_rsp_valid_i    (lb_egr_rsp_valid_o),
     .lb_csr_commit_i       (lb_csr_commit_o),
     .lb_wb_write_i         (write_wb),
-    .lb_wb_bank_i          (wb_q.slot[0])
+    .lb_wb_bank_i          (wb_q.slot[0]),
+    .lb_short_ex_i         (short_ex),
+    .lb_long_f4_i          (long_valid_f4)
 );

@@ -11,6 +11,7 @@ module fl_line_buffer_chk
     input trk_idx_t lb_trk_free_i,
     input logic [NUM_BANK-1:0] lb_trk_bank_block_i,
     input logic lb_trk_wb_free_int_i,
+    input logic lb_trk_wb_free_fp_i,
 
     input logic hif_lb_fill_valid_i,
     input slot_idx_t hif_lb_fill_slot_i,
@@ -27,12 +28,20 @@ module fl_line_buffer_chk
 
     // WB write port of the data RAM
     input logic lb_wb_write_i,
-    input logic lb_wb_bank_i
+    input logic lb_wb_bank_i,
+
+    // Ops entering WB from EX and from F4
+    input logic lb_short_ex_i,
+    input logic lb_long_f4_i
 );
+
+  localparam int unsigned TICKET_W = 8;
+  typedef logic [TICKET_W-1:0] ticket_t;
 
   localparam int unsigned INFLIGHT_W = $clog2(FP_WB_DEPTH + 1);
 
   logic issue_on_line;
+  logic issue_long;
   logic release_accept;
 
   // Index k marks a WB k cycles from now
@@ -46,6 +55,11 @@ module fl_line_buffer_chk
   logic [NUM_TRK-1:0] trk_on_line_q;
   logic [NUM_SLOT-1:0][INFLIGHT_W-1:0] inflight_q;
   logic [NUM_SLOT-1:0] busy_expected_q;
+
+  // Issue order per slot, to check WB order per line
+  ticket_t [NUM_SLOT-1:0] slot_issued_q;
+  ticket_t [NUM_SLOT-1:0] slot_retired_q;
+  ticket_t [NUM_TRK-1:0] trk_ticket_q;
 
   logic active_q;
 
@@ -76,7 +90,10 @@ module fl_line_buffer_chk
   endclocking
   default disable iff (!active_q || !reset_seen_q);
 
-  assign issue_on_line  = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home;
+  assign issue_long = is_long_op(trk_lb_issue_i.desc.opcode);
+  assign issue_on_line = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home && !is_sync_op(
+      trk_lb_issue_i.desc.opcode
+  );
   assign release_accept = hif_lb_rd_valid_i && lb_hif_rd_ready_i;
 
   // Reference bookkeeping
@@ -92,6 +109,9 @@ module fl_line_buffer_chk
       trk_on_line_q <= '0;
       inflight_q <= '0;
       busy_expected_q <= '0;
+      slot_issued_q <= '0;
+      slot_retired_q <= '0;
+      trk_ticket_q <= '0;
     end else begin
       logic [NUM_SLOT-1:0][INFLIGHT_W-1:0] inflight;
 
@@ -101,10 +121,23 @@ module fl_line_buffer_chk
         wb_trk_q[k] <= wb_trk_q[k+1];
       end
       wb_due_q[FP_WB_DEPTH] <= 1'b0;
-      wb_due_q[INT_WB_DEPTH-1] <= wb_due_q[INT_WB_DEPTH] || trk_lb_issue_valid_i;
-      if (trk_lb_issue_valid_i) begin
+      if (trk_lb_issue_valid_i && issue_long) begin
+        wb_due_q[FP_WB_DEPTH-1] <= 1'b1;
+        wb_on_line_q[FP_WB_DEPTH-1] <= issue_on_line;
+        wb_trk_q[FP_WB_DEPTH-1] <= trk_lb_issue_i.trk;
+      end
+      if (trk_lb_issue_valid_i && !issue_long) begin
+        wb_due_q[INT_WB_DEPTH-1] <= 1'b1;
         wb_on_line_q[INT_WB_DEPTH-1] <= issue_on_line;
         wb_trk_q[INT_WB_DEPTH-1] <= trk_lb_issue_i.trk;
+      end
+
+      if (lb_trk_free_valid_i && trk_on_line_q[lb_trk_free_i]) begin
+        slot_retired_q[trk_slot_q[lb_trk_free_i]] <= slot_retired_q[trk_slot_q[lb_trk_free_i]] + 1'b1;
+      end
+      if (issue_on_line) begin
+        slot_issued_q[trk_lb_issue_i.slot] <= slot_issued_q[trk_lb_issue_i.slot] + 1'b1;
+        trk_ticket_q[trk_lb_issue_i.trk]   <= slot_issued_q[trk_lb_issue_i.slot];
       end
 
       release_due_q  <= {release_due_q[0], release_accept};
@@ -134,7 +167,17 @@ module fl_line_buffer_chk
 
   // WB slots and retirement
   a_issue_wb_slot_free :
-  assert property (trk_lb_issue_valid_i |-> lb_trk_wb_free_int_i && !wb_due_q[INT_WB_DEPTH]);
+  assert property (trk_lb_issue_valid_i |-> (issue_long ?
+                   (lb_trk_wb_free_fp_i && !wb_due_q[FP_WB_DEPTH]) :
+                   (lb_trk_wb_free_int_i && !wb_due_q[INT_WB_DEPTH])));
+
+  a_one_wb_per_cycle :
+  assert property (!(lb_short_ex_i && lb_long_f4_i));
+
+  // Ops of one line, FP or not, reach WB in issue order
+  a_wb_line_order :
+  assert property (lb_trk_free_valid_i && trk_on_line_q[lb_trk_free_i] |->
+                   trk_ticket_q[lb_trk_free_i] == slot_retired_q[trk_slot_q[lb_trk_free_i]]);
 
   a_wb_when_due :
   assert property (lb_egr_rsp_valid_i == wb_due_q[0]);
@@ -157,6 +200,8 @@ module fl_line_buffer_chk
   // Issued opcodes
   a_issue_opcode :
   assert property (issue_on_line |-> is_int_op(
+      trk_lb_issue_i.desc.opcode
+  ) || is_fp_op(
       trk_lb_issue_i.desc.opcode
   ) || trk_lb_issue_i.desc.opcode == OP_READ);
 

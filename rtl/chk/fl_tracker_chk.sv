@@ -21,6 +21,10 @@ module fl_tracker_chk
     input logic lb_trk_wb_free_int_i,
     input logic lb_trk_wb_free_fp_i,
     input logic egr_trk_rsp_avail_i,
+    input logic bar_trk_ready_i,
+    input logic mon_trk_ready_i,
+    input logic trk_bar_valid_o,
+    input logic trk_mon_valid_o,
     input logic trk_lb_issue_valid_o,
     input issue_t trk_lb_issue_o,
     input logic lb_trk_free_valid_i,
@@ -32,7 +36,8 @@ module fl_tracker_chk
     input logic [NUM_TRK-1:0] valid_q,
     input logic [NUM_TRK-1:0] issued_q,
     input logic [NUM_TRK-1:0] lineless_q,
-    input logic [NUM_TRK-1:0] fp_class_q,
+    input logic [NUM_TRK-1:0] long_q,
+    input logic [NUM_TRK-1:0] eligible,
     input logic [NUM_TRK-1:0] chain_wait_q,
     input logic [NUM_TRK-1:0] chain_tail_q,
     input logic [NUM_TRK-1:0] stream_tail_q,
@@ -177,7 +182,38 @@ module fl_tracker_chk
   a_issue_gates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_lb_issue_valid_o |-> egr_trk_rsp_avail_i &&
-                   (fp_class_q[issue_trk] ? lb_trk_wb_free_fp_i : lb_trk_wb_free_int_i));
+                   (long_q[issue_trk] ? lb_trk_wb_free_fp_i : lb_trk_wb_free_int_i));
+
+  a_issue_long_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o |-> long_q[issue_trk] == is_long_op(
+      trk_lb_issue_o.desc.opcode
+  ));
+
+  // A short op held only for its WB cycle keeps long ops from issuing
+  a_no_long_issue_over_held_short :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o && long_q[issue_trk] |->
+                   lb_trk_wb_free_int_i || ((eligible & ~long_q) == '0));
+
+  // Barrier and monitor units
+  a_bar_issue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_bar_valid_o |-> bar_trk_ready_i);
+
+  a_mon_issue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_mon_valid_o |-> mon_trk_ready_i);
+
+  a_bar_issue_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_bar_valid_o == (trk_lb_issue_valid_o && is_barrier_op(
+      trk_lb_issue_o.desc.opcode
+  )));
+
+  a_mon_issue_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_mon_valid_o == (trk_lb_issue_valid_o && is_monitor_op(
+      trk_lb_issue_o.desc.opcode
+  )));
 
   a_issue_err_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,8 +1,12 @@
 rtl/fl_pkg.sv
 rtl/prim/fl_ram_1r1w.sv
 rtl/fl_int_alu.sv
+rtl/fl_lb_slot_state.sv
+rtl/fl_lb_long_pipe.sv
 rtl/fl_line_buffer.sv
 rtl/chk/fl_line_buffer_chk.sv
 rtl/chk/fl_line_buffer_bind.sv
+rtl/chk/fl_lb_long_pipe_chk.sv
+rtl/chk/fl_lb_long_pipe_bind.sv
 dv/unit/int_alu/fl_int_alu_model_pkg.sv
 dv/unit/line_buffer/fl_line_buffer_tb.sv

@@ -68,8 +68,20 @@ module fl_line_buffer_tb;
   pipe_rsp_t lb_egr_rsp;
   err_report_t lb_csr_err;
   logic lb_csr_commit;
+  logic lb_mon_commit_valid;
+  slot_idx_t lb_mon_commit_slot;
+  line_addr_t lb_mon_commit_line;
+  logic lb_csr_flags_valid;
+  // An integer op never raises the flags valid, so the rest is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_id_t lb_csr_flags_rid;
+  fp_flags_t lb_csr_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  fl_line_buffer u_dut (
+  // Integer ops and READ only, so the build without FP lanes is enough
+  fl_line_buffer #(
+      .HAS_FP(1'b0)
+  ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .trk_lb_issue_valid_i  (trk_lb_issue_valid),
@@ -92,10 +104,20 @@ module fl_line_buffer_tb;
       .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),
       .lb_hif_touch_valid_o  (lb_hif_touch_valid),
       .lb_hif_touch_slot_o   (lb_hif_touch_slot),
+      .bar_lb_rsp_valid_i    (1'b0),
+      .bar_lb_rsp_status_i   (ST_OK),
+      .bar_lb_rsp_info_i     ('0),
+      .lb_mon_commit_valid_o (lb_mon_commit_valid),
+      .lb_mon_commit_slot_o  (lb_mon_commit_slot),
+      .lb_mon_commit_line_o  (lb_mon_commit_line),
       .lb_egr_rsp_valid_o    (lb_egr_rsp_valid),
       .lb_egr_rsp_o          (lb_egr_rsp),
+      .csr_lb_ftz_i          (4'h0),
       .lb_csr_err_o          (lb_csr_err),
-      .lb_csr_commit_o       (lb_csr_commit)
+      .lb_csr_commit_o       (lb_csr_commit),
+      .lb_csr_flags_valid_o  (lb_csr_flags_valid),
+      .lb_csr_flags_rid_o    (lb_csr_flags_rid),
+      .lb_csr_flags_o        (lb_csr_flags)
   );
 
   initial begin
@@ -334,8 +356,10 @@ module fl_line_buffer_tb;
 
   // Output checks, made in the middle of each cycle
   task automatic check_outputs();
-    if (lb_trk_wb_free_fp !== 1'b0) begin
-      fail("FP WB slot offered without FP lanes");
+    // Nothing reserves a WB cycle beyond a long op's, so its cycle is free
+    // whenever the pipeline takes issues
+    if (lb_trk_wb_free_fp !== lb_hif_rd_ready) begin
+      fail("long op WB cycle not offered");
     end
 
     // A tracker freed at WB may be issued again from the next cycle
@@ -408,6 +432,15 @@ module fl_line_buffer_tb;
         if (lb_csr_commit !== expected.on_line) begin
           fail("commit pulse does not match");
         end
+        if (lb_mon_commit_valid !== (expected.on_line &&
+                                     (expected.status inside {ST_OK, ST_CAS_FAIL})) ||
+            (lb_mon_commit_valid && (lb_mon_commit_slot !== expected.slot ||
+                                     lb_mon_commit_line !== expected.desc.line))) begin
+          fail("monitor commit event does not match");
+        end
+        if (lb_csr_flags_valid !== 1'b0) begin
+          fail("sticky flags from an integer op");
+        end
         if (expected.status == ST_ERR_POISON) begin
           if (lb_csr_err.valid !== 1'b1 || lb_csr_err.code !== ERRC_POISON_LINE ||
               lb_csr_err.rid !== expected.desc.rid || lb_csr_err.txn !== expected.desc.txn ||
@@ -423,7 +456,8 @@ module fl_line_buffer_tb;
         end
       end
     end else begin
-      if (lb_trk_free_valid !== 1'b0 || lb_csr_commit !== 1'b0 || lb_csr_err.valid !== 1'b0) begin
+      if (lb_trk_free_valid !== 1'b0 || lb_csr_commit !== 1'b0 || lb_csr_err.valid !== 1'b0 ||
+          lb_mon_commit_valid !== 1'b0 || lb_csr_flags_valid !== 1'b0) begin
         fail("free, commit or error without a response");
       end
       if (expect_rsp.size() != 0 && expect_rsp[0].due <= cycle_count) begin

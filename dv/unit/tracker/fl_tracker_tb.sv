@@ -20,21 +20,24 @@ module fl_tracker_tb;
   } slot_state_e;
 
   typedef struct {
-    req_desc_t desc;
-    operand_t  operand;
-    int        alloc_cycle;
-    bit        issued;
-    int        issue_cycle;
-    int        issue_slot;
-    bit        freed;
-    bit        dropped;
-    int        trk;
-    bit        lineless;
-    bit        fp;
-    bit        err_expected;
-    bit        acquiring;
-    int        stream_pred;
-    int        passed;
+    req_desc_t        desc;
+    operand_t         operand;
+    logic [ARG_W-1:0] arg;
+    int               alloc_cycle;
+    bit               issued;
+    int               issue_cycle;
+    int               issue_slot;
+    bit               freed;
+    bit               dropped;
+    int               trk;
+    bit               lineless;
+    bit               fp;
+    bit               long_op;
+    bit               err_expected;
+    bit               acquiring;
+    int               stream_pred;
+    int               passed;
+    int               slot_wait;
   } request_t;
 
   typedef struct {
@@ -61,6 +64,7 @@ module fl_tracker_tb;
     int block_pm;
     int egr_pm;
     int wb_block_pm;
+    int unit_block_pm;
     int max_cycles;
     int reset_at;
   } knobs_t;
@@ -90,6 +94,16 @@ module fl_tracker_tb;
   operand_t operand;
   logic free_valid;
   trk_idx_t free_trk;
+  logic bar_ready;
+  logic mon_ready;
+  logic bar_valid;
+  opcode_e bar_opcode;
+  logic [ARG_W-1:0] bar_arg;
+  req_id_t bar_rid;
+  logic mon_valid;
+  opcode_e mon_opcode;
+  line_addr_t mon_line;
+  req_id_t mon_rid;
 
   fl_tracker u_dut (
       .clk_i                    (clk),
@@ -111,9 +125,19 @@ module fl_tracker_tb;
       .lb_trk_wb_free_int_i     (wb_free_int),
       .lb_trk_wb_free_fp_i      (wb_free_fp),
       .egr_trk_rsp_avail_i      (egr_avail),
+      .bar_trk_ready_i          (bar_ready),
+      .mon_trk_ready_i          (mon_ready),
       .trk_lb_issue_valid_o     (issue_valid),
       .trk_lb_issue_o           (issue),
       .trk_lb_operand_o         (operand),
+      .trk_bar_valid_o          (bar_valid),
+      .trk_bar_opcode_o         (bar_opcode),
+      .trk_bar_arg_o            (bar_arg),
+      .trk_bar_rid_o            (bar_rid),
+      .trk_mon_valid_o          (mon_valid),
+      .trk_mon_opcode_o         (mon_opcode),
+      .trk_mon_line_o           (mon_line),
+      .trk_mon_rid_o            (mon_rid),
       .lb_trk_free_valid_i      (free_valid),
       .lb_trk_free_i            (free_trk)
   );
@@ -201,6 +225,7 @@ module fl_tracker_tb;
         block_pm: 0,
         egr_pm: 1000,
         wb_block_pm: 0,
+        unit_block_pm: 0,
         max_cycles: 20000,
         reset_at: 0
     };
@@ -231,6 +256,7 @@ module fl_tracker_tb;
         k.lines = 16;
         k.ordered_pm = 800;
         k.sync_pm = 100;
+        k.unit_block_pm = 300;
         k.delay_min = 5;
         k.delay_max = 80;
       end
@@ -269,6 +295,16 @@ module fl_tracker_tb;
         k.fp_pm = 400;
         k.wb_block_pm = 100;
       end
+      "fp_hot": begin
+        k.requests = 1000;
+        k.alloc_pm = 1000;
+        k.lines = 2;
+        k.ordered_pm = 0;
+        k.requesters = 4;
+        k.fp_pm = 700;
+        k.delay_min = 2;
+        k.delay_max = 10;
+      end
       "random": begin
         k.requests = 2000;
         k.alloc_pm = 700;
@@ -284,6 +320,7 @@ module fl_tracker_tb;
         k.block_pm = 100;
         k.egr_pm = 800;
         k.wb_block_pm = 50;
+        k.unit_block_pm = 200;
         k.max_cycles = 40000;
       end
       "reset": begin
@@ -356,6 +393,8 @@ module fl_tracker_tb;
     egr_avail = 1'b0;
     free_valid = 1'b0;
     free_trk = '0;
+    bar_ready = 1'b0;
+    mon_ready = 1'b0;
   endtask
 
   // Home model queries
@@ -446,12 +485,15 @@ module fl_tracker_tb;
     r.freed = 1'b0;
     r.dropped = 1'b0;
     r.trk = -1;
+    r.arg = $urandom();
     r.lineless = is_sync_op(opcode);
     r.fp = is_fp_op(opcode);
+    r.long_op = is_long_op(opcode);
     r.err_expected = 1'b0;
     r.acquiring = 1'b0;
     r.stream_pred = -1;
     r.passed = 0;
+    r.slot_wait = 0;
     reqs[uid] = r;
     return uid;
   endfunction
@@ -482,6 +524,7 @@ module fl_tracker_tb;
       alloc_valid = 1'b1;
       alloc.desc = reqs[pending_uid].desc;
       alloc.operand = reqs[pending_uid].operand;
+      alloc.arg = reqs[pending_uid].arg;
     end
 
     // Grant one due acquire whose line is not held
@@ -576,6 +619,8 @@ module fl_tracker_tb;
     egr_avail = chance(knobs.egr_pm);
     wb_free_int = !wb_taken[(cycle+INT_WB_DEPTH)%RING] && !chance(knobs.wb_block_pm);
     wb_free_fp = !wb_taken[(cycle+FP_WB_DEPTH)%RING] && !chance(knobs.wb_block_pm);
+    bar_ready = !chance(knobs.unit_block_pm);
+    mon_ready = !chance(knobs.unit_block_pm);
     free_valid = (free_ring[cycle%RING] >= 0);
     free_trk = free_valid ? trk_idx_t'(free_ring[cycle%RING]) : '0;
   endtask
@@ -590,15 +635,14 @@ module fl_tracker_tb;
     return reqs[pred].issued && !reqs[uid].lineless && !reqs[pred].lineless;
   endfunction
 
+  // Every op waits four cycles behind an FP op of its line, and a short op
+  // behind a long op of its ordered stream
   function automatic bit depth_ok(int uid);
-    if (reqs[uid].fp) begin
-      return 1'b1;
-    end
     foreach (recent_uid[k]) begin
       int q;
       q = recent_uid[k];
-      if (reqs[q].fp) begin
-        if ((q == reqs[uid].stream_pred) && !reqs[q].freed) begin
+      if (reqs[q].long_op) begin
+        if (!reqs[uid].long_op && (q == reqs[uid].stream_pred) && !reqs[q].freed) begin
           return 1'b0;
         end
         if (!reqs[uid].err_expected && !reqs[uid].lineless && !reqs[q].err_expected &&
@@ -613,6 +657,8 @@ module fl_tracker_tb;
   // Outputs of this cycle are checked just before the next edge, then the model moves on
   task automatic check_cycle();
     int head_of[line_addr_t];
+    bit eligible_of[int];
+    bit short_wait;
     int ready_list[$];
     int urgent_list[$];
     int expected;
@@ -639,18 +685,44 @@ module fl_tracker_tb;
       end
     end
 
-    // Ready set and expected pick
+    // Ready set and expected pick. A short op held only for its WB cycle
+    // keeps every long op from issuing.
+    short_wait = 1'b0;
+    foreach (live[i]) begin
+      bit eligible;
+      int s;
+      uid = live[i];
+      s = reqs[uid].lineless ? -1 : owned_slot(reqs[uid].desc.line);
+      eligible = !reqs[uid].issued && stream_ok(uid) && depth_ok(uid);
+      if (is_barrier_op(reqs[uid].desc.opcode)) begin
+        eligible &= bar_ready;
+      end
+      if (is_monitor_op(reqs[uid].desc.opcode)) begin
+        eligible &= mon_ready;
+      end
+      if (!reqs[uid].lineless) begin
+        eligible &= head_of.exists(reqs[uid].desc.line) && (head_of[reqs[uid].desc.line] == uid);
+        eligible &= reqs[uid].err_expected || ((s >= 0) && !bank_block[s%NUM_BANK]);
+      end
+      eligible_of[uid] = eligible;
+      if (eligible && !reqs[uid].long_op && !wb_free_int) begin
+        short_wait = 1'b1;
+        reqs[uid].slot_wait++;
+        if ((knobs.wb_block_pm == 0) && (reqs[uid].slot_wait > FP_WB_DEPTH - INT_WB_DEPTH)) begin
+          fail($sformatf(
+               "txn %0d waited %0d cycles for its WB cycle", reqs[uid].desc.txn, reqs[uid].slot_wait
+               ));
+        end
+      end else begin
+        reqs[uid].slot_wait = 0;
+      end
+    end
     foreach (live[i]) begin
       bit ready;
       int s;
       uid = live[i];
       s = reqs[uid].lineless ? -1 : owned_slot(reqs[uid].desc.line);
-      ready = !reqs[uid].issued && stream_ok(uid) && depth_ok(uid) &&
-          (reqs[uid].fp ? wb_free_fp : wb_free_int);
-      if (!reqs[uid].lineless) begin
-        ready &= head_of.exists(reqs[uid].desc.line) && (head_of[reqs[uid].desc.line] == uid);
-        ready &= reqs[uid].err_expected || ((s >= 0) && !bank_block[s%NUM_BANK]);
-      end
+      ready = eligible_of[uid] && (reqs[uid].long_op ? (wb_free_fp && !short_wait) : wb_free_int);
       if (ready) begin
         ready_list.push_back(uid);
         if (!reqs[uid].err_expected && (s >= 0) && urgent_m[s]) begin
@@ -664,6 +736,9 @@ module fl_tracker_tb;
     end
 
     // Issue
+    if (!issue_valid && (bar_valid !== 1'b0 || mon_valid !== 1'b0)) begin
+      fail("barrier or monitor issue without a pipeline issue");
+    end
     if (issue_valid !== (expected >= 0)) begin
       fail($sformatf(
            "issue valid %b, model expects %0d ready (egress %b)",
@@ -692,6 +767,19 @@ module fl_tracker_tb;
               reqs[got].desc.line
           ))) begin
         fail($sformatf("txn %0d issued to slot %0d", issue.desc.txn, issue.slot));
+      end else if ((bar_valid !== is_barrier_op(
+              issue.desc.opcode
+          )) || (mon_valid !== is_monitor_op(
+              issue.desc.opcode
+          ))) begin
+        fail($sformatf(
+             "txn %0d: barrier or monitor issue %b %b", issue.desc.txn, bar_valid, mon_valid));
+      end else if (bar_valid && ((bar_opcode !== issue.desc.opcode) ||
+                                 (bar_arg !== reqs[got].arg) || (bar_rid !== issue.desc.rid))) begin
+        fail($sformatf("txn %0d: barrier issue fields differ", issue.desc.txn));
+      end else if (mon_valid && ((mon_opcode !== issue.desc.opcode) ||
+                                 (mon_line !== issue.desc.line) || (mon_rid !== issue.desc.rid))) begin
+        fail($sformatf("txn %0d: monitor issue fields differ", issue.desc.txn));
       end else if (((reqs[got].trk >= 0) && (reqs[got].trk != int'(issue.trk))) ||
                    ((trk_owner[issue.trk] >= 0) && (trk_owner[issue.trk] != got))) begin
         fail($sformatf("tracker %0d does not hold txn %0d", issue.trk, issue.desc.txn));
@@ -769,7 +857,7 @@ module fl_tracker_tb;
       int depth;
       int s;
       uid = expected;
-      depth = reqs[uid].fp ? FP_WB_DEPTH : INT_WB_DEPTH;
+      depth = reqs[uid].long_op ? FP_WB_DEPTH : INT_WB_DEPTH;
       s = (reqs[uid].err_expected || reqs[uid].lineless) ? -1 : int'(issue.slot);
       reqs[uid].issued = 1'b1;
       reqs[uid].issue_cycle = cycle;
@@ -1007,6 +1095,7 @@ module fl_tracker_tb;
         "grant_error",
         "slot_loss",
         "fp_order",
+        "fp_hot",
         "random",
         "reset"
     };

@@ -1,0 +1,56 @@
+// Assertions on the long-op pipeline: the FP lanes and the barrier unit
+// answer in the cycle their op is in F4
+module fl_lb_long_pipe_chk
+  import fl_pkg::*;
+#(
+    parameter bit HAS_FP = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic f1_valid_i,
+    input logic f1_fp_i,
+    input logic f1_barrier_i,
+    input logic f4_valid_i,
+    input logic f4_fp_i,
+    input logic f4_barrier_i,
+    input logic fp_valid_f4_i,
+    input logic bar_lb_rsp_valid_i
+);
+
+  logic active_q;
+
+  // Quiet until the first reset, see the line buffer checker
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!active_q || !reset_seen_q); a_fp_result_in_f4 :
+  assert property (fp_valid_f4_i == (HAS_FP && f4_valid_i && f4_fp_i));
+
+  a_barrier_result_in_f4 :
+  assert property (bar_lb_rsp_valid_i == (f4_valid_i && f4_barrier_i));
+
+  a_fp_only_with_lanes :
+  assert property (f1_valid_i && f1_fp_i |-> HAS_FP);
+
+  a_kind_unique :
+  assert property (f1_valid_i |-> !(f1_fp_i && f1_barrier_i));
+
+endmodule
