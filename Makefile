@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants model clean fpref
+.PHONY: all lint bins test elab mutants model clean fpref
 
 all: lint test elab
 
@@ -75,7 +75,9 @@ fpref: $(FPREF_LIB)
 	@echo "fpref: clean"
 
 # Unit and top-level tests, measured targets
-test: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
+bins: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
+
+test: bins
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net

@@ -131,56 +131,102 @@ put the line in a slot.
 Pipeline and hazards
 ====================
 
-WB accepts one operation per cycle. IS keeps a small vector of reserved WB
-cycles. An integer operation issued at *t* reserves *t* + 3 and an FP
-operation reserves *t* + 6, and IS holds any operation whose cycle is already
-taken. For example, an FP add issued at cycle 10 owns WB cycle 16, so an
-integer add to any line cannot issue at 13 and goes at 14 instead.
+WB takes one operation per cycle. Integer operations and READ are short
+operations and reach WB three cycles after IS. FP operations are long
+operations. They run F1 to F4 in place of EX and reach WB six cycles after IS.
+Barrier and monitor requests also take the long path, without a line, so that
+their responses are made at WB like every other pipeline response. IS keeps a
+vector of reserved WB cycles. A short operation issued at *t* reserves *t* + 3,
+a long one reserves *t* + 6, and IS holds an operation whose cycle is already
+taken. Nothing reserves a cycle later than a long operation does, so only a
+short operation can find its cycle taken.
 
-Every operation in flight carries its line slot and the bytes it writes (or
-its partial index in accumulate mode). An operation issues only when each
-earlier operation in flight on overlapping bytes will have its result at a
-forwarding point when the new one needs it. There are two forwarding points.
-EX and F1 take the data of the operation in WB, whose register holds the EX
-output of an integer operation or the F4 output of an FP one, and the source
-is chosen by tag as the youngest older operation of the same line. The RAM
-read in RD takes the WB write data when the rows match, because the RAM
-returns old data when it is read and written in the same cycle. Under the
-issue rules the producer is always in WB at the consumer's EX or F1, in WB
-at its RD, or already written back, so nothing else is needed.
+On a hot FP line a long operation could issue every cycle, and every short
+operation would then find its WB cycle taken. So in a cycle in which a short
+operation is held only because its WB cycle is taken, no long operation
+issues. The held operation gets a WB cycle within three cycles.
 
-.. list-table:: Two integer adds to the same bytes, B issued *g* cycles after A
+Forwarding
+----------
+
+F1 starts from the same registers and the same line select as EX. The WB
+register holds a whole line image, the EX output of a short operation or the
+F4 output of an FP operation, so forwarding never looks at bytes. There are two
+forwarding points.
+
+- RD takes the WB write data in place of its RAM read when the slots match,
+  and the landed register when the WB of the previous cycle wrote the slot.
+  The RAM returns old data when a row is read and written in the same cycle.
+- At the end of RD we compare slots with the operation that enters WB in the
+  next cycle, which is the short operation in EX or the long operation in F4.
+  On a match EX or F1 takes the WB register in the next cycle.
+
+A poisoned FP operation passes through the FP lanes with empty masks, so its
+WB image is the unchanged line and later operations forward the right data.
+
+Issue rules
+-----------
+
+- Short operations on one line issue back to back.
+- An FP operation right behind a short operation on its line takes the short
+  result at F1, in the same way as an integer operation would at EX.
+- Any operation behind an FP operation on its line issues at least four cycles
+  after it, whatever bytes the two touch. Its RD then meets the FP result in
+  F4 and its EX or F1 meets it in WB, and the operations of one line reach WB
+  in issue order.
+- This includes an FP operation behind an FP operation, so direct FP atomics
+  to one line issue at most one every four cycles. We hold on the line and not
+  on overlapping bytes because forwarding carries whole line images. An FP
+  operation on other bytes that started from a line image without the earlier
+  FP result would write that stale image back over it.
+- An ordered operation holds at IS until its WB cycle falls after that of its
+  ordered predecessor, whatever lines they target. A short operation behind a
+  long predecessor therefore waits four cycles too.
+- A barrier or monitor request issues only once its ordered predecessor has
+  committed and only while its unit is ready, and its ordered successor waits
+  for it to commit.
+
+For example, FP add A, integer add B and READ C go to one line in that order.
+A issues at cycle 10 and B is ready from cycle 11.
+
+.. list-table:: FP add A, then integer add B and READ C on one line
    :header-rows: 1
-   :widths: 12 88
+   :widths: 10 30 30 30
 
-   * - *g*
-     - Where B gets A's result
-   * - 1
-     - B is in EX while A is in WB, so B takes A's result from the EX
-       output register
-   * - 2
-     - B is in RD while A writes, so B takes the WB write data in place of
-       its RAM read of the same row
-   * - 3 or more
-     - Line data RAM
+   * - Cycle
+     - A (FP)
+     - B (integer)
+     - C (READ)
+   * - 10
+     - IS
+     - Held behind A
+     - Waits behind B
+   * - 11 to 13
+     - RD, F1, F2
+     - Held behind A
+     - Waits behind B
+   * - 14
+     - F3
+     - IS
+     - Waits behind B
+   * - 15
+     - F4
+     - RD. A enters WB next, so EX will take the WB register.
+     - IS
+   * - 16
+     - WB, line written
+     - EX on A's result
+     - RD. Takes A's WB write data, and B enters WB next.
+   * - 17
+     -
+     - WB
+     - EX on B's result
+   * - 18
+     -
+     -
+     - WB
 
-So integer operations on one line issue every cycle. An FP operation behind
-an integer one takes the integer result at F1. Any operation behind an FP
-operation on the same bytes issues at least four cycles after it, so that
-its RD meets the FP result in F4 and its EX or F1 meets it in WB. Direct FP
-atomics to the same bytes therefore issue at most one every four cycles.
-Accumulate mode exists to lift that limit, because four partials take turns
-and each gets four cycles.
-
-Ordered streams add one more rule. An ordered operation may issue once its
-ordered predecessor has issued, and IS then also holds it until its WB cycle
-falls after the predecessor's, whatever the lines. An integer add issued one
-cycle after an FP predecessor would reach WB two cycles before it, so it waits
-until four cycles after the FP issue.
-
-The pipeline model described in Protocol models checks these rules cycle by
-cycle, with every operation on a line overlapping every other, and each rule
-switched off gives one of its counterexamples.
+A and B reach WB in issue order even when B touches bytes A does not.
 
 Trackers and chains
 ===================

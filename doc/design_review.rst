@@ -3,7 +3,8 @@ Design Review
 =============
 
 The plan was reviewed before any design work by working concrete cases
-through it, and a second review added the R2 rows. Each row below is a fault
+through it, a second review added the R2 rows, and a review of the FP,
+accumulate, barrier and monitor units and their seams added DR-15 to DR-20. Each row below is a fault
 shown with a failing case, the fix that is now part of the design, and the
 test or run that covers it. Tests marked planned do not exist yet.
 
@@ -27,9 +28,10 @@ test or run that covers it. Tests marked planned do not exist yet.
        data, a RAM bypass on a row match, and integer ops behind FP ops on
        the same bytes wait for F4
      - ``dr01_same_line_gaps`` (integer and READ pairs and triples at gaps
-       0 to 7), ``rand_hot_lines``. FP and accumulate pairs, planned.
-       Pipeline model counterexamples P1 and P2 in ``dr01_same_line_gaps``,
-       P3 planned.
+       0 to 7), ``rand_hot_lines``, ``fp_dr15_gaps`` (FP and integer pairs
+       at gaps 0 to 7), ``fp_rand_hot``. Pipeline model counterexamples P1
+       and P2 in ``dr01_same_line_gaps``, P3 in ``fp_p3_fp_gap``.
+       Accumulate pairs, planned.
    * - DR-2
      - An FP op issued at *c* and an integer op to another line issued at
        *c* + 3 both reach WB at *c* + 6, and one write, commit or response
@@ -37,9 +39,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - IS reserves a WB cycle per op and holds an op whose cycle is taken
      - ``dr02_wb_slots`` for integer streams, and the line buffer checker's
-       ``a_issue_wb_slot_free`` (no issue into a taken WB cycle). FP and
-       integer ops meeting in WB, planned. Pipeline model counterexample P4,
-       planned.
+       ``a_issue_wb_slot_free`` (no issue into a taken WB cycle), and
+       ``fp_p4_wb_slots`` for FP and integer ops meeting in WB (pipeline
+       model counterexample P4).
    * - DR-3
      - Holding D until the first op issues deadlocks. Ordered O1 to line Y
        and O2 to line X, the grant of X arrives first and waits for O2, O2
@@ -57,15 +59,17 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - P0 is the widened line, P1 to P3 start empty and are passed through,
        and only touched elements are written
-     - ``dr04_acc_foreign_bytes`` in every rounding mode,
-       ``dr04_acc_signed_zero``, planned
+     - ``acc_dr04_foreign_bytes`` in every rounding mode and
+       ``acc_dr04_signed_zero``, written but not run because accumulate
+       mode is not wired into the top yet
    * - DR-5
      - Nine lines take turns in eight accumulate slots. Each slot eviction
        rounds a line with no trace in the commit numbers, so a replay cannot
        tell which partial later adds used.
      - High
      - Every drain takes a commit index, so a gap marks it
-     - ``dr05_acc_slot_rotation`` with per-line replay, planned
+     - ``acc_dr05_slot_rotation`` with per-line replay, written but not run
+       because accumulate mode is not wired into the top yet
    * - DR-6
      - At 0.55 offered load on distinct lines the trackers fill in bursts.
        After the first RETRY every newcomer is retried, each accepted op
@@ -101,7 +105,8 @@ test or run that covers it. Tests marked planned do not exist yet.
        no lookup and the waiter never wakes.
      - High
      - A set counts as occupied from the moment an ARM enters the queue
-     - ``dr09_arm_during_grant``, planned
+     - ``mon_arm_queued_grant`` (ARM waiting while its line is granted, then
+       an atomic with the wake checked), and the monitor unit testbench
    * - DR-10
      - With SNP credits withheld the monitor queue fills. A commit on a
        watched line cannot queue its lookup and the wake is missed, and
@@ -110,7 +115,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - A full queue sets a pending broadcast, B is never held for a notice,
        and the recall bound counts from B valid
-     - ``dr10_snp_stall_watched`` with recall bounds checked, planned
+     - ``mon_full_queue`` (SNP credits withheld while atomics hit watched
+       lines and notices flood, recall bounds checked), ``unit.monitor``
+       test ``queue_full``
    * - DR-11
      - The last ARRIVE reads the barrier at *t* and the sweeper reads it at
        *t* + 1, and both write. The generation closes twice, with a
@@ -118,8 +125,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Medium
      - Every read-modify-write of a barrier entry, the sweeper's included,
        blocks other accesses to it until the write lands
-     - ``dr11_arrival_vs_timeout``, sweeping the last arrival across the
-       deadline cycle by cycle, planned
+     - ``bar_timeout_race``, sweeping the last arrival across the deadline
+       cycle by cycle, the barrier checker's one-wake-per-generation
+       assertion, and ``unit.barrier`` test ``race``
    * - DR-12
      - Recall acks go first on C. A RACK_NOTHELD for X overtakes X's queued
        dirty writeback, and the home serves stale data.
@@ -142,8 +150,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Low
      - Synthesize the ALU with its forwarding path early and restructure it
        if it misses
-     - Early synthesis of ``fl_int_alu`` with the forwarding mux at the slow
-       corner, planned
+     - Synthesis of the line buffer alone at the slow corner, +1,111 ps on
+       the EX stage (``make synth SYN_DESIGN=fl_line_buffer``)
    * - R2-1
      - The home recalls each line right after granting it. The recall stops
        issue before the acquiring request can issue, the request acquires
@@ -171,8 +179,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - IS holds an ordered op until its WB cycle falls after its
        predecessor's, whatever the lines
-     - ``r23_ordered_fp_then_int``, planned. Pipeline model counterexample
-       P5, planned.
+     - ``fp_r23_ordered_fp_then_int``. Pipeline model counterexample P5 in
+       ``fp_p5_ordered``.
 
    * - R2-4
      - A set has overflowed and an ARM for it is still in the queue. A
@@ -182,7 +190,8 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Queued ARMs are counted apart from stored entries. Clearing a set
        removes only stored entries and the overflow flag, and a set is
        occupied while either count is nonzero.
-     - ``r24_overflow_clear_queued_arm``, planned
+     - ``mon_overflow_queued_arm``, and ``unit.monitor`` test
+       ``overflow_clear``
    * - R2-5
      - Credits are granted only when a tracker frees, one per cycle. When
        two trackers free in one cycle, one of them gets no grant and stays
@@ -196,3 +205,63 @@ test or run that covers it. Tests marked planned do not exist yet.
      - ``r2_5_retry_no_lock``, and ``pinned_hot_line`` for the
        requirement's case of 64 trackers pinned by one hot line while
        another requester retries
+   * - DR-15
+     - An FP32 fetch-add to bytes 0 to 3 of line L issues at 10 and reaches
+       WB at 16. An integer fetch-XOR to bytes 8 to 15 of L, accepted after
+       it, issues at 11 and reaches WB at 14. It commits first, and its
+       whole-line image misses the FP add.
+     - High
+     - Ops on one line reach WB in issue order whatever bytes they touch.
+       Any op behind an FP op on its line issues at least four cycles after
+       it.
+     - ``fp_dr15_gaps`` (FP then integer on disjoint and shared bytes at
+       every gap 0 to 7). Pipeline model counterexample P8.
+   * - DR-16
+     - Scalar FP32 accumulate adds go to one element once per cycle. Add 1
+       stores into empty P1 at its WB, but add 5 reads the valid bit four
+       cycles after add 1 issued, sees the element empty and overwrites it.
+     - High
+     - Valid and touched bits are set when the add passes RD, before any
+       later add reads them
+     - ``unit.acc_manager``. The hot accumulate line at the top
+       (``acc_target_hot_line``) is written but not run because accumulate
+       mode is not wired into the top yet.
+   * - DR-17
+     - A hot accumulate line issues FP ops every cycle. An integer op wants
+       WB cycle *t* + 3, which the FP op issued three cycles earlier always
+       holds, so integer ops and READs starve.
+     - High
+     - In a cycle in which a short op is held only because its WB cycle is
+       taken, no long op issues
+     - ``fp_dr17_int_beside_fp`` (integer fetch latency beside an FP stream
+       to other lines, with a bound), ``unit.tracker`` test ``fp_hot``.
+       Pipeline model counterexample P9.
+   * - DR-18
+     - Eight accumulate lines recalled in cycles 0 to 7 need 48 combine
+       passes on the one FP datapath, so the last ack leaves about 52
+       cycles after its recall, against a bound of 32
+     - High
+     - The recall bound is restated as 80 cycles with a step-by-step budget
+       in the architecture, and drain passes go ahead of new ops at IS
+     - Recall of eight accumulate lines back to back, planned with the
+       accumulate wiring
+   * - DR-19
+     - Set S is empty, and the grant of L and ARM(L) arrive in one cycle.
+       The grant reads occupancy 0, the ARM misses the owned-line check,
+       and L stays unwatched. A commit's clear of the watched bit beating an
+       ARM's set in the same cycle fails the same way.
+     - High
+     - A grant's watched bit counts ARMs entering the queue for its set in
+       the same cycle, and an ARM's set wins over a lookup's clear
+     - ``mon_arm_grant_same_cycle`` and ``mon_arm_commit_same_cycle``
+       (ARM swept around the grant and through a commit stream, wake
+       checked), ``unit.monitor`` test ``same_cycle``
+   * - DR-20
+     - FTZ is read at drain time, so an FP16 sum of 2^-20 drains to 0x0010
+       or to +0 depending on whether a recall lands before or after an FTZ
+       write made while the unit was idle
+     - Medium
+     - The FTZ bit of the storage format is latched at opening with the
+       rounding mode
+     - ``acc_mode_changes`` (FTZ written while a line is open), written but
+       not run because accumulate mode is not wired into the top yet

@@ -1489,6 +1489,22 @@ them are ignored. RW1C bits are cleared by writing 1.
      - CNT_NOTICE
      - RO
      - Home-write notices received on B, wraps
+   * - 0x098
+     - CNT_DRAIN
+     - RO
+     - Accumulate drains, wraps
+   * - 0x09C
+     - CNT_BAR_WAKE
+     - RO
+     - Barrier wakes sent on SNP, wraps
+   * - 0x0A0
+     - CNT_MON_WAKE
+     - RO
+     - Monitor wakes sent on SNP, wraps
+   * - 0x0A4
+     - CNT_BROADCAST
+     - RO
+     - Broadcast wakes sent on SNP, wraps
 
 The first error reported while ERR_STATUS.valid is 0 is captured in ERR_INFO
 and ERR_LINE. If several units report in the same cycle, ingress wins over
@@ -1525,8 +1541,8 @@ them by one cycle.
 Build status
 ============
 
-The specification describes the complete block. This build does not have
-the FP datapath, accumulate mode, barriers or monitors yet. Until they exist,
-FP opcodes, requests with ``acc`` set, DRAIN, BAR_INIT, BAR_ARRIVE, MON_ARM
-and MON_DISARM are answered ST_ERR_UNSUPPORTED, and the FEATURES register
-reads 0 for each missing feature. The README lists the known issues.
+The specification describes the complete block. This build has the FP
+datapath, barriers and monitors. Accumulate mode is not built yet, so requests
+with ``acc`` set and DRAIN are answered ST_ERR_UNSUPPORTED in both variants,
+and FEATURES[1], DRAIN_FLAGS and CNT_DRAIN read 0. The README lists the known
+issues.

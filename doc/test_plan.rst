@@ -149,16 +149,37 @@ checkers of the units that take part in the rule, by file.
        ``unit.line_buffer``: random
      - All
    * - FP operations, rounding, flags, FTZ and NaNs
-     - planned
-     -
+     - ``fp_corner``, ``fp_ftz``, ``fp_ops_sweep``, ``fp_sticky``,
+       ``fp_malformed``, ``fp_poison``, ``unit.fp_datapath`` (vectors from
+       the C reference, which ``make fpref`` checks against softfloatpy and
+       exact rationals)
+     - ``fl_fp_datapath_chk.sv``, ``fl_lb_long_pipe_chk.sv``
+   * - FP mixed with integer ops
+     - ``fp_dr15_gaps``, ``fp_p3_fp_gap``, ``fp_p4_wb_slots``,
+       ``fp_p5_ordered``, ``fp_r23_ordered_fp_then_int``,
+       ``fp_dr17_int_beside_fp``, ``fp_rand_mix``, ``fp_rand_hot``,
+       ``fp_rand_backpressure``
+     - All
    * - Accumulate mode, combine order and drains
-     - planned
-     -
+     - ``unit.acc_manager`` (the manager with the FP lanes and the C
+       reference). Top-level tests are written but not run, because
+       accumulate mode is not wired into the top yet.
+     - ``fl_acc_manager_chk.sv``
    * - Barriers
-     - planned
-     -
+     - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
+       ``bar_timeout_race``, ``bar_after_reset``, ``bar_generation_wrap``,
+       ``sync_ordered_mix``, ``sync_rand``, ``sync_counters``,
+       ``unit.barrier``
+     - ``fl_barrier_chk.sv``
    * - Monitors and wakes
-     - planned
+     - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
+       ``mon_full_queue``, ``mon_arm_grant_same_cycle``,
+       ``mon_arm_queued_grant``, ``mon_arm_commit_same_cycle``,
+       ``mon_snp_credit_return``, ``sync_rand``, ``unit.monitor``
+     - ``fl_monitor_chk.sv``
+   * - Sync reference model self-check
+     - ``sync_model_selftest`` (scripted histories, bad ones must be
+       flagged)
      -
 
 Targets
@@ -182,7 +203,7 @@ Targets
      - ``target_hot_line``, ``dr08_ordered_hot``
    * - FP fetch latency
      - 12 cycles
-     - planned
+     - ``fp_target_latency`` (scalar and lane-wise)
    * - Hot-line accumulate-mode FP32 adds
      - 0.9 per cycle
      - planned
@@ -201,38 +222,54 @@ Design review cases
      - Tests
    * - DR-1
      - ``dr01_same_line_gaps`` covers integer and READ pairs and triples at
-       gaps 0 to 7. The FP and accumulate pairs are planned.
+       gaps 0 to 7, and ``fp_dr15_gaps`` FP and integer pairs. The
+       accumulate pairs are planned.
    * - DR-2
-     - ``dr02_wb_slots`` for integer streams. Integer and FP ops meeting in
-       WB are planned.
+     - ``dr02_wb_slots`` for integer streams, ``fp_p4_wb_slots`` for
+       integer and FP ops meeting in WB
    * - DR-3
      - ``dr03_grant_order``, ``unit.tracker``: reverse_grants
    * - DR-4, DR-5
-     - planned
+     - ``acc_dr04_foreign_bytes``, ``acc_dr04_signed_zero``,
+       ``acc_dr05_slot_rotation``, written but not run (accumulate mode is
+       not wired into the top)
    * - DR-6
      - ``dr06_distinct_rate``
    * - DR-7
      - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``
    * - DR-8
      - ``dr08_ordered_hot``
-   * - DR-9, DR-10, DR-11
-     - planned
+   * - DR-9
+     - ``mon_arm_queued_grant``
+   * - DR-10
+     - ``mon_full_queue``
+   * - DR-11
+     - ``bar_timeout_race``
    * - DR-12
      - ``dr12_recall_vs_evict``, ``m5_recall_sweep``
    * - DR-13
      - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``
    * - DR-14
-     - Early synthesis of the integer ALU, planned
+     - ``make synth SYN_DESIGN=fl_line_buffer``
    * - R2-1
      - ``r2_1_recall_after_grant``, ``m3_recall_each_grant``
    * - R2-2
      - ``r2_2_grant_two_requesters``, ``pinned_hot_line``
    * - R2-3
-     - planned, because it needs an ordered FP op ahead of an integer op
+     - ``fp_r23_ordered_fp_then_int``, ``fp_p5_ordered``
    * - R2-4
-     - planned, because it needs the monitor table
+     - ``mon_overflow_queued_arm``
    * - R2-5
      - ``r2_5_retry_no_lock``, ``pinned_hot_line``
+   * - DR-15
+     - ``fp_dr15_gaps``
+   * - DR-16, DR-18, DR-20
+     - ``unit.acc_manager`` for DR-16. The top-level tests wait for the
+       accumulate wiring.
+   * - DR-17
+     - ``fp_dr17_int_beside_fp``, ``unit.tracker``: fp_hot
+   * - DR-19
+     - ``mon_arm_grant_same_cycle``, ``mon_arm_commit_same_cycle``
 
 Protocol model counterexamples
 ==============================
@@ -300,8 +337,14 @@ test marked as mapped already had the same stimulus and checks.
      - Integer pairs and triples on one line at gaps 0 to 7 cycles, checked
        by the replay.
    * - P3, P4, P5
-     - planned
-     - Need the FP datapath.
+     - ``fp_p3_fp_gap``, ``fp_p4_wb_slots``, ``fp_p5_ordered``
+     - FP ops three cycles apart on one line, FP and integer ops meeting
+       in WB, and an ordered integer op one cycle behind an ordered FP op,
+       each checked by the replay.
+   * - P8, P9
+     - ``fp_dr15_gaps``, ``fp_dr17_int_beside_fp``
+     - FP then integer on disjoint bytes of one line at every gap, and an
+       integer fetch's wait beside an FP stream.
    * - P6
      - ``p6_recall_at_issue``
      - A burst of 8 fetch adds to one line, with the recall moved 0 to 15

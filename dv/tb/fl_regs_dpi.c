@@ -34,6 +34,10 @@ static const struct fl_reg_entry fl_regs[] = {
   {"CNT_RECALL", FL_AMO_CNT_RECALL_OFFSET},
   {"CNT_EVICT", FL_AMO_CNT_EVICT_OFFSET},
   {"CNT_NOTICE", FL_AMO_CNT_NOTICE_OFFSET},
+  {"CNT_DRAIN", FL_AMO_CNT_DRAIN_OFFSET},
+  {"CNT_BAR_WAKE", FL_AMO_CNT_BAR_WAKE_OFFSET},
+  {"CNT_MON_WAKE", FL_AMO_CNT_MON_WAKE_OFFSET},
+  {"CNT_BROADCAST", FL_AMO_CNT_BROADCAST_OFFSET},
 };
 
 /* Offset of a register by name, or -1 when the header does not define it */

@@ -1019,14 +1019,9 @@ package fl_top_tests_pkg;
       regs.push_back('{REG_CNT_MON_WAKE, "CNT_MON_WAKE", ACC_RO, 0, 0, 1});
       regs.push_back('{REG_CNT_BROADCAST, "CNT_BROADCAST", ACC_RO, 0, 0, 1});
 
-      // The software header must agree with the package. The event counters added with
-      // barriers and monitors are checked at their own offsets when the header lacks them.
+      // The software header must agree with the package
       foreach (regs[i]) begin
         int offset = fl_reg_offset(regs[i].name);
-        if (offset < 0 && regs[i].addr >= REG_CNT_DRAIN) begin
-          $display("fl_tb: register %s is not in the C header table", regs[i].name);
-          continue;
-        end
         if (offset < 0) env.error($sformatf("register %s missing from the C header", regs[i].name));
         else if (offset != int'(regs[i].addr))
           env.error($sformatf("register %s at 0x%03h in the C header, 0x%03h in the package",
