@@ -440,11 +440,11 @@ or in the unit's ``seeds.txt``.
    * - Runs
      - Passed
      - Failed
-   * - Unit tests, 3 testbenches and 8 seeds
-     - 71
+   * - Unit tests, 7 testbenches with their seeds and test groups
+     - 147
      - 0
-   * - Top-level tests, 59 lines in both variants
-     - 118
+   * - Top-level tests, every line of the three lists in its variants
+     - 205
      - 0
 
 .. list-table:: Measured targets
@@ -457,6 +457,12 @@ or in the unit's ``seeds.txt``.
    * - ``int_fetch_latency``
      - 8
      - 7 cycles
+   * - ``fp_fetch_latency``
+     - 12
+     - 10 cycles
+   * - ``fp_vec_fetch_latency``
+     - 12
+     - 12 cycles
    * - ``ordered_pair_fetch_latency``
      - 8
      - 7 cycles
