@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint bins test elab mutants model clean fpref
+.PHONY: all lint bins test elab mutants model clean fpref accuracy
 
 all: lint test elab
 
@@ -74,11 +74,28 @@ fpref: $(FPREF_LIB)
 	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB))
 	@echo "fpref: clean"
 
-# Unit and top-level tests, measured targets
+# Unit and top-level tests, measured targets, and a short draw of the BF16 accuracy target
 bins: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 
 test: bins
-	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	status=0; \
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy || status=1; \
+	exit $$status
+
+# BF16 accuracy of accumulate mode against direct adds, 10,000 reductions by default
+ACCURACY_REDUCTIONS ?= 10000
+ACCURACY_SEED ?= 1
+ACCURACY_DUMP = $(BUILD)/accuracy/bf16_n$(ACCURACY_REDUCTIONS)_s$(ACCURACY_SEED)
+
+accuracy: $(BUILD)/top_f/Vfl_tb
+	mkdir -p $(BUILD)/accuracy
+	$(BUILD)/top_f/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=acc_bf16_accuracy \
+	  +seed=$(ACCURACY_SEED) +reductions=$(ACCURACY_REDUCTIONS) \
+	  +max_cycles=$$(( $(ACCURACY_REDUCTIONS) * 2000 + 400000 )) \
+	  +accuracy_out=$(ACCURACY_DUMP).txt > $(ACCURACY_DUMP).log 2>&1; \
+	  status=$$?; grep -E '^(TEST|fl_tb: [0-9]+ of)' $(ACCURACY_DUMP).log; exit $$status
+	python3 dv/accuracy/bf16_accuracy.py $(ACCURACY_DUMP).txt --expect $(ACCURACY_REDUCTIONS)
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:

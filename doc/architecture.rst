@@ -228,6 +228,25 @@ A issues at cycle 10 and B is ready from cycle 11.
 
 A and B reach WB in issue order even when B touches bytes A does not.
 
+Accumulate adds are the one exception to the four-cycle hold. Four partials
+take turns, so add n+4 of a line, four cycles after add n, is the first to
+use its partial again and meets add n's result in F4. The trackers therefore
+do not hold an accumulate add behind an earlier accumulate add of its line,
+and every other operation still waits the four cycles behind one.
+
+Short operations also need a fair share of IS beside long ones. When a
+short operation could issue but its WB cycle is taken, no long operation
+issues in that cycle, so its cycle is free at most three cycles later. In
+the first cycle after such a stall the short operations also go ahead of
+older long operations. Without this, a hot accumulate line, which always has
+older adds waiting, takes the freed cycle again, and an integer fetch beside
+it waited 125 cycles in simulation. With it, the short operation issues
+three cycles after its first stall at the latest, given a free egress entry.
+
+The pipeline model described in Protocol models checks these rules cycle by
+cycle, with every operation on a line overlapping every other, and each rule
+switched off gives one of its counterexamples.
+
 Trackers and chains
 ===================
 
@@ -679,7 +698,10 @@ carried drain, and any other line operation a drain, when the line slot is
 in accumulate mode. Such a head does not issue. The trackers send one
 request per cycle for a head that is otherwise ready and whose line slot is
 not held, and the manager holds the line slot from the next cycle until the
-work is done. Only accumulate adds of the right key, a READ with a snapshot
+work is done. Here a head is ready when its ordered stream and its line slot
+let it go. It does not wait for its WB cycle, for egress or for the
+four-cycle gap behind an FP operation, because those matter only when it
+issues. Only accumulate adds of the right key, a READ with a snapshot
 ready and a DRAIN after its carried drain ever issue to a line slot in
 accumulate mode.
 
@@ -757,9 +779,17 @@ accumulate mode.
 
 The line buffer writes the line RAM with the byte mask of ``acc_lb_wb_o``,
 sets the slot dirty, and keeps the pass out of its line forwarding, because
-every consumer of those bytes is held until the write has landed. It lowers
-``lb_hif_rd_ready_o`` in a cycle where an opening pass reads the release
-read's bank.
+every consumer of those bytes is held until the write has landed. The lane
+result of an accumulate add is a partial, not a line, so it is neither
+written nor forwarded either. The line buffer lowers ``lb_hif_rd_ready_o`` in
+a cycle where an opening pass reads the release read's bank. Because that
+ready depends on the injected pass, ``acc_lb_inject_o`` is driven from the
+manager's flop alone and never from the tracker issue.
+
+The line buffer finds a two-pass add itself in RD, from the accumulate bit
+and a lane-wise mask with bytes in both halves, which is the same rule the
+trackers apply at allocation. A drain commit has no request, so its monitor
+lookup takes the line address from the home interface's slot tags.
 
 .. list-table:: Manager and home interface
    :header-rows: 1

@@ -59,6 +59,10 @@ module fl_acc_manager
 
   logic is_valid;
   acc_pass_t is_pass;
+  // Only the slot, the kind and the second-half bit go to the line buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  acc_pass_t inject_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   acc_key_t [NUM_ACC-1:0] slot_key;
   logic [NUM_ACC-1:0] slot_ftz;
   line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] slot_valid;
@@ -103,6 +107,7 @@ module fl_acc_manager
       .acc_hif_slot_hold_o        (acc_hif_slot_hold_o),
       .is_valid_o                 (is_valid),
       .is_pass_o                  (is_pass),
+      .inject_pass_o              (inject_pass),
       .slot_key_o                 (slot_key),
       .slot_ftz_o                 (slot_ftz),
       .slot_valid_o               (slot_valid),
@@ -157,11 +162,12 @@ module fl_acc_manager
       .wb_line_mask_o     (wb_line_mask)
   );
 
-  // Injected pass at IS
+  // Injected pass at IS, straight from its flop, because the release read
+  // port of the line buffer depends on it
   assign acc_lb_inject_valid_o = acc_trk_is_busy_o;
-  assign acc_lb_inject_o.slot = is_pass.slot;
-  assign acc_lb_inject_o.read_line = (is_pass.kind == PASS_OPEN);
-  assign acc_lb_inject_o.second_half = is_pass.second_of_two;
+  assign acc_lb_inject_o.slot = inject_pass.slot;
+  assign acc_lb_inject_o.read_line = (inject_pass.kind == PASS_OPEN);
+  assign acc_lb_inject_o.second_half = inject_pass.second_of_two;
 
   // WB results
   always_comb begin

@@ -1,4 +1,4 @@
-// Types shared by the accumulate manager and the unit_bits it talks to
+// Types shared by the accumulate manager and the units it talks to
 package fl_acc_pkg;
   import fl_pkg::*;
 

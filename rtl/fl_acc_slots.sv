@@ -40,6 +40,7 @@ module fl_acc_slots
     // Pass entering IS
     output logic      is_valid_o,
     output acc_pass_t is_pass_o,
+    output acc_pass_t inject_pass_o,
 
     // Per slot state for the datapath
     output acc_key_t    [NUM_ACC-1:0]                  slot_key_o,
@@ -207,7 +208,8 @@ module fl_acc_slots
   end
 
   assign is_valid_o = inject_valid_q || issue_add;
-  assign is_pass_o  = inject_valid_q ? inject_q : trk_pass;
+  assign is_pass_o = inject_valid_q ? inject_q : trk_pass;
+  assign inject_pass_o = inject_q;
 
   // Free slot and victim
   always_comb begin

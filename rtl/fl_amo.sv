@@ -2,9 +2,11 @@
 // trackers until their line is owned, execute in the line buffer's
 // pipeline and leave through egress. The home interface takes and
 // gives back line ownership, and the barrier and monitor units take their
-// requests at issue and send wakes. HAS_FP selects variant F (1) or I (0).
+// requests at issue and send wakes. HAS_FP selects variant F (1) or I (0),
+// and only variant F has the FP lanes and the accumulate manager.
 module fl_amo
   import fl_pkg::*;
+  import fl_acc_pkg::*;
 #(
   parameter bit HAS_FP = 1'b1
 ) (
@@ -77,8 +79,8 @@ module fl_amo
 );
 
   // Feature bits read by software: monitors, barriers, accumulate mode,
-  // FP datapath. Accumulate mode is not in this build.
-  localparam logic [3:0] BUILD_FEATURES = {1'b1, 1'b1, 1'b0, HAS_FP};
+  // FP datapath
+  localparam logic [3:0] BUILD_FEATURES = {1'b1, 1'b1, HAS_FP, HAS_FP};
 
   logic rst_n;
 
@@ -182,6 +184,39 @@ module fl_amo
   req_id_t lb_csr_flags_rid;
   fp_flags_t lb_csr_flags;
 
+  // Accumulate manager
+  logic [NUM_SLOT-1:0] acc_trk_slot_mode;
+  acc_key_t [NUM_SLOT-1:0] acc_trk_slot_key;
+  logic [NUM_SLOT-1:0] acc_trk_slot_snap;
+  logic [NUM_SLOT-1:0] acc_trk_slot_hold;
+  logic acc_trk_is_busy;
+  logic acc_trk_next_busy;
+  logic trk_acc_prep_valid;
+  acc_prep_t trk_acc_prep;
+  logic [1:0] trk_acc_issue_halves;
+  logic acc_lb_inject_valid;
+  acc_inject_t acc_lb_inject;
+  line_data_t lb_acc_line;
+  logic lb_acc_poisoned;
+  logic [NUM_SLOT-1:0] lb_acc_slot_poisoned;
+  logic [NUM_SLOT-1:0] lb_acc_slot_busy;
+  logic acc_lb_fp_valid;
+  fp_ctrl_t acc_lb_fp_ctrl;
+  line_data_t acc_lb_fp_a;
+  line_data_t acc_lb_fp_b;
+  byte_mask_t acc_lb_fp_a_valid;
+  byte_mask_t acc_lb_fp_b_valid;
+  logic lb_acc_fp_valid;
+  line_data_t lb_acc_fp_result;
+  fp_flags_t lb_acc_fp_flags;
+  acc_wb_t acc_lb_wb;
+  logic [NUM_SLOT-1:0] hif_acc_stop;
+  logic [NUM_SLOT-1:0] hif_acc_recall;
+  logic [NUM_SLOT-1:0] acc_hif_slot_hold;
+  logic acc_csr_drain_flags_valid;
+  fp_flags_t acc_csr_drain_flags;
+  logic acc_csr_drain;
+
   // Registers
   csr_cfg_t csr_cfg;
   csr_events_t csr_events;
@@ -239,9 +274,18 @@ module fl_amo
     .egr_trk_rsp_avail_i      (egr_trk_rsp_avail),
     .bar_trk_ready_i          (bar_trk_ready),
     .mon_trk_ready_i          (mon_trk_ready),
+    .acc_trk_slot_mode_i      (acc_trk_slot_mode),
+    .acc_trk_slot_key_i       (acc_trk_slot_key),
+    .acc_trk_slot_snap_i      (acc_trk_slot_snap),
+    .acc_trk_slot_hold_i      (acc_trk_slot_hold),
+    .acc_trk_is_busy_i        (acc_trk_is_busy),
+    .acc_trk_next_busy_i      (acc_trk_next_busy),
+    .trk_acc_prep_valid_o     (trk_acc_prep_valid),
+    .trk_acc_prep_o           (trk_acc_prep),
     .trk_lb_issue_valid_o     (trk_lb_issue_valid),
     .trk_lb_issue_o           (trk_lb_issue),
     .trk_lb_operand_o         (trk_lb_operand),
+    .trk_acc_issue_halves_o   (trk_acc_issue_halves),
     .trk_bar_valid_o          (trk_bar_valid),
     .trk_bar_opcode_o         (trk_bar_opcode),
     .trk_bar_arg_o            (trk_bar_arg),
@@ -294,6 +338,9 @@ module fl_amo
     .lb_hif_slot_dirty_i      (lb_hif_slot_dirty),
     .lb_hif_touch_valid_i     (lb_hif_touch_valid),
     .lb_hif_touch_slot_i      (lb_hif_touch_slot),
+    .hif_acc_stop_o           (hif_acc_stop),
+    .hif_acc_recall_o         (hif_acc_recall),
+    .acc_hif_slot_hold_i      (acc_hif_slot_hold),
     .hif_mon_fill_valid_o     (hif_mon_fill_valid),
     .hif_mon_fill_slot_o      (hif_mon_fill_slot),
     .hif_mon_fill_line_o      (hif_mon_fill_line),
@@ -333,6 +380,23 @@ module fl_amo
     .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),
     .lb_hif_touch_valid_o  (lb_hif_touch_valid),
     .lb_hif_touch_slot_o   (lb_hif_touch_slot),
+    .hif_lb_slot_line_i    (hif_trk_slot_line),
+    .acc_lb_inject_valid_i (acc_lb_inject_valid),
+    .acc_lb_inject_i       (acc_lb_inject),
+    .lb_acc_line_o         (lb_acc_line),
+    .lb_acc_poisoned_o     (lb_acc_poisoned),
+    .lb_acc_slot_poisoned_o(lb_acc_slot_poisoned),
+    .lb_acc_slot_busy_o    (lb_acc_slot_busy),
+    .acc_lb_fp_valid_i     (acc_lb_fp_valid),
+    .acc_lb_fp_ctrl_i      (acc_lb_fp_ctrl),
+    .acc_lb_fp_a_i         (acc_lb_fp_a),
+    .acc_lb_fp_b_i         (acc_lb_fp_b),
+    .acc_lb_fp_a_valid_i   (acc_lb_fp_a_valid),
+    .acc_lb_fp_b_valid_i   (acc_lb_fp_b_valid),
+    .lb_acc_fp_valid_o     (lb_acc_fp_valid),
+    .lb_acc_fp_result_o    (lb_acc_fp_result),
+    .lb_acc_fp_flags_o     (lb_acc_fp_flags),
+    .acc_lb_wb_i           (acc_lb_wb),
     .bar_lb_rsp_valid_i    (bar_lb_rsp_valid),
     .bar_lb_rsp_status_i   (bar_lb_rsp_status),
     .bar_lb_rsp_info_i     (bar_lb_rsp_info),
@@ -348,6 +412,74 @@ module fl_amo
     .lb_csr_flags_rid_o    (lb_csr_flags_rid),
     .lb_csr_flags_o        (lb_csr_flags)
   );
+
+  if (HAS_FP) begin : g_acc
+    fl_acc_manager u_acc_manager (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .csr_acc_ftz_i              (csr_cfg.ftz),
+      .acc_csr_drain_flags_valid_o(acc_csr_drain_flags_valid),
+      .acc_csr_drain_flags_o      (acc_csr_drain_flags),
+      .acc_csr_drain_o            (acc_csr_drain),
+      .acc_trk_slot_mode_o        (acc_trk_slot_mode),
+      .acc_trk_slot_key_o         (acc_trk_slot_key),
+      .acc_trk_slot_snap_o        (acc_trk_slot_snap),
+      .acc_trk_slot_hold_o        (acc_trk_slot_hold),
+      .acc_trk_is_busy_o          (acc_trk_is_busy),
+      .acc_trk_next_busy_o        (acc_trk_next_busy),
+      .trk_acc_prep_valid_i       (trk_acc_prep_valid),
+      .trk_acc_prep_i             (trk_acc_prep),
+      .trk_acc_issue_valid_i      (trk_lb_issue_valid && !is_sync_op(trk_lb_issue.desc.opcode)),
+      .trk_acc_issue_i            (trk_lb_issue),
+      .trk_acc_issue_halves_i     (trk_acc_issue_halves),
+      .trk_acc_operand_i          (trk_lb_operand),
+      .acc_lb_inject_valid_o      (acc_lb_inject_valid),
+      .acc_lb_inject_o            (acc_lb_inject),
+      .lb_acc_line_i              (lb_acc_line),
+      .lb_acc_poisoned_i          (lb_acc_poisoned),
+      .lb_acc_slot_poisoned_i     (lb_acc_slot_poisoned),
+      .lb_acc_slot_busy_i         (lb_acc_slot_busy),
+      .acc_lb_fp_valid_o          (acc_lb_fp_valid),
+      .acc_lb_fp_ctrl_o           (acc_lb_fp_ctrl),
+      .acc_lb_fp_a_o              (acc_lb_fp_a),
+      .acc_lb_fp_b_o              (acc_lb_fp_b),
+      .acc_lb_fp_a_valid_o        (acc_lb_fp_a_valid),
+      .acc_lb_fp_b_valid_o        (acc_lb_fp_b_valid),
+      .fp_acc_valid_i             (lb_acc_fp_valid),
+      .fp_acc_result_i            (lb_acc_fp_result),
+      .fp_acc_flags_i             (lb_acc_fp_flags),
+      .acc_lb_wb_o                (acc_lb_wb),
+      .hif_acc_stop_i             (hif_acc_stop),
+      .hif_acc_recall_i           (hif_acc_recall),
+      .acc_hif_slot_hold_o        (acc_hif_slot_hold)
+    );
+  end else begin : g_no_acc
+    // Ingress refuses accumulate adds and DRAIN in variant I
+    logic unused_acc_inputs;
+    assign unused_acc_inputs = ^{trk_acc_prep_valid, trk_acc_prep, trk_acc_issue_halves,
+                                 lb_acc_line, lb_acc_poisoned, lb_acc_slot_poisoned,
+                                 lb_acc_slot_busy, lb_acc_fp_valid, lb_acc_fp_result,
+                                 lb_acc_fp_flags, hif_acc_stop, hif_acc_recall};
+    assign acc_trk_slot_mode = '0;
+    assign acc_trk_slot_key = '0;
+    assign acc_trk_slot_snap = '0;
+    assign acc_trk_slot_hold = '0;
+    assign acc_trk_is_busy = 1'b0;
+    assign acc_trk_next_busy = 1'b0;
+    assign acc_lb_inject_valid = 1'b0;
+    assign acc_lb_inject = '0;
+    assign acc_lb_fp_valid = 1'b0;
+    assign acc_lb_fp_ctrl = '0;
+    assign acc_lb_fp_a = '0;
+    assign acc_lb_fp_b = '0;
+    assign acc_lb_fp_a_valid = '0;
+    assign acc_lb_fp_b_valid = '0;
+    assign acc_lb_wb = '0;
+    assign acc_hif_slot_hold = '0;
+    assign acc_csr_drain_flags_valid = 1'b0;
+    assign acc_csr_drain_flags = '0;
+    assign acc_csr_drain = 1'b0;
+  end
 
   fl_barrier u_barrier (
     .clk_i               (clk_i),
@@ -430,6 +562,7 @@ module fl_amo
     csr_events.recall = hif_csr_recall;
     csr_events.eviction = hif_csr_eviction;
     csr_events.notice = hif_csr_notice;
+    csr_events.drain = acc_csr_drain;
     csr_events.bar_wake = bar_csr_wake;
     csr_events.mon_wake = mon_csr_wake;
     csr_events.broadcast = mon_csr_broadcast;
@@ -460,8 +593,8 @@ module fl_amo
     .lb_csr_flags_valid_i       (lb_csr_flags_valid),
     .lb_csr_flags_rid_i         (lb_csr_flags_rid),
     .lb_csr_flags_i             (lb_csr_flags),
-    .acc_csr_drain_flags_valid_i(1'b0),
-    .acc_csr_drain_flags_i      ('0)
+    .acc_csr_drain_flags_valid_i(acc_csr_drain_flags_valid),
+    .acc_csr_drain_flags_i      (acc_csr_drain_flags)
   );
 
 endmodule

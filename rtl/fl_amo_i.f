@@ -1,4 +1,5 @@
 rtl/fl_pkg.sv
+rtl/fl_acc_pkg.sv
 rtl/prim/fl_reset_sync.sv
 rtl/prim/fl_fifo.sv
 rtl/prim/fl_arb_rr.sv
@@ -24,6 +25,11 @@ rtl/fl_fp_round.sv
 rtl/fl_fp_unit.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_fp_widen.sv
+rtl/fl_acc_lru.sv
+rtl/fl_acc_frames.sv
+rtl/fl_acc_slots.sv
+rtl/fl_acc_datapath.sv
+rtl/fl_acc_manager.sv
 rtl/fl_barrier.sv
 rtl/fl_lb_slot_state.sv
 rtl/fl_lb_long_pipe.sv

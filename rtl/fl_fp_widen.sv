@@ -18,6 +18,20 @@ module fl_fp_widen
   line_data_t from_fp16;
   line_data_t from_bf16;
 
+  // Leading zeros of a subnormal fraction, left-aligned in 23 bits. We keep
+  // this one small because the shared 128-bit count, used for 24 elements,
+  // runs past the unroll limit of the Yosys elaboration.
+  function automatic logic [7:0] fraction_lead_zeros(logic [22:0] fraction);
+    logic [7:0] count;
+    count = 8'd23;
+    for (int b = 0; b < 23; b++) begin
+      if (fraction[b]) begin
+        count = 8'(22 - b);
+      end
+    end
+    return count;
+  endfunction
+
   // FP32 to FP64
   always_comb begin
     for (int i = 0; i < NUM_WORD; i++) begin
@@ -30,7 +44,7 @@ module fl_fp_widen
       logic [51:0] frac_out;
 
       {sign, exp_in, frac_in} = widen_narrow_i[i*32+:32];
-      lead_zeros = fl_fp_pkg::count_leading_zeros({frac_in, 105'b0}, 8'd23);
+      lead_zeros = fraction_lead_zeros(frac_in);
       frac_norm = frac_in << (lead_zeros + 8'd1);
       if (exp_in == 8'hFF) begin
         exp_out  = 11'h7FF;
@@ -62,7 +76,7 @@ module fl_fp_widen
       logic [15:0] bf16;
 
       {sign, exp_in, frac_in} = widen_narrow_i[i*16+:16];
-      lead_zeros = fl_fp_pkg::count_leading_zeros({frac_in, 118'b0}, 8'd10);
+      lead_zeros = fraction_lead_zeros({frac_in, 13'b0});
       frac_norm = frac_in << (lead_zeros + 8'd1);
       if (exp_in == 5'h1F) begin
         exp_out  = 8'hFF;

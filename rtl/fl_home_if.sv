@@ -56,6 +56,11 @@ module fl_home_if
     input logic lb_hif_touch_valid_i,
     input slot_idx_t lb_hif_touch_slot_i,
 
+    // Accumulate manager
+    output logic [NUM_SLOT-1:0] hif_acc_stop_o,
+    output logic [NUM_SLOT-1:0] hif_acc_recall_o,
+    input  logic [NUM_SLOT-1:0] acc_hif_slot_hold_i,
+
     // Monitor unit
     output logic hif_mon_fill_valid_o,
     output slot_idx_t hif_mon_fill_slot_o,
@@ -431,7 +436,7 @@ module fl_home_if
   // costs a recall at most one cycle. A release that enters the C queue in
   // the cycle its recall arrives is converted there and takes no place in
   // the order. Data is read only from a slot whose ops have all passed WB.
-  assign send_ready  = is_drain & ~lb_hif_slot_busy_i;
+  assign send_ready  = is_drain & ~lb_hif_slot_busy_i & ~acc_hif_slot_hold_i;
   assign evict_ready = send_ready & ~slot_recall_q;
 
   always_comb begin
@@ -466,7 +471,8 @@ module fl_home_if
   );
 
   assign rack_due = rack_head_valid && (rack_head.notheld ? !notheld_empty :
-      (is_drain[rack_head.slot] && !lb_hif_slot_busy_i[rack_head.slot]));
+      (is_drain[rack_head.slot] && !lb_hif_slot_busy_i[rack_head.slot] &&
+       !acc_hif_slot_hold_i[rack_head.slot]));
 
   fl_arb_rr #(
       .N(NUM_SLOT)
@@ -665,6 +671,10 @@ module fl_home_if
   assign hif_trk_slot_line_o   = slot_line_q;
   assign hif_trk_slot_owned_o  = slot_owned_q;
   assign hif_trk_slot_urgent_o = is_stop & slot_first_q;
+
+  // A stopped slot is drained by the accumulate manager before its release
+  assign hif_acc_stop_o = is_drain;
+  assign hif_acc_recall_o = slot_recall_q;
 
   // Grants, slot tags and notices for the monitor unit
   assign hif_mon_fill_valid_o   = grant_ok;

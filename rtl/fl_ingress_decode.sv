@@ -17,9 +17,8 @@ module fl_ingress_decode
 
   localparam int unsigned MAX_ELEM_SIZE = 4;
 
-  // Accumulate mode is not built yet. Until it is, acc = 1 and DRAIN are
-  // refused in both variants, and setting this bit lets them through.
-  localparam bit ACC_MODE_BUILT = 1'b0;
+  // Accumulate mode comes with the FP lanes, so variant I refuses acc = 1 and DRAIN
+  localparam bit ACC_MODE_BUILT = HAS_FP;
 
   function automatic byte_mask_t size_bytes(size_e size);
     byte_mask_t mask;

@@ -18,10 +18,12 @@ module fl_lb_long_pipe
     input logic f1_fetch_i,
     input lb_wb_t f1_wb_i,
     input line_data_t f1_rsp_data_i,
+    input logic f1_lane_valid_i,
     input fp_ctrl_t f1_fp_ctrl_i,
-    input line_data_t f1_line_i,
-    input line_data_t f1_operand_i,
-    input byte_mask_t f1_mask_i,
+    input line_data_t f1_a_i,
+    input line_data_t f1_b_i,
+    input byte_mask_t f1_a_mask_i,
+    input byte_mask_t f1_b_mask_i,
 
     // Barrier outcome, in the cycle the request is in F4
     input logic bar_lb_rsp_valid_i,
@@ -32,7 +34,9 @@ module fl_lb_long_pipe
     output logic f4_valid_o,
     output lb_wb_t f4_wb_o,
     output line_data_t f4_line_o,
-    output line_data_t f4_rsp_data_o
+    output line_data_t f4_rsp_data_o,
+    output logic f4_lane_valid_o,
+    output fp_flags_t f4_lane_flags_o
 );
 
   localparam int unsigned STAGES = FP_WB_DEPTH - INT_WB_DEPTH;
@@ -49,12 +53,12 @@ module fl_lb_long_pipe
   carry_t [STAGES-1:0] carry_q;
   line_data_t [STAGES-1:0] rsp_data_q;
 
-  // The valids of the lanes and of the barrier result run alongside our own
-  // F4 valid, and only the bound checker compares them.
+  // The barrier valid runs alongside our own F4 valid, and only the bound
+  // checker compares them.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic fp_valid_f4;
   logic unused_bar_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic fp_valid_f4;
   line_data_t fp_result_f4;
   fp_flags_t fp_flags_f4;
   carry_t carry_f4;
@@ -64,12 +68,12 @@ module fl_lb_long_pipe
     fl_fp_datapath u_fp_datapath (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .lb_fp_valid_i  (f1_valid_i && f1_fp_i),
+        .lb_fp_valid_i  (f1_lane_valid_i),
         .lb_fp_ctrl_i   (f1_fp_ctrl_i),
-        .lb_fp_a_i      (f1_line_i),
-        .lb_fp_b_i      (f1_operand_i),
-        .lb_fp_a_valid_i(f1_mask_i),
-        .lb_fp_b_valid_i(f1_mask_i),
+        .lb_fp_a_i      (f1_a_i),
+        .lb_fp_b_i      (f1_b_i),
+        .lb_fp_a_valid_i(f1_a_mask_i),
+        .lb_fp_b_valid_i(f1_b_mask_i),
         .fp_lb_valid_o  (fp_valid_f4),
         .fp_lb_result_o (fp_result_f4),
         .fp_lb_flags_o  (fp_flags_f4)
@@ -78,7 +82,8 @@ module fl_lb_long_pipe
     // Variant I refuses FP ops at ingress, so only barrier and monitor
     // requests come through here.
     logic unused_fp_inputs;
-    assign unused_fp_inputs = ^{f1_fp_i, f1_fp_ctrl_i, f1_line_i, f1_operand_i, f1_mask_i};
+    assign unused_fp_inputs = ^{f1_lane_valid_i, f1_fp_ctrl_i, f1_a_i, f1_b_i, f1_a_mask_i,
+                                f1_b_mask_i};
     assign fp_valid_f4 = 1'b0;
     assign fp_result_f4 = '0;
     assign fp_flags_f4 = '0;
@@ -129,6 +134,8 @@ module fl_lb_long_pipe
   assign unused_bar_valid = bar_lb_rsp_valid_i;
   assign f4_valid_o = valid_q[STAGES-1];
   assign f4_line_o = fp_result_f4;
+  assign f4_lane_valid_o = fp_valid_f4;
+  assign f4_lane_flags_o = fp_flags_f4;
   assign f4_rsp_data_o = rsp_data_q[STAGES-1];
 
 endmodule

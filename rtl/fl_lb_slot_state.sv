@@ -1,5 +1,5 @@
 // Per-slot state of the line buffer: dirty bit, line poison, commit sequence
-// number and the count of issued ops that have not reached WB
+// number and the count of issued ops and injected passes that have not reached WB
 module fl_lb_slot_state
   import fl_pkg::*;
 (
@@ -16,10 +16,15 @@ module fl_lb_slot_state
     input logic issue_valid_i,
     input slot_idx_t issue_slot_i,
 
-    // Op committed at WB
+    // Op or injected pass leaving WB
+    input logic retire_valid_i,
+    input slot_idx_t retire_slot_i,
+
+    // Commit index taken, and line written, at WB
     input logic commit_valid_i,
     input slot_idx_t commit_slot_i,
-    input logic commit_write_i,
+    input logic write_valid_i,
+    input slot_idx_t write_slot_i,
 
     output line_poison_t [NUM_SLOT-1:0] slot_poison_o,
     output epoch_t [NUM_SLOT-1:0] slot_epoch_o,
@@ -42,12 +47,16 @@ module fl_lb_slot_state
   logic [NUM_SLOT-1:0] slot_fill;
   logic [NUM_SLOT-1:0] slot_commit;
   logic [NUM_SLOT-1:0] slot_issue;
+  logic [NUM_SLOT-1:0] slot_retire;
+  logic [NUM_SLOT-1:0] slot_write;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
       slot_fill[s]   = fill_valid_i && (fill_slot_i == SLOT_W'(s));
       slot_commit[s] = commit_valid_i && (commit_slot_i == SLOT_W'(s));
       slot_issue[s]  = issue_valid_i && (issue_slot_i == SLOT_W'(s));
+      slot_retire[s] = retire_valid_i && (retire_slot_i == SLOT_W'(s));
+      slot_write[s]  = write_valid_i && (write_slot_i == SLOT_W'(s));
     end
   end
 
@@ -65,9 +74,11 @@ module fl_lb_slot_state
           slot_poison_q[s] <= fill_poison_i;
           slot_epoch_q[s]  <= fill_epoch_i;
           slot_cidx_q[s]   <= '0;
-        end else if (slot_commit[s]) begin
-          slot_cidx_q[s] <= slot_cidx_q[s] + 1'b1;
-          if (commit_write_i) begin
+        end else begin
+          if (slot_commit[s]) begin
+            slot_cidx_q[s] <= slot_cidx_q[s] + 1'b1;
+          end
+          if (slot_write[s]) begin
             slot_dirty_q[s] <= 1'b1;
           end
         end
@@ -81,7 +92,7 @@ module fl_lb_slot_state
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
       slot_inflight_d[s] = slot_inflight_q[s];
-      if (slot_issue[s] != slot_commit[s]) begin
+      if (slot_issue[s] != slot_retire[s]) begin
         slot_inflight_d[s] = slot_issue[s] ? slot_inflight_q[s] + 1'b1 : slot_inflight_q[s] - 1'b1;
       end
     end

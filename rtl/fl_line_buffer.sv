@@ -4,9 +4,12 @@
 // after issue, and FP ops run F1 to F4 in place of EX and write back after six.
 // We forward whole line images by slot tag from the WB register into EX and F1,
 // and from the WB write data or the write that landed during the RAM read into
-// RD. Barrier and monitor requests take the long path without a line.
+// RD. Barrier and monitor requests take the long path without a line, and
+// passes injected by the accumulate manager take it without a request, with
+// their lane inputs coming from the manager at F1.
 module fl_line_buffer
   import fl_pkg::*;
+  import fl_acc_pkg::*;
 #(
     parameter bit HAS_FP = 1'b1
 ) (
@@ -36,6 +39,25 @@ module fl_line_buffer
     output logic [NUM_SLOT-1:0] lb_hif_slot_dirty_o,
     output logic lb_hif_touch_valid_o,
     output slot_idx_t lb_hif_touch_slot_o,
+    input line_addr_t [NUM_SLOT-1:0] hif_lb_slot_line_i,
+
+    // Accumulate manager
+    input logic acc_lb_inject_valid_i,
+    input acc_inject_t acc_lb_inject_i,
+    output line_data_t lb_acc_line_o,
+    output logic lb_acc_poisoned_o,
+    output logic [NUM_SLOT-1:0] lb_acc_slot_poisoned_o,
+    output logic [NUM_SLOT-1:0] lb_acc_slot_busy_o,
+    input logic acc_lb_fp_valid_i,
+    input fp_ctrl_t acc_lb_fp_ctrl_i,
+    input line_data_t acc_lb_fp_a_i,
+    input line_data_t acc_lb_fp_b_i,
+    input byte_mask_t acc_lb_fp_a_valid_i,
+    input byte_mask_t acc_lb_fp_b_valid_i,
+    output logic lb_acc_fp_valid_o,
+    output line_data_t lb_acc_fp_result_o,
+    output fp_flags_t lb_acc_fp_flags_o,
+    input acc_wb_t acc_lb_wb_i,
 
     // Barrier outcome and monitor commits
     input logic bar_lb_rsp_valid_i,
@@ -64,8 +86,11 @@ module fl_line_buffer
 
   typedef logic [ROW_W-1:0] row_idx_t;
 
-  // Op in RD
+  // Op in RD. An injected pass has no request, and the request of a
+  // two-pass accumulate add rides with its second pass.
   typedef struct packed {
+    logic      injected;
+    logic      second;
     logic      on_line;
     logic      err_home;
     logic      long_op;
@@ -76,6 +101,8 @@ module fl_line_buffer
 
   // Op in EX or F1
   typedef struct packed {
+    logic         acc_pass;
+    logic         acc_add;
     logic         on_line;
     logic         err_home;
     logic         long_op;
@@ -89,6 +116,10 @@ module fl_line_buffer
     line_poison_t poison;
     operand_t     operand;
   } ex_stage_t;
+
+  function automatic logic is_acc_add(opcode_e opcode, logic acc);
+    return acc && (opcode == OP_FADD);
+  endfunction
 
   function automatic line_data_t bytes_to_bits(byte_mask_t mask);
     line_data_t bits;
@@ -118,6 +149,7 @@ module fl_line_buffer
   logic [NUM_BANK-1:0] ram_wr_en;
   row_idx_t [NUM_BANK-1:0] ram_wr_row;
   line_data_t [NUM_BANK-1:0] ram_wr_data;
+  line_data_t [NUM_BANK-1:0] ram_wr_mask;
 
   // Release reads
   logic release_accept;
@@ -129,6 +161,11 @@ module fl_line_buffer
   // IS
   logic issue_on_line_is;
   logic issue_sync_is;
+  logic inject_is;
+  logic inject_read_is;
+  logic release_clash_is;
+  logic busy_issue_is;
+  slot_idx_t busy_slot_is;
 
   // RD
   logic rd_valid_q;
@@ -140,6 +177,10 @@ module fl_line_buffer
   logic [LINE_POISON_W-1:0] chunk_touched_rd;
   logic poisoned_rd;
   logic forward_wb_rd;
+  logic split_rd;
+  operand_t operand_rd;
+  operand_t held_operand_q;
+  logic held_poisoned_q;
   ex_stage_t ex_d;
 
   // EX and F1
@@ -149,8 +190,14 @@ module fl_line_buffer
   line_data_t line_ex;
   logic short_ex;
   logic long_f1;
+  logic lane_valid_f1;
   fp_ctrl_t fp_ctrl_f1;
   byte_mask_t fp_mask_f1;
+  fp_ctrl_t lane_ctrl_f1;
+  line_data_t lane_a_f1;
+  line_data_t lane_b_f1;
+  byte_mask_t lane_a_mask_f1;
+  byte_mask_t lane_b_mask_f1;
   line_data_t alu_result_ex;
   logic alu_cas_fail_ex;
   logic [OFFSET_W:0] rsp_bytes_ex;
@@ -173,8 +220,16 @@ module fl_line_buffer
   lb_wb_t wb_q;
   line_data_t wb_line_q;
   line_data_t wb_data_q;
+  logic record_wb;
   logic commit_wb;
   logic write_wb;
+  logic line_write_wb;
+  logic acc_write_wb;
+  slot_idx_t write_slot_wb;
+  logic cidx_step_wb;
+  slot_idx_t cidx_slot_wb;
+  logic retire_wb;
+  fp_flags_t flags_wb;
   rsp_flit_t rsp_wb;
 
   // Last landed write
@@ -193,8 +248,13 @@ module fl_line_buffer
   end
 
   // Release read accept
-  assign lb_hif_rd_ready_o = port_ready_q;
-  assign release_accept = hif_lb_rd_valid_i && port_ready_q;
+  // An opening pass was scheduled two cycles ago and cannot wait, so the
+  // release read gives way when both want the same bank.
+  assign inject_is = acc_lb_inject_valid_i;
+  assign inject_read_is = inject_is && acc_lb_inject_i.read_line;
+  assign release_clash_is = inject_read_is && (hif_lb_rd_slot_i[0] == acc_lb_inject_i.slot[0]);
+  assign lb_hif_rd_ready_o = port_ready_q && !release_clash_is;
+  assign release_accept = hif_lb_rd_valid_i && lb_hif_rd_ready_o;
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
@@ -211,8 +271,14 @@ module fl_line_buffer
   // WB slot reservations
   // Short ops never collide with each other and nothing reserves a cycle
   // beyond a long op's, so only a long op can hold the cycle a short op needs.
-  assign issue_long_is = trk_lb_issue_valid_i && is_long_op(trk_lb_issue_i.desc.opcode);
-  assign issue_short_is = trk_lb_issue_valid_i && !issue_long_is;
+  assign issue_long_is = (trk_lb_issue_valid_i && is_long_op(
+      trk_lb_issue_i.desc.opcode
+  )) || inject_is;
+  assign issue_short_is = trk_lb_issue_valid_i && !is_long_op(trk_lb_issue_i.desc.opcode);
+
+  // Injected passes count in the slot busy bit like tracker issues
+  assign busy_issue_is = issue_on_line_is || inject_is;
+  assign busy_slot_is = inject_is ? acc_lb_inject_i.slot : trk_lb_issue_i.slot;
 
   always_comb begin
     for (int k = 1; k < FP_WB_DEPTH; k++) begin
@@ -241,25 +307,39 @@ module fl_line_buffer
     for (int b = 0; b < NUM_BANK; b++) begin
       logic release_here;
       logic issue_here;
+      logic open_here;
       logic wb_here;
       logic fill_here;
       release_here = release_accept && (hif_lb_rd_slot_i[0] == 1'(b));
       issue_here = issue_on_line_is && (trk_lb_issue_i.slot[0] == 1'(b));
-      ram_rd_en[b] = release_here || issue_here;
-      ram_rd_row[b] = release_here ? hif_lb_rd_slot_i[SLOT_W-1:1] : trk_lb_issue_i.slot[SLOT_W-1:1];
+      open_here = inject_read_is && (acc_lb_inject_i.slot[0] == 1'(b));
+      ram_rd_en[b] = release_here || issue_here || open_here;
+      ram_rd_row[b] = trk_lb_issue_i.slot[SLOT_W-1:1];
+      if (release_here) begin
+        ram_rd_row[b] = hif_lb_rd_slot_i[SLOT_W-1:1];
+      end else if (open_here) begin
+        ram_rd_row[b] = acc_lb_inject_i.slot[SLOT_W-1:1];
+      end
 
-      wb_here = write_wb && (wb_q.slot[0] == 1'(b));
+      wb_here = write_wb && (write_slot_wb[0] == 1'(b));
       fill_here = hif_lb_fill_valid_i && (hif_lb_fill_i.slot[0] == 1'(b));
       ram_wr_en[b] = wb_here || fill_here;
-      ram_wr_row[b] = wb_here ? wb_q.slot[SLOT_W-1:1] : hif_lb_fill_i.slot[SLOT_W-1:1];
-      ram_wr_data[b] = wb_here ? wb_line_q : hif_lb_fill_i.data;
+      ram_wr_row[b] = wb_here ? write_slot_wb[SLOT_W-1:1] : hif_lb_fill_i.slot[SLOT_W-1:1];
+      ram_wr_data[b] = hif_lb_fill_i.data;
+      ram_wr_mask[b] = '1;
+      if (wb_here && acc_write_wb) begin
+        ram_wr_data[b] = acc_lb_wb_i.line_data;
+        ram_wr_mask[b] = bytes_to_bits(acc_lb_wb_i.line_mask);
+      end else if (wb_here) begin
+        ram_wr_data[b] = wb_line_q;
+      end
     end
   end
 
   // Kept apart from the write mux, because the fill depends on it
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
-      lb_hif_bank_wr_free_o[b] = port_ready_q && !(write_wb && (wb_q.slot[0] == 1'(b)));
+      lb_hif_bank_wr_free_o[b] = port_ready_q && !(write_wb && (write_slot_wb[0] == 1'(b)));
     end
   end
 
@@ -275,7 +355,7 @@ module fl_line_buffer
         .wr_en_i  (ram_wr_en[b]),
         .wr_addr_i(ram_wr_row[b]),
         .wr_data_i(ram_wr_data[b]),
-        .wr_mask_i('1)
+        .wr_mask_i(ram_wr_mask[b])
     );
   end
 
@@ -309,12 +389,25 @@ module fl_line_buffer
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= trk_lb_issue_valid_i;
+      rd_valid_q <= trk_lb_issue_valid_i || inject_is;
     end
   end
 
+  // The second pass of a two-pass add finds its request still in RD and
+  // keeps it there for one more cycle.
   always_ff @(posedge clk_i) begin
-    if (trk_lb_issue_valid_i) begin
+    if (inject_is) begin
+      rd_q.injected <= !acc_lb_inject_i.second_half;
+      rd_q.second   <= acc_lb_inject_i.second_half;
+      if (!acc_lb_inject_i.second_half) begin
+        rd_q.on_line <= 1'b0;
+        rd_q.err_home <= 1'b0;
+        rd_q.long_op <= 1'b1;
+        rd_q.slot <= acc_lb_inject_i.slot;
+      end
+    end else if (trk_lb_issue_valid_i) begin
+      rd_q.injected <= 1'b0;
+      rd_q.second <= 1'b0;
       rd_q.on_line <= !trk_lb_issue_i.err_home && !issue_sync_is;
       rd_q.err_home <= trk_lb_issue_i.err_home;
       rd_q.long_op <= is_long_op(trk_lb_issue_i.desc.opcode);
@@ -327,7 +420,8 @@ module fl_line_buffer
   // RD line select
   // The RAM returns old data when it is written in the cycle it is read, so
   // the WB of the previous cycle is taken from the landed register instead.
-  assign wb_hit_rd = wb_valid_q && wb_q.on_line && rd_q.on_line && (wb_q.slot == rd_q.slot);
+  assign wb_hit_rd = wb_valid_q && wb_q.on_line && !wb_q.acc_add && rd_q.on_line &&
+      (wb_q.slot == rd_q.slot);
   assign landed_hit_rd = landed_valid_q && rd_q.on_line && (landed_slot_q == rd_q.slot);
 
   always_comb begin
@@ -341,15 +435,40 @@ module fl_line_buffer
   end
 
   // RD poison check
-  assign poison_rd = slot_poison[rd_q.slot];
+  assign operand_rd = rd_q.second ? held_operand_q : trk_lb_operand_i;
+  assign poison_rd  = slot_poison[rd_q.slot];
 
   always_comb begin
     for (int c = 0; c < LINE_POISON_W; c++) begin
-      chunk_touched_rd[c] = |trk_lb_operand_i.mask[CHUNK_BYTES*c+:CHUNK_BYTES];
+      chunk_touched_rd[c] = |operand_rd.mask[CHUNK_BYTES*c+:CHUNK_BYTES];
     end
   end
 
-  assign poisoned_rd = rd_q.on_line && |(chunk_touched_rd & poison_rd);
+  assign poisoned_rd = rd_q.second ? held_poisoned_q :
+      (rd_q.on_line && |(chunk_touched_rd & poison_rd));
+
+  // Two-pass accumulate add: the first pass goes on alone
+  assign split_rd = rd_valid_q && rd_q.on_line && !rd_q.second && is_acc_add(
+      rd_q.desc.opcode, rd_q.desc.acc
+  ) && rd_q.desc.vec && (|operand_rd.mask[LINE_BYTES/2-1:0]) &&
+      (|operand_rd.mask[LINE_BYTES-1:LINE_BYTES/2]);
+
+  always_ff @(posedge clk_i) begin
+    if (split_rd) begin
+      held_operand_q  <= operand_rd;
+      held_poisoned_q <= poisoned_rd;
+    end
+  end
+
+  // Accumulate manager view of RD
+  assign lb_acc_line_o = ram_rd_data[rd_q.slot[0]];
+  assign lb_acc_poisoned_o = rd_valid_q && poisoned_rd;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      lb_acc_slot_poisoned_o[s] = |slot_poison[s];
+    end
+  end
 
   // EX and F1 forwarding select
   // The op that enters WB in the next cycle is either the short op now in EX
@@ -358,12 +477,15 @@ module fl_line_buffer
   // only a flop on its mux select.
   assign forward_wb_rd = rd_q.on_line &&
       ((short_ex && ex_q.on_line && (ex_q.slot == rd_q.slot)) ||
-       (long_valid_f4 && long_wb_f4.on_line && (long_wb_f4.slot == rd_q.slot)));
+       (long_valid_f4 && long_wb_f4.on_line && !long_wb_f4.acc_add &&
+        (long_wb_f4.slot == rd_q.slot)));
 
   // Ops that must leave the line alone enter the ALU as READ, which passes
   // the line through. This keeps the poison decision off the EX path.
   always_comb begin
-    ex_d.on_line = rd_q.on_line;
+    ex_d.acc_pass = rd_q.injected || split_rd;
+    ex_d.acc_add = rd_q.on_line && is_acc_add(rd_q.desc.opcode, rd_q.desc.acc);
+    ex_d.on_line = rd_q.on_line && !split_rd;
     ex_d.err_home = rd_q.err_home;
     ex_d.long_op = rd_q.long_op;
     ex_d.fp_op = rd_q.on_line && is_fp_op(rd_q.desc.opcode);
@@ -377,7 +499,7 @@ module fl_line_buffer
     ex_d.slot = rd_q.slot;
     ex_d.desc = rd_q.desc;
     ex_d.poison = poison_rd;
-    ex_d.operand = trk_lb_operand_i;
+    ex_d.operand = operand_rd;
   end
 
   // RD to EX
@@ -417,7 +539,9 @@ module fl_line_buffer
   // results keep their place, so beat 0 holds line bytes 0 to 31.
   assign rsp_bytes_ex = ex_q.desc.vec ? (OFFSET_W + 1)'(LINE_BYTES) :
       (OFFSET_W + 1)'(1) << ex_q.desc.size;
-  assign returns_data_ex = ex_q.on_line && (ex_q.desc.fetch || (ex_q.desc.opcode == OP_READ));
+  // DRAIN ignores its fetch bit and never returns data
+  assign returns_data_ex = ex_q.on_line && !ex_q.acc_pass &&
+      ((ex_q.desc.fetch && (ex_q.desc.opcode != OP_DRAIN)) || (ex_q.desc.opcode == OP_READ));
 
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
@@ -436,8 +560,10 @@ module fl_line_buffer
   // filled in at F4.
   always_comb begin
     wb_ex = '0;
+    wb_ex.acc_pass = ex_q.acc_pass;
+    wb_ex.acc_add = ex_q.acc_add;
     wb_ex.on_line = ex_q.on_line;
-    wb_ex.write = ex_q.on_line &&
+    wb_ex.write = ex_q.on_line && !ex_q.acc_add &&
         (is_int_op(ex_q.alu_opcode) ? !alu_cas_fail_ex : (ex_q.fp_op && !ex_q.poisoned));
     wb_ex.slot = ex_q.slot;
     wb_ex.trk = ex_q.trk;
@@ -475,29 +601,53 @@ module fl_line_buffer
 
   assign fp_mask_f1 = ex_q.poisoned ? '0 : ex_q.operand.mask;
 
+  // Accumulate passes and adds run on the manager's lane inputs
+  assign lane_valid_f1 = acc_lb_fp_valid_i || (long_f1 && ex_q.fp_op && !ex_q.acc_add);
+
+  always_comb begin
+    lane_ctrl_f1 = fp_ctrl_f1;
+    lane_a_f1 = line_ex;
+    lane_b_f1 = ex_q.operand.data;
+    lane_a_mask_f1 = fp_mask_f1;
+    lane_b_mask_f1 = fp_mask_f1;
+    if (acc_lb_fp_valid_i) begin
+      lane_ctrl_f1 = acc_lb_fp_ctrl_i;
+      lane_a_f1 = acc_lb_fp_a_i;
+      lane_b_f1 = acc_lb_fp_b_i;
+      lane_a_mask_f1 = acc_lb_fp_a_valid_i;
+      lane_b_mask_f1 = acc_lb_fp_b_valid_i;
+    end
+  end
+
   fl_lb_long_pipe #(
       .HAS_FP(HAS_FP)
   ) u_long_pipe (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .f1_valid_i         (long_f1),
-      .f1_fp_i            (ex_q.fp_op),
-      .f1_barrier_i       (is_barrier_op(ex_q.desc.opcode)),
+      .f1_fp_i            (ex_q.fp_op || ex_q.acc_pass),
+      .f1_barrier_i       (is_barrier_op(ex_q.desc.opcode) && !ex_q.acc_pass),
       .f1_fetch_i         (ex_q.desc.fetch),
       .f1_wb_i            (wb_ex),
       .f1_rsp_data_i      (rsp_data_ex),
-      .f1_fp_ctrl_i       (fp_ctrl_f1),
-      .f1_line_i          (line_ex),
-      .f1_operand_i       (ex_q.operand.data),
-      .f1_mask_i          (fp_mask_f1),
+      .f1_lane_valid_i    (lane_valid_f1),
+      .f1_fp_ctrl_i       (lane_ctrl_f1),
+      .f1_a_i             (lane_a_f1),
+      .f1_b_i             (lane_b_f1),
+      .f1_a_mask_i        (lane_a_mask_f1),
+      .f1_b_mask_i        (lane_b_mask_f1),
       .bar_lb_rsp_valid_i (bar_lb_rsp_valid_i),
       .bar_lb_rsp_status_i(bar_lb_rsp_status_i),
       .bar_lb_rsp_info_i  (bar_lb_rsp_info_i),
       .f4_valid_o         (long_valid_f4),
       .f4_wb_o            (long_wb_f4),
       .f4_line_o          (long_line_f4),
-      .f4_rsp_data_o      (long_data_f4)
+      .f4_rsp_data_o      (long_data_f4),
+      .f4_lane_valid_o    (lb_acc_fp_valid_o),
+      .f4_lane_flags_o    (lb_acc_fp_flags_o)
   );
+
+  assign lb_acc_fp_result_o = long_line_f4;
 
   // EX or F4 to WB
   assign wb_take = short_ex || long_valid_f4;
@@ -523,8 +673,21 @@ module fl_line_buffer
   end
 
   // WB commit
-  assign commit_wb = wb_valid_q && wb_q.on_line;
-  assign write_wb  = wb_valid_q && wb_q.write;
+  // Injected passes retire here without a response. The manager's line
+  // writes stay out of the forwarding paths, because every op that reads
+  // those bytes waits until the write has landed.
+  assign record_wb = wb_valid_q && !wb_q.acc_pass;
+  assign commit_wb = record_wb && wb_q.on_line;
+  assign line_write_wb = record_wb && wb_q.write;
+  assign acc_write_wb = acc_lb_wb_i.line_write;
+  assign write_wb = line_write_wb || acc_write_wb;
+  assign write_slot_wb = acc_write_wb ? acc_lb_wb_i.slot : wb_q.slot;
+  assign retire_wb = wb_valid_q && (wb_q.on_line || wb_q.acc_pass);
+  assign cidx_step_wb = commit_wb || acc_lb_wb_i.drain_commit;
+  assign cidx_slot_wb = commit_wb ? wb_q.slot : acc_lb_wb_i.slot;
+
+  // Accumulate adds and combines hand their flags over at WB
+  assign flags_wb = acc_lb_wb_i.flags_valid ? acc_lb_wb_i.flags : wb_q.flags;
 
   always_comb begin
     rsp_wb = '0;
@@ -532,7 +695,7 @@ module fl_line_buffer
     rsp_wb.rid = wb_q.rid;
     rsp_wb.txn = wb_q.txn;
     rsp_wb.status = wb_q.status;
-    rsp_wb.flags = wb_q.sticky ? '0 : wb_q.flags;
+    rsp_wb.flags = wb_q.sticky ? '0 : flags_wb;
     rsp_wb.beats = wb_q.beats;
     rsp_wb.sync_info = wb_q.sync_info;
     if (wb_q.on_line) begin
@@ -541,35 +704,36 @@ module fl_line_buffer
     end
   end
 
-  assign lb_egr_rsp_valid_o = wb_valid_q;
+  assign lb_egr_rsp_valid_o = record_wb;
   assign lb_egr_rsp_o.rsp = rsp_wb;
   assign lb_egr_rsp_o.data = wb_data_q;
   assign lb_egr_rsp_o.poison = wb_q.poison;
 
-  assign lb_trk_free_valid_o = wb_valid_q;
+  assign lb_trk_free_valid_o = record_wb;
   assign lb_trk_free_o = wb_q.trk;
   assign lb_csr_commit_o = commit_wb;
 
   // Store forms of FP ops keep their flags in their requester's STICKY
-  assign lb_csr_flags_valid_o = wb_valid_q && wb_q.sticky;
+  assign lb_csr_flags_valid_o = record_wb && wb_q.sticky;
   assign lb_csr_flags_rid_o = wb_q.rid;
-  assign lb_csr_flags_o = wb_q.flags;
+  assign lb_csr_flags_o = flags_wb;
 
-  // Monitor lookups
-  assign lb_mon_commit_valid_o = commit_wb && (wb_q.status inside {ST_OK, ST_CAS_FAIL});
-  assign lb_mon_commit_slot_o = wb_q.slot;
-  assign lb_mon_commit_line_o = wb_q.line;
+  // Monitor lookups, drains included
+  assign lb_mon_commit_valid_o = (commit_wb && (wb_q.status inside {ST_OK, ST_CAS_FAIL})) ||
+      acc_lb_wb_i.drain_commit;
+  assign lb_mon_commit_slot_o = cidx_slot_wb;
+  assign lb_mon_commit_line_o = commit_wb ? wb_q.line : hif_lb_slot_line_i[cidx_slot_wb];
 
   // Only the barrier unit answers ST_ERR_UNSUPPORTED in the pipeline
   always_comb begin
     lb_csr_err_o = '0;
     lb_csr_err_o.rid = wb_q.rid;
     lb_csr_err_o.txn = wb_q.txn;
-    if (wb_valid_q && (wb_q.status == ST_ERR_POISON)) begin
+    if (record_wb && (wb_q.status == ST_ERR_POISON)) begin
       lb_csr_err_o.valid = 1'b1;
       lb_csr_err_o.code  = ERRC_POISON_LINE;
       lb_csr_err_o.line  = wb_q.line;
-    end else if (wb_valid_q && (wb_q.status == ST_ERR_UNSUPPORTED)) begin
+    end else if (record_wb && (wb_q.status == ST_ERR_UNSUPPORTED)) begin
       lb_csr_err_o.valid = 1'b1;
       lb_csr_err_o.code  = ERRC_UNSUPPORTED;
     end
@@ -580,12 +744,12 @@ module fl_line_buffer
     if (!rst_ni) begin
       landed_valid_q <= 1'b0;
     end else begin
-      landed_valid_q <= commit_wb;
+      landed_valid_q <= commit_wb && !wb_q.acc_add;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_wb) begin
+    if (commit_wb && !wb_q.acc_add) begin
       landed_slot_q <= wb_q.slot;
       landed_line_q <= wb_line_q;
     end
@@ -599,16 +763,21 @@ module fl_line_buffer
       .fill_slot_i   (hif_lb_fill_i.slot),
       .fill_poison_i (hif_lb_fill_i.poison),
       .fill_epoch_i  (hif_lb_fill_i.epoch),
-      .issue_valid_i (issue_on_line_is),
-      .issue_slot_i  (trk_lb_issue_i.slot),
-      .commit_valid_i(commit_wb),
-      .commit_slot_i (wb_q.slot),
-      .commit_write_i(wb_q.write),
+      .issue_valid_i (busy_issue_is),
+      .issue_slot_i  (busy_slot_is),
+      .retire_valid_i(retire_wb),
+      .retire_slot_i (wb_q.slot),
+      .commit_valid_i(cidx_step_wb),
+      .commit_slot_i (cidx_slot_wb),
+      .write_valid_i (write_wb),
+      .write_slot_i  (write_slot_wb),
       .slot_poison_o (slot_poison),
       .slot_epoch_o  (slot_epoch),
       .slot_cidx_o   (slot_cidx),
       .slot_dirty_o  (lb_hif_slot_dirty_o),
       .slot_busy_o   (lb_hif_slot_busy_o)
   );
+
+  assign lb_acc_slot_busy_o = lb_hif_slot_busy_o;
 
 endmodule

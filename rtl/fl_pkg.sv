@@ -335,7 +335,9 @@ package fl_pkg;
     line_poison_t poison;
   } drain_data_t;
 
-  // Op entering WB, from EX or from F4
+  // Op entering WB, from EX or from F4. An accumulate add leaves its lane
+  // result to the accumulate manager, and an injected accumulate pass has no
+  // request behind it at all.
   typedef struct packed {
     logic             on_line;
     logic             write;
@@ -350,6 +352,8 @@ package fl_pkg;
     fp_flags_t        flags;
     logic             sticky;
     logic [ARG_W-1:0] sync_info;
+    logic             acc_add;
+    logic             acc_pass;
   } lb_wb_t;
 
   // Completed op from WB to egress

@@ -6,6 +6,7 @@
 // requests need no line and are handed to their units at issue.
 module fl_tracker
   import fl_pkg::*;
+  import fl_acc_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -35,10 +36,21 @@ module fl_tracker
     input logic bar_trk_ready_i,
     input logic mon_trk_ready_i,
 
+    // Accumulate manager
+    input logic [NUM_SLOT-1:0] acc_trk_slot_mode_i,
+    input acc_key_t [NUM_SLOT-1:0] acc_trk_slot_key_i,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_snap_i,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_hold_i,
+    input logic acc_trk_is_busy_i,
+    input logic acc_trk_next_busy_i,
+    output logic trk_acc_prep_valid_o,
+    output acc_prep_t trk_acc_prep_o,
+
     // Issue to the execute pipeline
     output logic trk_lb_issue_valid_o,
     output issue_t trk_lb_issue_o,
     output operand_t trk_lb_operand_o,
+    output logic [1:0] trk_acc_issue_halves_o,
 
     // Issue to the barrier and monitor units
     output logic trk_bar_valid_o,
@@ -63,6 +75,7 @@ module fl_tracker
   typedef struct packed {
     logic      valid;
     logic      long_op;
+    logic      acc_add;
     logic      slot_valid;
     slot_idx_t slot;
     trk_idx_t  trk;
@@ -75,6 +88,7 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] lineless_q;
   logic           [ NUM_TRK-1:0] long_q;
   logic           [   ARG_W-1:0] arg_q                [  NUM_TRK];
+  logic           [         1:0] halves_q             [  NUM_TRK];
   logic           [ NUM_TRK-1:0] chain_wait_q;
   trk_idx_t                      chain_pred_q         [  NUM_TRK];
   logic           [ NUM_TRK-1:0] chain_tail_q;
@@ -121,6 +135,7 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] stream_hit;
   logic                          stream_hit_any;
   trk_idx_t                      stream_hit_idx;
+  logic           [         1:0] alloc_halves;
   logic           [NUM_SLOT-1:0] slot_hit;
   logic                          slot_hit_any;
   slot_idx_t                     slot_hit_idx;
@@ -136,7 +151,17 @@ module fl_tracker
   logic           [ NUM_TRK-1:0] slot_open;
   logic           [ NUM_TRK-1:0] unit_open;
   logic           [ NUM_TRK-1:0] eligible;
+  logic           [ NUM_TRK-1:0] acc_add;
+  logic           [ NUM_TRK-1:0] two_pass;
+  logic           [ NUM_TRK-1:0] slot_held;
+  logic           [ NUM_TRK-1:0] prep_need;
+  acc_prep_e                     prep_kind            [  NUM_TRK];
+  logic           [ NUM_TRK-1:0] prep_ready;
+  logic           [ NUM_TRK-1:0] prep_onehot;
+  logic                          short_eligible;
   logic                          short_slot_wait;
+  logic                          short_turn;
+  logic                          short_turn_q;
   logic           [ NUM_TRK-1:0] ready;
   logic           [ NUM_TRK-1:0] urgent_ready;
   logic           [ NUM_TRK-1:0] oldest_ready;
@@ -148,6 +173,7 @@ module fl_tracker
   logic                          issue_slot_valid;
   slot_idx_t                     issue_slot;
   logic                          issue_long;
+  logic                          issue_acc_add;
   req_desc_t                     issue_desc;
   logic           [   ARG_W-1:0] issue_arg;
 
@@ -209,6 +235,12 @@ module fl_tracker
   assign alloc_lineless = is_sync_op(alloc_desc.opcode);
   assign alloc_long = is_long_op(alloc_desc.opcode);
 
+  // Line halves an accumulate add covers
+  assign alloc_halves = alloc_desc.vec ?
+      {|ing_trk_alloc_i.operand.mask[LINE_BYTES-1:LINE_BYTES/2],
+       |ing_trk_alloc_i.operand.mask[LINE_BYTES/2-1:0]} :
+      {alloc_desc.offset[OFFSET_W-1], !alloc_desc.offset[OFFSET_W-1]};
+
   assign free_first = lowest_set(~valid_q);
   assign alloc_idx = trk_index(free_first);
   assign alloc_onehot = ing_trk_alloc_valid_i ? free_first : '0;
@@ -252,6 +284,12 @@ module fl_tracker
     end
   end
 
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      acc_add[i] = desc_q[i].acc && (desc_q[i].opcode == OP_FADD);
+    end
+  end
+
   // Readiness
   // Only FP ops are long ops with a slot, because barrier and monitor requests are lineless.
   // Holding every op behind an FP op on its line, whatever bytes they touch, keeps WB in
@@ -265,26 +303,91 @@ module fl_tracker
       unit_open[i] = !(is_barrier_op(desc_q[i].opcode) && !bar_trk_ready_i) &&
           !(is_monitor_op(desc_q[i].opcode) && !mon_trk_ready_i);
 
+      // Accumulate adds of one line take turns on four partials, so they
+      // need no gap between them
       depth_hold[i] = 1'b0;
       for (int unsigned k = 0; k < DEPTH_GAP; k++) begin
         depth_hold[i] |= history_q[k].valid && history_q[k].long_op &&
-            ((history_q[k].slot_valid && slot_valid_q[i] && (history_q[k].slot == slot_q[i])) ||
+            ((history_q[k].slot_valid && slot_valid_q[i] && (history_q[k].slot == slot_q[i]) &&
+              !(history_q[k].acc_add && acc_add[i])) ||
              (!long_q[i] && stream_wait_q[i] && (history_q[k].trk == stream_pred_q[i])));
       end
 
+      // Work the manager has to do before the head can issue
+      prep_need[i] = 1'b0;
+      prep_kind[i] = PREP_DRAIN;
+      if (acc_add[i]) begin
+        prep_kind[i] = PREP_OPEN;
+        prep_need[i] = !acc_trk_slot_mode_i[slot_q[i]] ||
+            (acc_trk_slot_key_i[slot_q[i]] != acc_key_t
+'{fmt: desc_q[i].fmt, rm: desc_q[i].rm}
+        );
+      end else if (desc_q[i].opcode == OP_READ) begin
+        prep_kind[i] = PREP_SNAP;
+        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]] && !acc_trk_slot_snap_i[slot_q[i]];
+      end else if (desc_q[i].opcode == OP_DRAIN) begin
+        prep_kind[i] = PREP_CARRY;
+        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]];
+      end else begin
+        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]];
+      end
+      prep_need[i] = prep_need[i] && slot_valid_q[i] && !err_home_q[i] && !lineless_q[i];
+      slot_held[i] = slot_valid_q[i] && acc_trk_slot_hold_i[slot_q[i]];
+      two_pass[i] = acc_add[i] && (halves_q[i] == 2'b11);
+
+      prep_ready[i] = head[i] && !stream_hold[i] && slot_open[i] && prep_need[i] &&
+          !slot_held[i] && !err_home_q[i];
+
       eligible[i] = head[i] && !stream_hold[i] && !depth_hold[i] && unit_open[i] &&
-          (err_home_q[i] || lineless_q[i] || slot_open[i]);
+          (err_home_q[i] || lineless_q[i] || slot_open[i]) &&
+          (err_home_q[i] || (!prep_need[i] && !slot_held[i] &&
+                             !(two_pass[i] && acc_trk_next_busy_i)));
     end
   end
 
+  // One preparation request per cycle, oldest first
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      prep_onehot[i] = prep_ready[i] && ((prep_ready & older_q[i]) == '0);
+    end
+  end
+
+  always_comb begin
+    acc_prep_t candidate;
+    trk_acc_prep_o = '0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      candidate = '{
+          slot: slot_q[i],
+          kind: prep_kind[i],
+          key: '{fmt: desc_q[i].fmt, rm: desc_q[i].rm}
+      };
+      trk_acc_prep_o |= prep_onehot[i] ? candidate : '0;
+    end
+  end
+
+  assign trk_acc_prep_valid_o = (prep_ready != '0);
+
   // A short op whose WB cycle is taken stops long issue for the cycle. Its cycle is then
-  // free within three cycles, even under a steady stream of FP ops.
-  assign short_slot_wait = !lb_trk_wb_free_int_i && ((eligible & ~long_q) != '0);
+  // free within three cycles, even under a steady stream of FP ops. In that first free
+  // cycle the short ops also go ahead of older long ops, or a hot accumulate line, which
+  // has older adds waiting all the time, would take the freed cycle back for ever.
+  assign short_eligible = (eligible & ~long_q) != '0;
+  assign short_slot_wait = !lb_trk_wb_free_int_i && short_eligible;
+  assign short_turn = short_turn_q && short_eligible;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_turn_q <= 1'b0;
+    end else begin
+      short_turn_q <= short_slot_wait;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       ready[i] = eligible[i] &&
-          (long_q[i] ? (lb_trk_wb_free_fp_i && !short_slot_wait) : lb_trk_wb_free_int_i);
+          (long_q[i] ? (lb_trk_wb_free_fp_i && !short_slot_wait && !short_turn) :
+                       lb_trk_wb_free_int_i);
       urgent_ready[i] = ready[i] && slot_valid_q[i] && hif_trk_slot_urgent_i[slot_q[i]];
     end
   end
@@ -299,7 +402,7 @@ module fl_tracker
   end
 
   assign pick_onehot = (urgent_ready != '0) ? oldest_urgent : oldest_ready;
-  assign issue_fire = (ready != '0) && egr_trk_rsp_avail_i;
+  assign issue_fire = (ready != '0) && egr_trk_rsp_avail_i && !acc_trk_is_busy_i;
   assign issue_onehot = issue_fire ? pick_onehot : '0;
   assign issue_idx = trk_index(pick_onehot);
 
@@ -308,12 +411,21 @@ module fl_tracker
     logic [NUM_TRK-1:0] column;
     issue_slot_valid = (pick_onehot & slot_valid_q) != '0;
     issue_long = (pick_onehot & long_q) != '0;
+    issue_acc_add = (pick_onehot & acc_add) != '0;
     for (int unsigned b = 0; b < SLOT_W; b++) begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         column[i] = pick_onehot[i] && slot_q[i][b];
       end
       issue_slot[b] = |column;
     end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_issue_halves
+    logic [NUM_TRK-1:0] column;
+    for (genvar i = 0; i < NUM_TRK; i++) begin : g_trk
+      assign column[i] = pick_onehot[i] && halves_q[i][b];
+    end
+    assign trk_acc_issue_halves_o[b] = |column;
   end
 
   for (genvar b = 0; b < $bits(req_desc_t); b++) begin : g_issue_desc
@@ -603,7 +715,8 @@ module fl_tracker
   always_ff @(posedge clk_i) begin
     if (ing_trk_alloc_valid_i) begin
       desc_q[alloc_idx] <= alloc_desc;
-      arg_q[alloc_idx]  <= ing_trk_alloc_i.arg;
+      arg_q[alloc_idx] <= ing_trk_alloc_i.arg;
+      halves_q[alloc_idx] <= alloc_halves;
     end
   end
 
@@ -626,6 +739,7 @@ module fl_tracker
       history_q[0] <= '{
           valid: issue_fire,
           long_op: issue_long,
+          acc_add: issue_acc_add,
           slot_valid: issue_slot_valid,
           slot: issue_slot,
           trk: issue_idx

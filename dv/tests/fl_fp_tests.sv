@@ -35,6 +35,10 @@ package fl_fp_tests_pkg;
   localparam fp_flags_t FL_NX = 5'b00001;
   localparam fp_flags_t FL_NONE = 5'b00000;
 
+  // Reductions per line and accumulate lines per batch of the BF16 accuracy test
+  localparam int unsigned BF16_LANES = LINE_BYTES / 2;
+  localparam int unsigned ACC_BATCH = 8;
+
   localparam opcode_e FP_OPS[5] = '{OP_FADD, OP_FMIN, OP_FMAX, OP_FMINNUM, OP_FMAXNUM};
 
   // Encodings
@@ -1095,8 +1099,12 @@ package fl_fp_tests_pkg;
           fl_req read;
           logic [63:0] x = fp_const(fmt, FK_ONE);
           fill_line(1, line, '0);
+          wait_idle();
           void'(submit(make_acc(1, fmt, round_mode_e'(rm), line, 1, x)));
           void'(submit(make_acc(2, fmt, round_mode_e'(rm), line, 1, x ^ fp_sign(fmt))));
+
+          // Requesters 1 and 2 have no order between them, so the DRAIN waits for both adds
+          wait_idle();
           void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0})));
           read = submit(make_req(1, OP_READ, 1'b1, fp_size(fmt), {line, 6'(1 << fp_size(fmt))}));
           wait_idle();
@@ -1212,6 +1220,235 @@ package fl_fp_tests_pkg;
       finish_test();
     endtask
 
+    // Recall of a hot accumulate line at every offset from its last add's header
+    task test_acc_recall_sweep();
+      line_addr_t line = line_at(9800);
+      int unsigned split = 0;
+      int unsigned whole = 0;
+      int unsigned recalls = env.cnt_recall;
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 64;
+      for (int round = 0; round < 2; round++)
+        for (int offset = -10; offset <= 12; offset++) begin
+          fl_req run[$];
+          longint t;
+          round_mode_e rm = round == 0 ? RM_RNE : RM_RUP;
+          if (!env.owned_lines.exists(line)) begin
+            fill_line(1, line, fp_image(FMT_FP32));
+            wait_idle();
+          end
+
+          // Opening accumulate mode takes far longer than an add, so one add opens the line
+          // before the run and the run's adds then issue back to back
+          void'(submit(make_acc(1, FMT_FP32, rm, line, 7, fp_random(FMT_FP32))));
+          wait_idle();
+
+          // Round 0 chains every add on one element, round 1 spreads them over three
+          for (int i = 0; i < 16; i++)
+            run.push_back(submit(make_acc(1 + i % 4, FMT_FP32, rm, line, round == 0 ? 5 : i % 3,
+                                          fp_random(FMT_FP32))));
+          if (offset < 0) begin
+            wait_sent(run[run.size() - 1 + offset], t);
+          end else begin
+            wait_sent(run[run.size() - 1], t);
+            wait_until(t + offset);
+          end
+          recall_line(line);
+          wait_idle();
+          wait_home_quiet();
+          if (run[0].rsp.epoch != run[run.size() - 1].rsp.epoch) split++;
+          else whole++;
+        end
+      recalls = env.cnt_recall - recalls;
+      $display("fl_tb: %0d recalls, %0d split a run, worst recall %0d cycles", recalls, split,
+               env.recall_worst);
+      if (recalls < 46) env.error($sformatf("only %0d of 46 recalls reached the unit", recalls));
+      if (split == 0 || whole == 0)
+        env.error($sformatf("cover: %0d runs split by the recall, %0d whole", split, whole));
+      finish_test();
+    endtask
+
+    // DR-18: eight accumulate lines recalled in eight consecutive cycles
+    task test_acc_recall_eight();
+      longint worst = 0;
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int round = 0; round < 6; round++) begin
+        fp_fmt_e fmt = fp_fmt_e'(1 + round % 3);
+        int unsigned bytes = 1 << fp_size(fmt);
+        int unsigned last_element = LINE_BYTES / bytes - 1;
+        for (int y = 0; y < 8; y++) fill_line(1 + y, line_at(9850 + y), fp_image(fmt));
+        wait_idle();
+
+        // Lane-wise adds fill all four partials in both halves, and scalar adds touch the
+        // first and last elements. Odd rounds recall while the adds are still arriving.
+        for (int i = 0; i < 8; i++)
+          for (int y = 0; y < 8; y++) begin
+            line_addr_t line = line_at(9850 + y);
+            if (i % 2 == 0)
+              void'(submit(make_acc_vec(1 + y, fmt, round_mode_e'(round % 5), line, '1,
+                                        fp_image(fmt))));
+            else
+              void'(submit(make_acc(1 + y, fmt, round_mode_e'(round % 5), line,
+                                    i % 4 == 1 ? 0 : last_element, fp_random(fmt))));
+          end
+        if (round % 2 == 0) wait_idle();
+        else cycles(4);
+        env.recall_worst = 0;
+        for (int y = 0; y < 8; y++) begin
+          env.recall_request[line_at(9850 + y)] = 1'b1;
+          cycles(1);
+        end
+        wait_idle();
+        wait_home_quiet();
+        $display("fl_tb: round %0d %s, worst recall %0d cycles", round, fmt.name(),
+                 env.recall_worst);
+        if (env.recall_worst > worst) worst = env.recall_worst;
+      end
+      $display("fl_tb: worst recall of eight accumulate lines %0d cycles, bound %0d", worst,
+               RECALL_BOUND);
+      if (worst > longint'(RECALL_BOUND))
+        env.error($sformatf("worst recall %0d cycles exceeds %0d", worst, RECALL_BOUND));
+      finish_test();
+    endtask
+
+    // BF16 reductions through accumulate mode and through direct adds. Terms come from a
+    // xorshift generator per reduction, which the accuracy script mirrors to rebuild them.
+    static function int unsigned xorshift(inout int unsigned state);
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    static function int unsigned reduction_seed(int unsigned seed, int unsigned index);
+      int unsigned s = seed * 32'h9E37_79B1 + index * 32'h85EB_CA6B + 32'd1;
+      return s == 0 ? 32'd1 : s;
+    endfunction
+
+    // Normal magnitudes in [2^-7, 2), all positive or of random sign
+    static function logic [15:0] bf16_term(inout int unsigned state, input bit mixed);
+      int unsigned r = xorshift(state);
+      logic [7:0] exponent = 8'(127 - (r >> 7) % 8);
+      return {mixed & r[10], exponent, r[6:0]};
+    endfunction
+
+    task test_acc_bf16_accuracy();
+      int unsigned reductions = 256;
+      int unsigned seed = 1;
+      string out_path = "";
+      int fd;
+      int unsigned count[];
+      bit mixed[];
+      int unsigned state[];
+      int unsigned by_count[int][$];
+      int unsigned order[$];
+      int unsigned written = 0;
+      void'($value$plusargs("reductions=%d", reductions));
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("accuracy_out=%s", out_path));
+      start_test();
+      require_accumulate();
+      if (out_path == "") env.error("no +accuracy_out file given");
+      fd = out_path == "" ? 0 : $fopen(out_path, "w");
+      if (out_path != "" && fd == 0) env.error($sformatf("cannot open %s", out_path));
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+
+      // Lengths first, then reductions of similar length share a line
+      count = new[reductions];
+      mixed = new[reductions];
+      state = new[reductions];
+      for (int i = 0; i < reductions; i++) begin
+        state[i] = reduction_seed(seed, i);
+        count[i] = 64 + xorshift(state[i]) % 4033;
+        mixed[i] = xorshift(state[i]) & 1;
+        by_count[count[i]].push_back(i);
+      end
+      foreach (by_count[c]) foreach (by_count[c][k]) order.push_back(by_count[c][k]);
+
+      // Each batch runs up to eight lines in accumulate mode, which fit the slots, and as
+      // many lines of direct adds with the same terms
+      for (int first = 0; first < reductions; first += ACC_BATCH * BF16_LANES) begin
+        int unsigned lanes_of[ACC_BATCH];
+        int unsigned longest = 0;
+        fl_req acc_read[ACC_BATCH];
+        fl_req direct_read[ACC_BATCH];
+        for (int g = 0; g < ACC_BATCH; g++) begin
+          lanes_of[g] = 0;
+          for (int l = 0; l < BF16_LANES; l++) begin
+            int unsigned slot = first + g * BF16_LANES + l;
+            if (slot >= reductions) break;
+            lanes_of[g]++;
+            if (count[order[slot]] > longest) longest = count[order[slot]];
+          end
+          if (lanes_of[g] == 0) continue;
+          fill_line(1 + g, line_at(9900 + g), '0);
+          fill_line(9 + g, line_at(9920 + g), '0);
+        end
+        wait_idle();
+
+        for (int k = 0; k < longest; k++) begin
+          for (int g = 0; g < ACC_BATCH; g++) begin
+            line_data_t operand = '0;
+            byte_mask_t mask = '0;
+            for (int l = 0; l < lanes_of[g]; l++) begin
+              int unsigned index = order[first + g * BF16_LANES + l];
+              if (k >= count[index]) continue;
+              operand[16*l+:16] = bf16_term(state[index], mixed[index]);
+              mask[2*l+:2] = 2'b11;
+            end
+            if (mask == '0) continue;
+            void'(submit(make_acc_vec(1 + g, FMT_BF16, RM_RNE, line_at(9900 + g), mask,
+                                      operand)));
+            void'(submit(make_fp_vec(9 + g, OP_FADD, 1'b0, FMT_BF16, RM_RNE, line_at(9920 + g),
+                                     mask, operand)));
+          end
+          while (env.busy() > 1024) cycles(1);
+        end
+        for (int g = 0; g < ACC_BATCH; g++) begin
+          if (lanes_of[g] == 0) continue;
+          void'(submit(make_req(1 + g, OP_DRAIN, 1'b0, SZ_64, {line_at(9900 + g), 6'd0})));
+          acc_read[g] = submit(make_req(1 + g, OP_READ, 1'b1, SZ_64, {line_at(9900 + g), 6'd0}));
+          direct_read[g] = submit(make_req(9 + g, OP_READ, 1'b1, SZ_64,
+                                           {line_at(9920 + g), 6'd0}));
+        end
+        wait_idle(2000000);
+
+        // Releases every line after its batch, because the model does not unwrap cidx and an
+        // epoch of a full run would pass 2^16 operations
+        for (int g = 0; g < ACC_BATCH; g++) begin
+          env.recall_request[line_at(9900 + g)] = 1'b1;
+          env.recall_request[line_at(9920 + g)] = 1'b1;
+        end
+        cycles(2);
+        wait_home_quiet();
+
+        // One row per reduction: index, seed, terms, sign mix, direct and accumulated sums
+        for (int g = 0; g < ACC_BATCH; g++)
+          for (int l = 0; l < lanes_of[g]; l++) begin
+            int unsigned index = order[first + g * BF16_LANES + l];
+            line_data_t acc_line = {acc_read[g].rsp_data[1], acc_read[g].rsp_data[0]};
+            line_data_t direct_line = {direct_read[g].rsp_data[1], direct_read[g].rsp_data[0]};
+            if (!acc_read[g].done || !direct_read[g].done) continue;
+            if (fd != 0)
+              $fdisplay(fd, "%0d %08h %0d %0d %04h %04h", index, reduction_seed(seed, index),
+                        count[index], mixed[index], direct_line[16*l+:16], acc_line[16*l+:16]);
+            written++;
+          end
+      end
+      if (fd != 0) $fclose(fd);
+      $display("fl_tb: %0d of %0d BF16 reductions written to %s", written, reductions, out_path);
+      if (written != reductions)
+        env.error($sformatf("only %0d of %0d reductions finished", written, reductions));
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "fp_corner": test_fp_corner();
@@ -1236,6 +1473,9 @@ package fl_fp_tests_pkg;
         "acc_dr05_slot_rotation": test_acc_dr05_slot_rotation();
         "acc_mode_changes": test_acc_mode_changes();
         "acc_target_hot_line": test_acc_target_hot_line();
+        "acc_recall_sweep": test_acc_recall_sweep();
+        "acc_recall_eight": test_acc_recall_eight();
+        "acc_bf16_accuracy": test_acc_bf16_accuracy();
         default: super.run_test(name);
       endcase
     endtask

@@ -18,3 +18,5 @@ rtl/chk/fl_lb_long_pipe_chk.sv
 rtl/chk/fl_lb_long_pipe_bind.sv
 rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
+rtl/chk/fl_acc_manager_chk.sv
+rtl/chk/fl_acc_manager_bind.sv

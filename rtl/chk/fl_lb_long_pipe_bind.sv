@@ -6,6 +6,7 @@ bind fl_lb_long_pipe fl_lb_long_pipe_chk #(
     .rst_ni            (rst_ni),
     .f1_valid_i        (f1_valid_i),
     .f1_fp_i           (f1_fp_i),
+    .f1_lane_valid_i   (f1_lane_valid_i),
     .f1_barrier_i      (f1_barrier_i),
     .f4_valid_i        (f4_valid_o),
     .f4_fp_i           (carry_f4.fp),

@@ -10,6 +10,7 @@ module fl_lb_long_pipe_chk
 
     input logic f1_valid_i,
     input logic f1_fp_i,
+    input logic f1_lane_valid_i,
     input logic f1_barrier_i,
     input logic f4_valid_i,
     input logic f4_fp_i,
@@ -46,6 +47,10 @@ module fl_lb_long_pipe_chk
 
   a_barrier_result_in_f4 :
   assert property (bar_lb_rsp_valid_i == (f4_valid_i && f4_barrier_i));
+
+  // Accumulate passes and adds take the lanes exactly when they are in F1
+  a_lane_valid_matches :
+  assert property (f1_lane_valid_i == (f1_valid_i && f1_fp_i));
 
   a_fp_only_with_lanes :
   assert property (f1_valid_i && f1_fp_i |-> HAS_FP);

@@ -21,7 +21,10 @@ bind fl_line_buffer fl_line_buffer_chk u_line_buffer_chk (
     .lb_egr_rsp_valid_i    (lb_egr_rsp_valid_o),
     .lb_csr_commit_i       (lb_csr_commit_o),
     .lb_wb_write_i         (write_wb),
-    .lb_wb_bank_i          (wb_q.slot[0]),
+    .lb_wb_bank_i          (write_slot_wb[0]),
     .lb_short_ex_i         (short_ex),
-    .lb_long_f4_i          (long_valid_f4)
+    .lb_long_f4_i          (long_valid_f4),
+    .acc_inject_valid_i    (acc_lb_inject_valid_i),
+    .acc_inject_slot_i     (acc_lb_inject_i.slot),
+    .acc_inject_second_i   (acc_lb_inject_i.second_half)
 );

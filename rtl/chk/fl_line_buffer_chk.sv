@@ -32,7 +32,11 @@ module fl_line_buffer_chk
 
     // Ops entering WB from EX and from F4
     input logic lb_short_ex_i,
-    input logic lb_long_f4_i
+    input logic lb_long_f4_i,
+    // Passes injected by the accumulate manager
+    input logic acc_inject_valid_i,
+    input slot_idx_t acc_inject_slot_i,
+    input logic acc_inject_second_i
 );
 
   localparam int unsigned TICKET_W = 8;
@@ -55,6 +59,9 @@ module fl_line_buffer_chk
   logic [NUM_TRK-1:0] trk_on_line_q;
   logic [NUM_SLOT-1:0][INFLIGHT_W-1:0] inflight_q;
   logic [NUM_SLOT-1:0] busy_expected_q;
+  // Injected passes leave WB FP_WB_DEPTH cycles after IS
+  logic [FP_WB_DEPTH-1:0] inject_due_q;
+  slot_idx_t [FP_WB_DEPTH-1:0] inject_slot_q;
 
   // Issue order per slot, to check WB order per line
   ticket_t [NUM_SLOT-1:0] slot_issued_q;
@@ -109,6 +116,8 @@ module fl_line_buffer_chk
       trk_on_line_q <= '0;
       inflight_q <= '0;
       busy_expected_q <= '0;
+      inject_due_q <= '0;
+      inject_slot_q <= '0;
       slot_issued_q <= '0;
       slot_retired_q <= '0;
       trk_ticket_q <= '0;
@@ -121,6 +130,15 @@ module fl_line_buffer_chk
         wb_trk_q[k] <= wb_trk_q[k+1];
       end
       wb_due_q[FP_WB_DEPTH] <= 1'b0;
+      // The request of a two-pass accumulate add commits with its second pass
+      if (acc_inject_valid_i && acc_inject_second_i) begin
+        wb_due_q[FP_WB_DEPTH-2] <= 1'b0;
+        wb_due_q[FP_WB_DEPTH-1] <= wb_due_q[FP_WB_DEPTH-1];
+        wb_on_line_q[FP_WB_DEPTH-1] <= wb_on_line_q[FP_WB_DEPTH-1];
+        wb_trk_q[FP_WB_DEPTH-1] <= wb_trk_q[FP_WB_DEPTH-1];
+      end
+      inject_due_q  <= {acc_inject_valid_i, inject_due_q[FP_WB_DEPTH-1:1]};
+      inject_slot_q <= {acc_inject_slot_i, inject_slot_q[FP_WB_DEPTH-1:1]};
       if (trk_lb_issue_valid_i && issue_long) begin
         wb_due_q[FP_WB_DEPTH-1] <= 1'b1;
         wb_on_line_q[FP_WB_DEPTH-1] <= issue_on_line;
@@ -158,6 +176,12 @@ module fl_line_buffer_chk
           inflight[trk_lb_issue_i.slot] = inflight[trk_lb_issue_i.slot] + 1'b1;
         end
       end
+      if (acc_inject_valid_i) begin
+        inflight[acc_inject_slot_i] = inflight[acc_inject_slot_i] + 1'b1;
+      end
+      if (inject_due_q[0]) begin
+        inflight[inject_slot_q[0]] = inflight[inject_slot_q[0]] - 1'b1;
+      end
       inflight_q <= inflight;
       for (int s = 0; s < NUM_SLOT; s++) begin
         busy_expected_q[s] <= inflight[s] != '0;
@@ -170,6 +194,9 @@ module fl_line_buffer_chk
   assert property (trk_lb_issue_valid_i |-> (issue_long ?
                    (lb_trk_wb_free_fp_i && !wb_due_q[FP_WB_DEPTH]) :
                    (lb_trk_wb_free_int_i && !wb_due_q[INT_WB_DEPTH])));
+
+  a_inject_alone :
+  assert property (acc_inject_valid_i |-> !trk_lb_issue_valid_i);
 
   a_one_wb_per_cycle :
   assert property (!(lb_short_ex_i && lb_long_f4_i));
@@ -203,7 +230,7 @@ module fl_line_buffer_chk
       trk_lb_issue_i.desc.opcode
   ) || is_fp_op(
       trk_lb_issue_i.desc.opcode
-  ) || trk_lb_issue_i.desc.opcode == OP_READ);
+  ) || trk_lb_issue_i.desc.opcode inside {OP_READ, OP_DRAIN});
 
   // Release reads
   a_release_blocks_bank :

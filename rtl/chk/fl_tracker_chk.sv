@@ -38,6 +38,11 @@ module fl_tracker_chk
     input logic [NUM_TRK-1:0] lineless_q,
     input logic [NUM_TRK-1:0] long_q,
     input logic [NUM_TRK-1:0] eligible,
+    input logic [NUM_TRK-1:0] prep_need,
+    input logic [NUM_TRK-1:0] two_pass,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_hold_i,
+    input logic acc_trk_is_busy_i,
+    input logic acc_trk_next_busy_i,
     input logic [NUM_TRK-1:0] chain_wait_q,
     input logic [NUM_TRK-1:0] chain_tail_q,
     input logic [NUM_TRK-1:0] stream_tail_q,
@@ -195,6 +200,20 @@ module fl_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_lb_issue_valid_o && long_q[issue_trk] |->
                    lb_trk_wb_free_int_i || ((eligible & ~long_q) == '0));
+
+  // Accumulate manager
+  a_issue_not_injected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o |-> !acc_trk_is_busy_i);
+
+  a_issue_prepared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o && !trk_lb_issue_o.err_home && !lineless_q[issue_trk] |->
+                   !prep_need[issue_trk] && !acc_trk_slot_hold_i[trk_lb_issue_o.slot]);
+
+  a_two_pass_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o && two_pass[issue_trk] |-> !acc_trk_next_busy_i);
 
   // Barrier and monitor units
   a_bar_issue_ready :

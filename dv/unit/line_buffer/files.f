@@ -1,4 +1,5 @@
 rtl/fl_pkg.sv
+rtl/fl_acc_pkg.sv
 rtl/prim/fl_ram_1r1w.sv
 rtl/fl_int_alu.sv
 rtl/fl_lb_slot_state.sv

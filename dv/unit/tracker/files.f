@@ -1,4 +1,5 @@
 rtl/fl_pkg.sv
+rtl/fl_acc_pkg.sv
 rtl/prim/fl_ram_1r1w.sv
 rtl/fl_tracker.sv
 rtl/chk/fl_tracker_chk.sv

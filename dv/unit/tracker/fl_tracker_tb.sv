@@ -127,6 +127,15 @@ module fl_tracker_tb;
       .egr_trk_rsp_avail_i      (egr_avail),
       .bar_trk_ready_i          (bar_ready),
       .mon_trk_ready_i          (mon_ready),
+      .acc_trk_slot_mode_i      ('0),
+      .acc_trk_slot_key_i       ('0),
+      .acc_trk_slot_snap_i      ('0),
+      .acc_trk_slot_hold_i      ('0),
+      .acc_trk_is_busy_i        (1'b0),
+      .acc_trk_next_busy_i      (1'b0),
+      .trk_acc_prep_valid_o     (),
+      .trk_acc_prep_o           (),
+      .trk_acc_issue_halves_o   (),
       .trk_lb_issue_valid_o     (issue_valid),
       .trk_lb_issue_o           (issue),
       .trk_lb_operand_o         (operand),
@@ -342,7 +351,11 @@ module fl_tracker_tb;
   endfunction
 
   // Model reset
+  // A short op stalled for its WB cycle goes ahead of long ops once the cycle is free
+  bit short_turn;
+
   task automatic clear_model();
+    short_turn = 1'b0;
     foreach (reqs[uid]) begin
       if (!reqs[uid].freed) begin
         reqs[uid].dropped = 1'b1;
@@ -659,6 +672,7 @@ module fl_tracker_tb;
     int head_of[line_addr_t];
     bit eligible_of[int];
     bit short_wait;
+    bit short_any;
     int ready_list[$];
     int urgent_list[$];
     int expected;
@@ -688,6 +702,7 @@ module fl_tracker_tb;
     // Ready set and expected pick. A short op held only for its WB cycle
     // keeps every long op from issuing.
     short_wait = 1'b0;
+    short_any = 1'b0;
     foreach (live[i]) begin
       bit eligible;
       int s;
@@ -705,6 +720,7 @@ module fl_tracker_tb;
         eligible &= reqs[uid].err_expected || ((s >= 0) && !bank_block[s%NUM_BANK]);
       end
       eligible_of[uid] = eligible;
+      short_any |= eligible && !reqs[uid].long_op;
       if (eligible && !reqs[uid].long_op && !wb_free_int) begin
         short_wait = 1'b1;
         reqs[uid].slot_wait++;
@@ -722,7 +738,9 @@ module fl_tracker_tb;
       int s;
       uid = live[i];
       s = reqs[uid].lineless ? -1 : owned_slot(reqs[uid].desc.line);
-      ready = eligible_of[uid] && (reqs[uid].long_op ? (wb_free_fp && !short_wait) : wb_free_int);
+      ready = eligible_of[uid] &&
+          (reqs[uid].long_op ? (wb_free_fp && !short_wait && !(short_turn && short_any)) :
+                               wb_free_int);
       if (ready) begin
         ready_list.push_back(uid);
         if (!reqs[uid].err_expected && (s >= 0) && urgent_m[s]) begin
@@ -730,6 +748,7 @@ module fl_tracker_tb;
         end
       end
     end
+    short_turn = short_wait;
     expected = -1;
     if (egr_avail && (ready_list.size() > 0)) begin
       expected = (urgent_list.size() > 0) ? urgent_list[0] : ready_list[0];
