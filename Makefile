@@ -38,7 +38,7 @@ $(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f 2>/dev/null) 
 	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
 
-UNITS := $(notdir $(wildcard dv/unit/*))
+UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
 UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
 
 define unit_rule

@@ -1344,6 +1344,12 @@ again with clean data, and it goes back to the home with its poison bits on
 a dirty release. A request whose target avoids the poisoned chunks executes
 normally.
 
+DRAIN has no target bytes of its own. It writes only touched elements, and
+an add into a poisoned chunk is refused, so no touched element lies in a
+poisoned chunk. A DRAIN is therefore never answered ST_ERR_POISON because of
+the line's poison, and it drains as usual on a line that holds poisoned
+chunks.
+
 Reset
 =====
 

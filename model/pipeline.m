@@ -4,6 +4,10 @@ const
   LINES: 2;
   BANKS: 1;
   TRACKERS: 3;
+
+  -- Ops waiting or in flight, accumulate adds included. Five hold adds n to
+  -- n+4, or three long ops in flight beside an older add and a short op.
+  OPS_LIMIT: 5;
   GROUPS: 2;
   INT_DEPTH: 3;
   FP_DEPTH: 6;
@@ -23,8 +27,15 @@ const
   BANK_BLOCK: true;
   INT_BEHIND_FP_ANY_BYTES: true;
   INT_WAIT_STOPS_FP: true;
+  SHORT_TURN: true;
+  ACC_HOLDS_OTHERS: true;
 
-  -- Longest run of cycles in which an integer op may be held for its WB slot
+  -- Accumulate adds of one line go round this many partials. Below four,
+  -- an add meets the last add of its partial before that one's F4.
+  PARTIALS: 4;
+
+  -- Longest run of cycles from a short op's first stall for its WB slot
+  -- until a short op issues
   WAIT_BOUND: 3;
 
 type
@@ -36,10 +47,14 @@ type
   value_t: 0..VALUES-1;
   image_t: array [group_t] of value_t;
   age_t: 1..FP_DEPTH;
-  class_t: enum { OP_INT, OP_FP };
+  partial_t: 0..3;
+  seq_t: 0..TRACKERS + FP_DEPTH;
+  class_t: enum { OP_INT, OP_FP, OP_ACC };
 
   -- before is the line as a sequential replay in acceptance order shows it
-  -- to the op, so it is also the fetch data the op must return
+  -- to the op, so it is also the fetch data the op must return. An
+  -- accumulate add leaves the line image alone and uses the partial fields
+  -- instead. seq counts the older ops of its line not yet committed.
   op_t: record
     valid: boolean;
     class: class_t;
@@ -47,8 +62,12 @@ type
     group: group_t;
     ordered: boolean;
     order_seq: value_t;
+    seq: seq_t;
     before: image_t;
     data: image_t;
+    partial: partial_t;
+    partial_before: value_t;
+    partial_data: value_t;
   end;
 
   slot_state_t: enum { SLOT_OPEN, SLOT_STOPPED, SLOT_READ, SLOT_RELEASED };
@@ -70,8 +89,11 @@ var
   -- reserved[d] is set when a writeback is due d cycles from now
   reserved: array [0..FP_DEPTH-1] of boolean;
 
-  -- Cycles in a row in which an integer op was held for its WB slot
+  -- Cycles since a short op was first held for its WB slot, while no short
+  -- op has issued, and whether one was held in the last cycle
   slot_wait: 0..WAIT_BOUND + 1;
+  held_last: boolean;
+  turn_used: boolean;
 
   ram: array [line_t] of image_t;
   slot_state: array [line_t] of slot_state_t;
@@ -82,13 +104,20 @@ var
   accepted: array [line_t] of image_t;
   issued: array [line_t] of image_t;
   order_accepted: value_t;
+  pending: array [line_t] of seq_t;
+
+  -- Partials of line 0, the only line that takes accumulate adds, and the
+  -- partial the next add goes to
+  partial_ram: array [partial_t] of value_t;
+  partial_accepted: array [partial_t] of value_t;
+  next_partial: partial_t;
 
 function depth(class: class_t): age_t;
 begin
-  if class = OP_FP then
-    return FP_DEPTH;
+  if class = OP_INT then
+    return INT_DEPTH;
   end;
-  return INT_DEPTH;
+  return FP_DEPTH;
 end;
 
 function bank(l: line_t): bank_t;
@@ -106,7 +135,37 @@ begin
   return true;
 end;
 
+-- Accumulate adds in flight hold no tracker here. The design has 64, so a
+-- hot accumulate line never waits for one, and with three in the model add
+-- n+4 could never be in flight beside add n.
 function trackers_in_use(): 0..TRACKERS + FP_DEPTH;
+var
+  n: 0..TRACKERS + FP_DEPTH;
+begin
+  n := waiting_count;
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].class != OP_ACC then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function acc_in_use(): boolean;
+begin
+  return exists i: 0..TRACKERS-1 do i < waiting_count & waiting[i].class = OP_ACC end
+         | exists k: age_t do pipe[k].valid & pipe[k].class = OP_ACC end;
+end;
+
+function ordered_in_use(): boolean;
+begin
+  return exists i: 0..TRACKERS-1 do i < waiting_count & waiting[i].ordered end
+         | exists k: age_t do pipe[k].valid & pipe[k].ordered end;
+end;
+
+function ops_in_use(): 0..TRACKERS + FP_DEPTH;
 var
   n: 0..TRACKERS + FP_DEPTH;
 begin
@@ -188,11 +247,17 @@ begin
     end;
   end;
 
-  -- Same-line hazard behind an FP op
+  -- Same-line hazard behind a long op. Accumulate adds take turns on the
+  -- partials and do not wait for each other.
   for k: age_t do
     if pipe[k].valid & k < FP_GAP then
-      if pipe[k].line = l & pipe[k].class = OP_FP then
-        if waiting[i].class = OP_FP | INT_BEHIND_FP_ANY_BYTES
+      if pipe[k].line = l & pipe[k].class = OP_ACC then
+        if waiting[i].class = OP_ACC | !ACC_HOLDS_OTHERS then
+        else
+          return false;
+        end;
+      elsif pipe[k].line = l & pipe[k].class = OP_FP then
+        if waiting[i].class != OP_INT | INT_BEHIND_FP_ANY_BYTES
            | pipe[k].group = waiting[i].group then
           return false;
         end;
@@ -232,17 +297,63 @@ begin
   issued[l][g] := (issued[l][g] + VALUES - 1) % VALUES;
   for i := 0 to TRACKERS - 1 do
     if i < waiting_count then
-      if waiting[i].line = l then
+      if waiting[i].line = l & waiting[i].class != OP_ACC then
         waiting[i].before[g] := (waiting[i].before[g] + VALUES - 1) % VALUES;
       end;
     end;
   end;
   for k: age_t do
     if pipe[k].valid then
-      if pipe[k].line = l then
+      if pipe[k].line = l & pipe[k].class != OP_ACC then
         pipe[k].before[g] := (pipe[k].before[g] + VALUES - 1) % VALUES;
         if k > 1 then
           pipe[k].data[g] := (pipe[k].data[g] + VALUES - 1) % VALUES;
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure shift_line(l: line_t);
+begin
+  pending[l] := pending[l] - 1;
+  for i := 0 to TRACKERS - 1 do
+    if i < waiting_count then
+      if waiting[i].line = l & waiting[i].seq != 0 then
+        waiting[i].seq := waiting[i].seq - 1;
+      end;
+    end;
+  end;
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].line = l & pipe[k].seq != 0 then
+        pipe[k].seq := pipe[k].seq - 1;
+      end;
+    end;
+  end;
+end;
+
+procedure shift_partial(p: partial_t);
+begin
+  partial_ram[p] := (partial_ram[p] + VALUES - 1) % VALUES;
+  partial_accepted[p] := (partial_accepted[p] + VALUES - 1) % VALUES;
+  for i := 0 to TRACKERS - 1 do
+    if i < waiting_count then
+      if waiting[i].class = OP_ACC then
+        if waiting[i].partial = p then
+          waiting[i].partial_before := (waiting[i].partial_before + VALUES - 1) % VALUES;
+        end;
+      end;
+    end;
+  end;
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].class = OP_ACC then
+        if pipe[k].partial = p then
+          pipe[k].partial_before := (pipe[k].partial_before + VALUES - 1) % VALUES;
+          if k > 1 then
+            pipe[k].partial_data := (pipe[k].partial_data + VALUES - 1) % VALUES;
+          end;
         end;
       end;
     end;
@@ -297,6 +408,13 @@ begin
   end;
   burst := false;
   slot_wait := 0;
+  held_last := false;
+  turn_used := false;
+  next_partial := 0;
+  for p: partial_t do
+    partial_ram[p] := 0;
+    partial_accepted[p] := 0;
+  end;
   for l: line_t do
     slot_state[l] := SLOT_OPEN;
     busy[l] := false;
@@ -307,17 +425,23 @@ begin
     end;
   end;
   order_accepted := 0;
+  for l: line_t do
+    pending[l] := 0;
+  end;
 end;
 
 -- arrival 0 is no request, otherwise it encodes line, class, ordered bit and
 -- byte group. Ordered ops touch group 0 only, because the ordered rule does
--- not look at bytes. event 0 is no home event, otherwise a recall or grant of line
+-- not look at bytes. arrival 13 is an unordered accumulate add to line 0.
+-- event 0 is no home event, otherwise a recall or grant of line
 -- event - 1. other starts a burst of FP ops to lines outside the model,
 -- younger than every tracker here and in the other bank. Requests wait while
 -- the burst runs.
-ruleset arrival: 0..12; event: 0..LINES; other: boolean do
+ruleset arrival: 0..13; event: 0..LINES; other: boolean do
   rule "clock"
-    (arrival = 0 | trackers_in_use() < TRACKERS)
+    (arrival = 0 | trackers_in_use() < TRACKERS & ops_in_use() < OPS_LIMIT)
+    & (arrival = 13 -> !ordered_in_use())
+    & (arrival > 4 & arrival < 9 -> !acc_in_use())
     & (other -> arrival = 0 & !burst)
     & (burst -> arrival = 0)
     & (event = 0 | slot_state[event - 1] = SLOT_OPEN
@@ -330,6 +454,8 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
     wb_bank: 0..BANKS;
     pick: 0..TRACKERS;
     int_held: boolean;
+    short_eligible: boolean;
+    long_stopped: boolean;
     offered: boolean;
     ready: boolean;
     fresh: op_t;
@@ -344,14 +470,18 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
     wb := writeback_age();
     if wb != 0 then
       alias op: pipe[wb] do
-        for g: group_t do
-          if op.data[g] != (op.before[g] + (g = op.group ? 1 : 0)) % VALUES then
-            error "op result differs from the sequential reference";
-          end;
+        if op.seq != 0 then
+          error "ops on one line commit out of acceptance order";
         end;
-        for g: group_t do
-          if op.before[g] != 0 then
-            error "ops on one line commit out of acceptance order";
+        if op.class = OP_ACC then
+          if op.partial_data != (op.partial_before + 1) % VALUES then
+            error "partial sum differs from the sequential reference";
+          end;
+        else
+          for g: group_t do
+            if op.data[g] != (op.before[g] + (g = op.group ? 1 : 0)) % VALUES then
+              error "op result differs from the sequential reference";
+            end;
           end;
         end;
         if op.ordered & op.order_seq != 0 then
@@ -361,7 +491,12 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
           error "writeback to a line that is being released";
         end;
       end;
-      shift_group(pipe[wb].line, pipe[wb].group);
+      shift_line(pipe[wb].line);
+      if pipe[wb].class = OP_ACC then
+        shift_partial(pipe[wb].partial);
+      else
+        shift_group(pipe[wb].line, pipe[wb].group);
+      end;
       if pipe[wb].ordered then
         shift_ordered();
       end;
@@ -389,41 +524,68 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
       end;
     end;
 
-    -- RD
+    -- RD, from the line RAM or for an accumulate add from its partial
     if pipe[1].valid then
-      pipe[1].data := ram[pipe[1].line];
-      if RD_TAKES_WB & wb != 0 then
-        if pipe[wb].line = pipe[1].line then
-          pipe[1].data := pipe[wb].data;
+      if pipe[1].class = OP_ACC then
+        pipe[1].partial_data := partial_ram[pipe[1].partial];
+        if RD_TAKES_WB & wb != 0 then
+          if pipe[wb].class = OP_ACC & pipe[wb].partial = pipe[1].partial then
+            pipe[1].partial_data := pipe[wb].partial_data;
+          end;
+        end;
+      else
+        pipe[1].data := ram[pipe[1].line];
+        if RD_TAKES_WB & wb != 0 then
+          if pipe[wb].line = pipe[1].line & pipe[wb].class != OP_ACC then
+            pipe[1].data := pipe[wb].data;
+          end;
         end;
       end;
     end;
 
-    -- EX and F1 take the whole line image of the youngest older op on the line
+    -- EX and F1 take the result of the youngest older op on the line, or
+    -- on the partial for an accumulate add
     if pipe[2].valid then
-      if EX_FORWARD & wb != 0 then
-        producer := 0;
-        for k: age_t do
-          if producer = 0 & k > 2 then
-            if pipe[k].valid then
-              if pipe[k].line = pipe[2].line then
+      producer := 0;
+      for k: age_t do
+        if producer = 0 & k > 2 then
+          if pipe[k].valid then
+            if pipe[k].line = pipe[2].line
+               & (pipe[2].class = OP_ACC) = (pipe[k].class = OP_ACC) then
+              if pipe[2].class != OP_ACC then
+                producer := k;
+              elsif pipe[k].partial = pipe[2].partial then
                 producer := k;
               end;
             end;
           end;
         end;
-        if producer = wb then
+      end;
+      if pipe[2].class = OP_ACC then
+        if producer != 0 & producer < FP_DEPTH then
+          error "accumulate adds overlap on one partial";
+        end;
+        if EX_FORWARD & producer != 0 then
+          pipe[2].partial_data := pipe[producer].partial_data;
+        end;
+        pipe[2].partial_data := (pipe[2].partial_data + 1) % VALUES;
+      else
+        if EX_FORWARD & producer != 0 & producer = wb then
           pipe[2].data := pipe[wb].data;
         end;
+        pipe[2].data[pipe[2].group] := (pipe[2].data[pipe[2].group] + 1) % VALUES;
       end;
-      pipe[2].data[pipe[2].group] := (pipe[2].data[pipe[2].group] + 1) % VALUES;
     end;
 
-    -- Line RAM write, whole line
+    -- Line RAM write, whole line, or partial RAM write
     wb_bank := BANKS;
     if wb != 0 then
-      ram[pipe[wb].line] := pipe[wb].data;
-      wb_bank := bank(pipe[wb].line);
+      if pipe[wb].class = OP_ACC then
+        partial_ram[pipe[wb].partial] := pipe[wb].partial_data;
+      else
+        ram[pipe[wb].line] := pipe[wb].data;
+        wb_bank := bank(pipe[wb].line);
+      end;
     end;
 
     -- Home interface accepts a release read of a stopped, idle slot
@@ -434,28 +596,29 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
       end;
     end;
 
-    -- An integer op held only for its WB slot stops FP issue for the cycle
+    -- An integer op held only for its WB slot stops long issue for the
+    -- cycle, and in the cycle after such a hold short ops go first
     int_held := false;
+    short_eligible := false;
     for i := 0 to TRACKERS - 1 do
       if i < waiting_count then
-        if waiting[i].class = OP_INT & slot_taken(i) & eligible(i, read_bank) then
-          int_held := true;
+        if waiting[i].class = OP_INT & eligible(i, read_bank) then
+          short_eligible := true;
+          if slot_taken(i) then
+            int_held := true;
+          end;
         end;
       end;
     end;
-    if int_held then
-      if slot_wait <= WAIT_BOUND then
-        slot_wait := slot_wait + 1;
-      end;
-    else
-      slot_wait := 0;
-    end;
+    long_stopped := INT_WAIT_STOPS_FP & int_held
+                    | SHORT_TURN & held_last & short_eligible;
+    turn_used := false;
 
     -- A burst offers an FP op in every cycle for as long as an integer op
     -- waits on an open slot. A new one starts only once the last is out of
     -- reach.
     offered := (burst | other & forall k: 1..INT_DEPTH do !other_fp[k] end
-                & forall m: line_t do slot_state[m] = SLOT_OPEN end)
+                & forall m: line_t do slot_state[m] = SLOT_OPEN end & !acc_in_use())
                & exists i: 0..TRACKERS-1 do
                    i < waiting_count & waiting[i].class = OP_INT
                    & slot_state[waiting[i].line] = SLOT_OPEN
@@ -466,7 +629,7 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
     for i := 0 to TRACKERS - 1 do
       if pick = TRACKERS & i < waiting_count then
         ready := !slot_taken(i) & eligible(i, read_bank);
-        if waiting[i].class = OP_FP & INT_WAIT_STOPS_FP & int_held then
+        if waiting[i].class != OP_INT & long_stopped then
           ready := false;
         end;
         if ready then
@@ -496,17 +659,40 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
     end;
     reserved[FP_DEPTH - 1] := false;
 
+    -- Wait of the short ops since the first hold
+    if pick != TRACKERS & waiting[pick].class = OP_INT then
+      slot_wait := 0;
+      for i := 0 to TRACKERS - 1 do
+        if i < pick & waiting[i].class != OP_INT then
+          if eligible(i, read_bank) & held_last then
+            turn_used := true;
+          end;
+        end;
+      end;
+    elsif int_held | slot_wait != 0 & short_eligible then
+      if slot_wait <= WAIT_BOUND then
+        slot_wait := slot_wait + 1;
+      end;
+    else
+      slot_wait := 0;
+    end;
+    held_last := int_held;
+
     if pick != TRACKERS then
       pipe[1] := waiting[pick];
-      undefine pipe[1].data;
       l := waiting[pick].line;
-      issued[l][waiting[pick].group] := (issued[l][waiting[pick].group] + 1) % VALUES;
+      if waiting[pick].class = OP_ACC then
+        undefine pipe[1].partial_data;
+      else
+        undefine pipe[1].data;
+        issued[l][waiting[pick].group] := (issued[l][waiting[pick].group] + 1) % VALUES;
+      end;
       if reserved[depth(waiting[pick].class) - 1] & WB_RESERVE then
         error "writeback slot reserved twice";
       end;
       reserved[depth(waiting[pick].class) - 1] := true;
       remove_waiting(pick);
-    elsif offered & !(INT_WAIT_STOPS_FP & int_held) then
+    elsif offered & !long_stopped then
       other_fp[1] := true;
     end;
     burst := offered;
@@ -541,7 +727,17 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
     end;
 
     -- New request
-    if arrival != 0 then
+    if arrival = 13 then
+      fresh.valid := true;
+      fresh.line := 0;
+      fresh.class := OP_ACC;
+      fresh.ordered := false;
+      fresh.group := 0;
+      fresh.partial := next_partial;
+      next_partial := (next_partial + 1) % PARTIALS;
+      fresh.partial_before := partial_accepted[fresh.partial];
+      partial_accepted[fresh.partial] := (partial_accepted[fresh.partial] + 1) % VALUES;
+    elsif arrival != 0 then
       fresh.valid := true;
       fresh.line := (arrival - 1) % 2;
       if ((arrival - 1) / 2) % 2 = 0 then
@@ -557,13 +753,23 @@ ruleset arrival: 0..12; event: 0..LINES; other: boolean do
         fresh.order_seq := order_accepted;
         order_accepted := (order_accepted + 1) % VALUES;
       end;
+    end;
+    if arrival != 0 then
+      fresh.seq := pending[fresh.line];
+      pending[fresh.line] := pending[fresh.line] + 1;
       waiting[waiting_count] := fresh;
       waiting_count := waiting_count + 1;
+    end;
+
+    -- With no add outstanding every partial is even with its RAM, so we
+    -- restart the turn at partial 0 to fold the rotations into one state
+    if !acc_in_use() then
+      next_partial := 0;
     end;
   end;
 end;
 
-invariant "an integer op held for its WB slot issues within the bound"
+invariant "a short op issues within the bound of its first hold"
   slot_wait <= WAIT_BOUND;
 
 liveness "every accepted op commits"
@@ -592,3 +798,13 @@ cover "integer op held for its WB slot for the whole bound"
 
 cover "release read"
   slot_state[0] = SLOT_READ;
+
+cover "accumulate adds issue back to back on one line"
+  pipe[1].valid & pipe[2].valid & pipe[1].class = OP_ACC & pipe[2].class = OP_ACC;
+
+cover "accumulate add takes the last add of its partial from WB at F1"
+  pipe[2].valid & pipe[FP_DEPTH].valid & pipe[2].class = OP_ACC
+  & pipe[FP_DEPTH].class = OP_ACC & pipe[2].partial = pipe[FP_DEPTH].partial;
+
+cover "short op goes ahead of an older long op after a hold"
+  turn_used;

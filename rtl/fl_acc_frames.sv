@@ -22,7 +22,11 @@ module fl_acc_frames
     // IS
     output logic      inject_valid_o,
     output acc_pass_t inject_o,
-    output logic      next_busy_o
+    output logic      next_busy_o,
+
+    // Line slot of an open frame that adds must still keep out of
+    output logic      opening_valid_o,
+    output slot_idx_t opening_slot_o
 );
 
   acc_frame_t [1:0] frame_q;
@@ -46,24 +50,32 @@ module fl_acc_frames
     if (frame.valid) begin
       unique case (frame.kind)
         FRAME_COMBINE: begin
+          // A line with only half 1 touched runs it in the slots of half 0,
+          // which ends its frame three cycles sooner.
+          logic both;
+          logic lead_half;
+          both = (frame.halves == 2'b11);
+          lead_half = !frame.halves[0];
           pass.kind = PASS_INNER;
           unique case (offset)
             0, 1: begin
-              hit = frame.halves[0];
+              hit = (frame.halves != '0);
+              pass.half = lead_half;
               pass.partial = (offset == 1) ? 2'd2 : 2'd0;
             end
             3, 4: begin
-              hit = frame.halves[1];
+              hit = both;
               pass.half = 1'b1;
               pass.partial = (offset == 4) ? 2'd2 : 2'd0;
             end
             5: begin
-              hit = frame.halves[0];
+              hit = (frame.halves != '0);
               pass.kind = PASS_OUTER;
-              pass.last = !frame.halves[1];
+              pass.half = lead_half;
+              pass.last = !both;
             end
             8: begin
-              hit = frame.halves[1];
+              hit = both;
               pass.kind = PASS_OUTER;
               pass.half = 1'b1;
               pass.last = 1'b1;
@@ -109,6 +121,20 @@ module fl_acc_frames
     if (frame_start_i) begin
       frame_d[!latest_q] = frame_i;
       latest_d = !latest_q;
+    end
+  end
+
+  // Open frame still ahead of the partial forwarding, counted from the next
+  // state so that the hold starts in the cycle after the decision
+  always_comb begin
+    opening_valid_o = 1'b0;
+    opening_slot_o  = '0;
+    for (int unsigned f = 0; f < 2; f++) begin
+      if (frame_d[f].valid && (frame_d[f].kind == FRAME_OPEN) &&
+          (frame_d[f].count < FRAME_CNT_W'(FRAME_OPEN_READY))) begin
+        opening_valid_o = 1'b1;
+        opening_slot_o  = frame_d[f].slot;
+      end
     end
   end
 

@@ -18,6 +18,11 @@ package fl_acc_pkg;
   localparam int unsigned FRAME_LAST = 8;
   localparam int unsigned FRAME_CNT_W = 4;
 
+  // The line slot of an open frame is held until four cycles after its last
+  // pass, so that the first add finds P0 through the partial forwarding and
+  // not only once the open passes have reached WB.
+  localparam int unsigned FRAME_OPEN_READY = FRAME_LEAD + 5;
+
   typedef logic [ACC_W-1:0] acc_idx_t;
   typedef logic [PARTIAL_W-1:0] partial_idx_t;
   typedef logic [HALF_UNITS-1:0] half_units_t;
@@ -68,6 +73,26 @@ package fl_acc_pkg;
     PASS_OUTER  = 3'd3,
     PASS_COMMIT = 3'd4
   } acc_pass_e;
+
+  // Accumulate slot states
+  typedef enum logic [2:0] {
+    ACC_FREE    = 3'd0,
+    ACC_OPEN    = 3'd1,
+    ACC_RUN     = 3'd2,
+    ACC_COMBINE = 3'd3,
+    ACC_CARRY   = 3'd4
+  } acc_state_e;
+
+  // Action decided for one line slot in a cycle
+  typedef enum logic [2:0] {
+    ACT_NONE    = 3'd0,
+    ACT_COMBINE = 3'd1,
+    ACT_COMMIT  = 3'd2,
+    ACT_DISCARD = 3'd3,
+    ACT_OPEN    = 3'd4,
+    ACT_VICTIM  = 3'd5,
+    ACT_CLEAR   = 3'd6
+  } acc_action_e;
 
   // What the last pass of a combine does at WB
   typedef enum logic [1:0] {

@@ -74,24 +74,6 @@ module fl_acc_slots
     output logic      acc_csr_drain_o
 );
 
-  typedef enum logic [2:0] {
-    ACC_FREE    = 3'd0,
-    ACC_OPEN    = 3'd1,
-    ACC_RUN     = 3'd2,
-    ACC_COMBINE = 3'd3,
-    ACC_CARRY   = 3'd4
-  } acc_state_e;
-
-  typedef enum logic [2:0] {
-    ACT_NONE    = 3'd0,
-    ACT_COMBINE = 3'd1,
-    ACT_COMMIT  = 3'd2,
-    ACT_DISCARD = 3'd3,
-    ACT_OPEN    = 3'd4,
-    ACT_VICTIM  = 3'd5,
-    ACT_CLEAR   = 3'd6
-  } acc_action_e;
-
   // Flags of a READ or DRAIN on their way from IS to WB
   typedef struct packed {
     logic      valid;
@@ -164,28 +146,16 @@ module fl_acc_slots
   acc_pass_t trk_pass;
 
   // Decision
-  logic [NUM_ACC-1:0] acc_free;
-  logic free_any;
-  acc_idx_t free_idx;
-  logic [NUM_ACC-1:0] victim_candidate;
-  logic victim_valid;
-  acc_idx_t victim_idx;
   logic frame_legal;
-  acc_action_e [NUM_SLOT-1:0] want;
-  acc_end_e [NUM_SLOT-1:0] want_end;
-  logic [NUM_SLOT-1:0] want_frame;
-  logic [NUM_SLOT-1:0] class0;
-  logic [NUM_SLOT-1:0] class1;
-  logic [NUM_SLOT-1:0] exec0;
-  logic [NUM_SLOT-1:0] exec1;
-  logic [NUM_SLOT-1:0] exec2;
-  logic [NUM_SLOT-1:0] pick_request;
-  slot_idx_t pick_slot;
-  logic pick_valid;
   acc_action_e pick_action;
+  slot_idx_t pick_slot;
   acc_idx_t pick_acc;
+  acc_idx_t free_idx;
+  acc_idx_t victim_idx;
   logic frame_start;
   acc_frame_t frame_new;
+  logic opening_valid;
+  slot_idx_t opening_slot;
 
   // Tracker issue
   assign issue_slot = trk_acc_issue_slot_i;
@@ -211,169 +181,51 @@ module fl_acc_slots
   assign is_pass_o = inject_valid_q ? inject_q : trk_pass;
   assign inject_pass_o = inject_q;
 
-  // Free slot and victim
-  always_comb begin
-    free_idx = '0;
-    for (int i = NUM_ACC - 1; i >= 0; i--) begin
-      acc_free[i] = (state_q[i] == ACC_FREE);
-      if (acc_free[i]) begin
-        free_idx = ACC_W'(i);
-      end
-      victim_candidate[i] = (state_q[i] == ACC_RUN) && !victim_q[i] &&
-          !prep_valid_q[line_q[i]] && !hif_acc_stop_i[line_q[i]];
-    end
-    free_any = (acc_free != '0);
-  end
-
-  fl_acc_lru u_lru (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .first_touch_valid_i (issue_add),
-      .first_touch_i       (issue_acc),
-      .second_touch_valid_i(frame_start && (pick_action == ACT_OPEN)),
-      .second_touch_i      (free_idx),
-      .candidate_i         (victim_candidate),
-      .victim_valid_o      (victim_valid),
-      .victim_o            (victim_idx)
+  fl_acc_pick u_pick (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (mode_q),
+      .carry_i           (carry_q),
+      .snap_i            (snap_q),
+      .slot_acc_i        (slot_acc_q),
+      .line_key_i        (line_key_q),
+      .prep_valid_i      (prep_valid_q),
+      .prep_kind_i       (prep_kind_q),
+      .prep_key_i        (prep_key_q),
+      .state_i           (state_q),
+      .line_i            (line_q),
+      .live_i            (live_q),
+      .victim_i          (victim_q),
+      .add_recent_i      (add_recent_q),
+      .touched_i         (touched_q),
+      .issue_add_i       (issue_add),
+      .issue_acc_i       (issue_acc),
+      .hif_acc_stop_i    (hif_acc_stop_i),
+      .hif_acc_recall_i  (hif_acc_recall_i),
+      .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
+      .frame_legal_i     (frame_legal),
+      .pick_action_o     (pick_action),
+      .pick_slot_o       (pick_slot),
+      .pick_acc_o        (pick_acc),
+      .free_idx_o        (free_idx),
+      .victim_idx_o      (victim_idx),
+      .frame_start_o     (frame_start),
+      .frame_o           (frame_new)
   );
-
-  // What each line slot wants
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      acc_idx_t a;
-      logic settled;
-      a = slot_acc_q[s];
-      settled = mode_q[s] && (state_q[a] == ACC_RUN) && !add_recent_q[a];
-      want[s] = ACT_NONE;
-      want_end[s] = END_OWN;
-      if (hif_acc_stop_i[s]) begin
-        if (carry_q[s] && (state_q[a] == ACC_CARRY)) begin
-          want[s] = ACT_COMMIT;
-        end else if (settled) begin
-          want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-        end else if (prep_valid_q[s]) begin
-          want[s] = ACT_CLEAR;
-        end
-      end else if (mode_q[s] && victim_q[a]) begin
-        if (settled) begin
-          want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-        end
-      end else if (prep_valid_q[s]) begin
-        unique case (prep_kind_q[s])
-          PREP_OPEN: begin
-            if (mode_q[s]) begin
-              if (line_key_q[s] == prep_key_q[s]) begin
-                want[s] = ACT_CLEAR;
-              end else if (settled) begin
-                want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-              end
-            end else if (!carry_q[s]) begin
-              if (free_any) begin
-                want[s] = ACT_OPEN;
-              end else if ((victim_q == '0) && victim_valid) begin
-                want[s] = ACT_VICTIM;
-              end
-            end
-          end
-          PREP_SNAP: begin
-            if (!mode_q[s] || snap_q[s]) begin
-              want[s] = ACT_CLEAR;
-            end else if (settled) begin
-              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-              want_end[s] = END_SNAP;
-            end
-          end
-          PREP_CARRY: begin
-            if (!mode_q[s]) begin
-              want[s] = ACT_CLEAR;
-            end else if (settled) begin
-              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-              want_end[s] = END_CARRY;
-            end
-          end
-          default: begin
-            if (!mode_q[s]) begin
-              want[s] = ACT_CLEAR;
-            end else if (settled) begin
-              want[s] = live_q[a] ? ACT_COMBINE : ACT_DISCARD;
-            end
-          end
-        endcase
-      end
-      want_frame[s] = want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
-      class0[s] = hif_acc_stop_i[s] && hif_acc_recall_i[s];
-      class1[s] = hif_acc_stop_i[s] && !hif_acc_recall_i[s];
-    end
-  end
-
-  // A frame waits while a frame of a higher class waits. An opening also
-  // needs its line quiet, because the open passes read the line RAM at IS.
-  always_comb begin
-    logic frame0;
-    logic frame1;
-    frame0 = ((want_frame & class0) != '0);
-    frame1 = ((want_frame & class1) != '0);
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      logic go;
-      go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_legal) &&
-          !((want[s] == ACT_OPEN) && lb_acc_slot_busy_i[s]);
-      exec0[s] = go && class0[s];
-      exec1[s] = go && class1[s] && !(want_frame[s] && frame0);
-      exec2[s] = go && !class0[s] && !class1[s] && !(want_frame[s] && (frame0 || frame1));
-    end
-  end
-
-  assign pick_request = (exec0 != '0) ? exec0 : ((exec1 != '0) ? exec1 : exec2);
-
-  fl_arb_rr #(
-      .N(NUM_SLOT)
-  ) u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pick_request),
-      .advance_i    (1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .grant_idx_o  (pick_slot),
-      .grant_valid_o(pick_valid)
-  );
-
-  assign pick_action = pick_valid ? want[pick_slot] : ACT_NONE;
-  assign pick_acc = slot_acc_q[pick_slot];
-  assign frame_start = pick_action inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
-
-  always_comb begin
-    frame_new = '0;
-    frame_new.valid = frame_start;
-    frame_new.slot = pick_slot;
-    frame_new.acc = pick_acc;
-    frame_new.ending = want_end[pick_slot];
-    frame_new.halves = {
-      touched_q[pick_acc][LINE_UNITS-1:HALF_UNITS] != '0, touched_q[pick_acc][HALF_UNITS-1:0] != '0
-    };
-    frame_new.count = FRAME_CNT_W'(1);
-    unique case (pick_action)
-      ACT_COMMIT: frame_new.kind = FRAME_COMMIT;
-      ACT_OPEN: begin
-        frame_new.kind = FRAME_OPEN;
-        frame_new.acc  = free_idx;
-      end
-      default: frame_new.kind = FRAME_COMBINE;
-    endcase
-  end
 
   fl_acc_frames u_frames (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .frame_start_i (frame_start),
-      .frame_i       (frame_new),
-      .frame_legal_o (frame_legal),
-      .second_valid_i(issue_two),
-      .second_pass_i (trk_pass),
-      .inject_valid_o(inject_valid_q),
-      .inject_o      (inject_q),
-      .next_busy_o   (acc_trk_next_busy_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (frame_start),
+      .frame_i        (frame_new),
+      .frame_legal_o  (frame_legal),
+      .second_valid_i (issue_two),
+      .second_pass_i  (trk_pass),
+      .inject_valid_o (inject_valid_q),
+      .inject_o       (inject_q),
+      .next_busy_o    (acc_trk_next_busy_o),
+      .opening_valid_o(opening_valid),
+      .opening_slot_o (opening_slot)
   );
 
   assign acc_trk_is_busy_o = inject_valid_q;
@@ -546,8 +398,11 @@ module fl_acc_slots
           (issue_add && (issue_slot == SLOT_W'(s)) && lb_acc_slot_poisoned_i[s]);
       hif_hold_d[s] = mode_d[s] || carry_d[s];
     end
+    if (opening_valid) begin
+      hold_d[opening_slot] = 1'b1;
+    end
     for (int unsigned a = 0; a < NUM_ACC; a++) begin
-      if ((state_d[a] inside {ACC_OPEN, ACC_COMBINE}) || victim_d[a]) begin
+      if ((state_d[a] == ACC_COMBINE) || victim_d[a]) begin
         hold_d[line_d[a]] = 1'b1;
       end
       if (state_d[a] != ACC_FREE) begin

@@ -11,6 +11,10 @@ rtl/fl_ingress_retry.sv
 rtl/fl_ingress_beat_buffer.sv
 rtl/fl_ingress_credit_return.sv
 rtl/fl_fabric_ingress.sv
+rtl/fl_trk_pkg.sv
+rtl/fl_trk_search.sv
+rtl/fl_trk_pick.sv
+rtl/fl_trk_acquire.sv
 rtl/fl_tracker.sv
 rtl/fl_home_acq.sv
 rtl/fl_home_lru.sv
@@ -27,6 +31,7 @@ rtl/fl_fp_datapath.sv
 rtl/fl_fp_widen.sv
 rtl/fl_acc_lru.sv
 rtl/fl_acc_frames.sv
+rtl/fl_acc_pick.sv
 rtl/fl_acc_slots.sv
 rtl/fl_acc_datapath.sv
 rtl/fl_acc_manager.sv
@@ -37,6 +42,8 @@ rtl/fl_monitor_pkg.sv
 rtl/fl_monitor_queue.sv
 rtl/fl_monitor_table.sv
 rtl/fl_monitor.sv
+rtl/fl_lb_data_ram.sv
+rtl/fl_lb_wb.sv
 rtl/fl_line_buffer.sv
 rtl/fl_egress.sv
 rtl/fl_csr.sv

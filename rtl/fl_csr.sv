@@ -1,8 +1,8 @@
 // APB4 control and status registers. Read data and the error response are
-// registered from the address while PSEL is high, so an access phase always
-// finds them ready and PREADY only drops in reset and the cycle after it.
-// The error log keeps the first error report and counts all of them, and
-// STICKY keeps the FP flags of store forms for each requester.
+// registered from the address during the setup phase, so the access phase
+// always finds them ready and PREADY is simply the unit's reset. The error
+// log keeps the first error report and counts all of them, and STICKY keeps
+// the FP flags of store forms for each requester.
 module fl_csr
   import fl_pkg::*;
 #(
@@ -56,7 +56,6 @@ module fl_csr
   localparam int unsigned ERR_OVERFLOW_BIT = 1;
 
   // APB phases
-  logic active_q;
   logic access;
   logic write_en;
   word_t read_data;
@@ -118,18 +117,11 @@ module fl_csr
   assign unused_apb = {apb_pprot_i, apb_pwdata_i[31:16]};
   // verilator lint_on UNUSEDSIGNAL
 
-  // PREADY is held low in reset and for one cycle after it, so that no
-  // transfer completes while the registers are still held.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  assign apb_pready_o = active_q;
-  assign access = apb_psel_i && apb_penable_i && active_q;
+  // PREADY follows the synchronized reset directly. A transfer waiting in
+  // reset then completes in the first cycle after it, with the response
+  // registered during reset from the reset values.
+  assign apb_pready_o = rst_ni;
+  assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign write_en = access && apb_pwrite_i && !error_q;
 
   // Address decode and read mux
@@ -195,17 +187,16 @@ module fl_csr
   assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != 4'hF)));
 
   // Response registered ahead of the access phase
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prdata_q <= '0;
-      error_q  <= 1'b0;
-    end else if (apb_psel_i) begin
+  // These flops have no reset on purpose, so that a setup phase held in
+  // reset still loads them. Outside an access the outputs are forced to 0.
+  always_ff @(posedge clk_i) begin
+    if (apb_psel_i) begin
       prdata_q <= read_data;
       error_q  <= access_error;
     end
   end
 
-  assign apb_prdata_o  = prdata_q;
+  assign apb_prdata_o  = access ? prdata_q : '0;
   assign apb_pslverr_o = access && error_q;
 
   // Control registers

@@ -217,6 +217,8 @@ module fl_fabric_ingress
   fl_ingress_retry u_retry (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .prefetch_i      (advance),
+      .prefetch_rid_i  (hdr_head.rid),
       .lookup_rid_i    (dec_alloc_q.desc.rid),
       .lookup_retried_o(lookup_retried),
       .lookup_granted_o(lookup_granted),

@@ -48,10 +48,21 @@ module fl_fp_datapath
   slice_mask_t use_f3_q;
   slice_mask_t use_f4_q;
 
-  logic [NUM_LANE-1:0][63:0] result_0;
-  logic [NUM_LANE-1:0][31:0] result_1;
-  logic [NUM_LANE-1:0][15:0] result_2;
-  logic [NUM_LANE-1:0][15:0] result_3;
+  // Slice geometry, sized by the widest format each slice carries
+  typedef struct packed {
+    int unsigned elem_w;
+    int unsigned sig_w;
+    int unsigned exp_w;
+  } slice_geometry_t;
+
+  localparam slice_geometry_t SLICE_GEOMETRY[NUM_SLICE] = '{
+      '{elem_w: 64, sig_w: 53, exp_w: 11},
+      '{elem_w: 32, sig_w: 24, exp_w: 8},
+      '{elem_w: 16, sig_w: 11, exp_w: 8},
+      '{elem_w: 16, sig_w: 11, exp_w: 8}
+  };
+
+  logic [NUM_LANE-1:0][NUM_SLICE-1:0][63:0] result;
   fp_flags_t [NUM_LANE-1:0][NUM_SLICE-1:0] flags;
 
   assign ctrl = lb_fp_ctrl_i;
@@ -118,10 +129,8 @@ module fl_fp_datapath
     logic [NUM_SLICE-1:0] slice_a_valid;
     logic [NUM_SLICE-1:0] slice_b_valid;
     logic [NUM_SLICE-1:0] present;
-    logic [63:0] a_0;
-    logic [63:0] b_0;
-    logic [31:0] a_1;
-    logic [31:0] b_1;
+    logic [NUM_SLICE-1:0][63:0] slice_a;
+    logic [NUM_SLICE-1:0][63:0] slice_b;
 
     assign a = lb_fp_a_i[lane*64+:64];
     assign b = lb_fp_b_i[lane*64+:64];
@@ -135,28 +144,28 @@ module fl_fp_datapath
     always_comb begin
       unique case (ctrl.fmt)
         FMT_FP64: begin
-          a_0 = a;
-          b_0 = b;
-          a_1 = a[63:32];
-          b_1 = b[63:32];
+          slice_a[0] = a;
+          slice_b[0] = b;
+          slice_a[1] = {32'b0, a[63:32]};
+          slice_b[1] = {32'b0, b[63:32]};
           slice_a_valid[1] = a_valid[2];
           slice_b_valid[1] = b_valid[2];
           present = 4'b0001;
         end
         FMT_FP32: begin
-          a_0 = {32'b0, a[31:0]};
-          b_0 = {32'b0, b[31:0]};
-          a_1 = a[63:32];
-          b_1 = b[63:32];
+          slice_a[0] = {32'b0, a[31:0]};
+          slice_b[0] = {32'b0, b[31:0]};
+          slice_a[1] = {32'b0, a[63:32]};
+          slice_b[1] = {32'b0, b[63:32]};
           slice_a_valid[1] = a_valid[2];
           slice_b_valid[1] = b_valid[2];
           present = 4'b0011;
         end
         default: begin
-          a_0 = {48'b0, a[15:0]};
-          b_0 = {48'b0, b[15:0]};
-          a_1 = {16'b0, a[31:16]};
-          b_1 = {16'b0, b[31:16]};
+          slice_a[0] = {48'b0, a[15:0]};
+          slice_b[0] = {48'b0, b[15:0]};
+          slice_a[1] = {48'b0, a[31:16]};
+          slice_b[1] = {48'b0, b[31:16]};
           slice_a_valid[1] = a_valid[1];
           slice_b_valid[1] = b_valid[1];
           present = 4'b1111;
@@ -168,102 +177,45 @@ module fl_fp_datapath
       slice_b_valid[2] = b_valid[2];
       slice_a_valid[3] = a_valid[3];
       slice_b_valid[3] = b_valid[3];
+      slice_a[2] = {48'b0, a[47:32]};
+      slice_b[2] = {48'b0, b[47:32]};
+      slice_a[3] = {48'b0, a[63:48]};
+      slice_b[3] = {48'b0, b[63:48]};
     end
 
     assign use_f1[lane] = present & ((slice_a_valid & slice_b_valid) |
                                      ({NUM_SLICE{ctrl.narrow}} & (slice_a_valid | slice_b_valid)));
 
-    fl_fp_unit #(
-        .ELEM_W(64),
-        .SIG_W (53),
-        .EXP_W (11)
-    ) u_slice_0 (
-        .clk_i         (clk_i),
-        .unit_load_f1_i(lb_fp_valid_i & use_f1[lane][0]),
-        .unit_load_f2_i(valid_f2_q & use_f2_q[lane][0]),
-        .unit_load_f3_i(valid_f3_q & use_f3_q[lane][0]),
-        .unit_opcode_i (ctrl.opcode),
-        .unit_fmt_i    (ctrl.fmt),
-        .unit_out_fmt_i(out_fmt),
-        .unit_rm_i     (ctrl.rm),
-        .unit_ftz_in_i (ctrl.ftz_in),
-        .unit_ftz_out_i(ctrl.ftz_out),
-        .unit_a_valid_i(slice_a_valid[0]),
-        .unit_b_valid_i(slice_b_valid[0]),
-        .unit_a_i      (a_0),
-        .unit_b_i      (b_0),
-        .unit_result_o (result_0[lane]),
-        .unit_flags_o  (flags[lane][0])
-    );
+    for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_slice
+      localparam int unsigned ELEM_W = SLICE_GEOMETRY[slice].elem_w;
 
-    fl_fp_unit #(
-        .ELEM_W(32),
-        .SIG_W (24),
-        .EXP_W (8)
-    ) u_slice_1 (
-        .clk_i         (clk_i),
-        .unit_load_f1_i(lb_fp_valid_i & use_f1[lane][1]),
-        .unit_load_f2_i(valid_f2_q & use_f2_q[lane][1]),
-        .unit_load_f3_i(valid_f3_q & use_f3_q[lane][1]),
-        .unit_opcode_i (ctrl.opcode),
-        .unit_fmt_i    (ctrl.fmt),
-        .unit_out_fmt_i(out_fmt),
-        .unit_rm_i     (ctrl.rm),
-        .unit_ftz_in_i (ctrl.ftz_in),
-        .unit_ftz_out_i(ctrl.ftz_out),
-        .unit_a_valid_i(slice_a_valid[1]),
-        .unit_b_valid_i(slice_b_valid[1]),
-        .unit_a_i      (a_1),
-        .unit_b_i      (b_1),
-        .unit_result_o (result_1[lane]),
-        .unit_flags_o  (flags[lane][1])
-    );
+      logic [ELEM_W-1:0] slice_result;
 
-    fl_fp_unit #(
-        .ELEM_W(16),
-        .SIG_W (11),
-        .EXP_W (8)
-    ) u_slice_2 (
-        .clk_i         (clk_i),
-        .unit_load_f1_i(lb_fp_valid_i & use_f1[lane][2]),
-        .unit_load_f2_i(valid_f2_q & use_f2_q[lane][2]),
-        .unit_load_f3_i(valid_f3_q & use_f3_q[lane][2]),
-        .unit_opcode_i (ctrl.opcode),
-        .unit_fmt_i    (ctrl.fmt),
-        .unit_out_fmt_i(out_fmt),
-        .unit_rm_i     (ctrl.rm),
-        .unit_ftz_in_i (ctrl.ftz_in),
-        .unit_ftz_out_i(ctrl.ftz_out),
-        .unit_a_valid_i(slice_a_valid[2]),
-        .unit_b_valid_i(slice_b_valid[2]),
-        .unit_a_i      (a[47:32]),
-        .unit_b_i      (b[47:32]),
-        .unit_result_o (result_2[lane]),
-        .unit_flags_o  (flags[lane][2])
-    );
+      fl_fp_unit #(
+          .ELEM_W(ELEM_W),
+          .SIG_W (SLICE_GEOMETRY[slice].sig_w),
+          .EXP_W (SLICE_GEOMETRY[slice].exp_w)
+      ) u_slice (
+          .clk_i         (clk_i),
+          .unit_load_f1_i(lb_fp_valid_i & use_f1[lane][slice]),
+          .unit_load_f2_i(valid_f2_q & use_f2_q[lane][slice]),
+          .unit_load_f3_i(valid_f3_q & use_f3_q[lane][slice]),
+          .unit_opcode_i (ctrl.opcode),
+          .unit_fmt_i    (ctrl.fmt),
+          .unit_out_fmt_i(out_fmt),
+          .unit_rm_i     (ctrl.rm),
+          .unit_ftz_in_i (ctrl.ftz_in),
+          .unit_ftz_out_i(ctrl.ftz_out),
+          .unit_a_valid_i(slice_a_valid[slice]),
+          .unit_b_valid_i(slice_b_valid[slice]),
+          .unit_a_i      (slice_a[slice][ELEM_W-1:0]),
+          .unit_b_i      (slice_b[slice][ELEM_W-1:0]),
+          .unit_result_o (slice_result),
+          .unit_flags_o  (flags[lane][slice])
+      );
 
-    fl_fp_unit #(
-        .ELEM_W(16),
-        .SIG_W (11),
-        .EXP_W (8)
-    ) u_slice_3 (
-        .clk_i         (clk_i),
-        .unit_load_f1_i(lb_fp_valid_i & use_f1[lane][3]),
-        .unit_load_f2_i(valid_f2_q & use_f2_q[lane][3]),
-        .unit_load_f3_i(valid_f3_q & use_f3_q[lane][3]),
-        .unit_opcode_i (ctrl.opcode),
-        .unit_fmt_i    (ctrl.fmt),
-        .unit_out_fmt_i(out_fmt),
-        .unit_rm_i     (ctrl.rm),
-        .unit_ftz_in_i (ctrl.ftz_in),
-        .unit_ftz_out_i(ctrl.ftz_out),
-        .unit_a_valid_i(slice_a_valid[3]),
-        .unit_b_valid_i(slice_b_valid[3]),
-        .unit_a_i      (a[63:48]),
-        .unit_b_i      (b[63:48]),
-        .unit_result_o (result_3[lane]),
-        .unit_flags_o  (flags[lane][3])
-    );
+      assign result[lane][slice] = 64'(slice_result);
+    end
   end
 
   // Result merge
@@ -277,25 +229,25 @@ module fl_fp_datapath
       if (!narrow_f4_q) begin
         unique case (fmt_f4_q)
           FMT_FP64: begin
-            if (used[0]) merged = result_0[lane];
+            if (used[0]) merged = result[lane][0];
           end
           FMT_FP32: begin
-            if (used[0]) merged[31:0] = result_0[lane][31:0];
-            if (used[1]) merged[63:32] = result_1[lane];
+            if (used[0]) merged[31:0] = result[lane][0][31:0];
+            if (used[1]) merged[63:32] = result[lane][1][31:0];
           end
           default: begin
-            if (used[0]) merged[15:0] = result_0[lane][15:0];
-            if (used[1]) merged[31:16] = result_1[lane][15:0];
-            if (used[2]) merged[47:32] = result_2[lane];
-            if (used[3]) merged[63:48] = result_3[lane];
+            if (used[0]) merged[15:0] = result[lane][0][15:0];
+            if (used[1]) merged[31:16] = result[lane][1][15:0];
+            if (used[2]) merged[47:32] = result[lane][2][15:0];
+            if (used[3]) merged[63:48] = result[lane][3][15:0];
           end
         endcase
         fp_lb_result_o[lane*64+:64] = merged;
       end else if (fmt_f4_q == FMT_FP64) begin
-        fp_lb_result_o[lane*32+:32] = used[0] ? result_0[lane][31:0] : 32'b0;
+        fp_lb_result_o[lane*32+:32] = used[0] ? result[lane][0][31:0] : 32'b0;
       end else begin
-        fp_lb_result_o[lane*32+:16] = used[0] ? result_0[lane][15:0] : 16'b0;
-        fp_lb_result_o[lane*32+16+:16] = used[1] ? result_1[lane][15:0] : 16'b0;
+        fp_lb_result_o[lane*32+:16] = used[0] ? result[lane][0][15:0] : 16'b0;
+        fp_lb_result_o[lane*32+16+:16] = used[1] ? result[lane][1][15:0] : 16'b0;
       end
     end
   end

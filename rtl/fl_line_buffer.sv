@@ -80,11 +80,7 @@ module fl_line_buffer
     output fp_flags_t lb_csr_flags_o
 );
 
-  localparam int unsigned ROWS = NUM_SLOT / NUM_BANK;
-  localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned CHUNK_BYTES = CHUNK_W / 8;
-
-  typedef logic [ROW_W-1:0] row_idx_t;
 
   // Op in RD. An injected pass has no request, and the request of a
   // two-pass accumulate add rides with its second pass.
@@ -142,28 +138,14 @@ module fl_line_buffer
   logic issue_short_is;
   logic issue_long_is;
 
-  // Data RAM ports
-  logic [NUM_BANK-1:0] ram_rd_en;
-  row_idx_t [NUM_BANK-1:0] ram_rd_row;
+  // Data RAM
   line_data_t [NUM_BANK-1:0] ram_rd_data;
-  logic [NUM_BANK-1:0] ram_wr_en;
-  row_idx_t [NUM_BANK-1:0] ram_wr_row;
-  line_data_t [NUM_BANK-1:0] ram_wr_data;
-  line_data_t [NUM_BANK-1:0] ram_wr_mask;
-
-  // Release reads
-  logic release_accept;
-  logic release_valid_q;
-  slot_idx_t release_slot_q;
-  logic release_data_valid_q;
-  drain_data_t release_data_q;
 
   // IS
   logic issue_on_line_is;
   logic issue_sync_is;
   logic inject_is;
   logic inject_read_is;
-  logic release_clash_is;
   logic busy_issue_is;
   slot_idx_t busy_slot_is;
 
@@ -215,22 +197,16 @@ module fl_line_buffer
   line_data_t long_data_f4;
 
   // WB
-  logic wb_take;
-  logic wb_valid_q;
-  lb_wb_t wb_q;
+  logic wb_forward;
+  slot_idx_t wb_slot;
   line_data_t wb_line_q;
-  line_data_t wb_data_q;
-  logic record_wb;
-  logic commit_wb;
   logic write_wb;
-  logic line_write_wb;
-  logic acc_write_wb;
   slot_idx_t write_slot_wb;
+  line_data_t write_data_wb;
+  byte_mask_t write_mask_wb;
+  logic retire_wb;
   logic cidx_step_wb;
   slot_idx_t cidx_slot_wb;
-  logic retire_wb;
-  fp_flags_t flags_wb;
-  rsp_flit_t rsp_wb;
 
   // Last landed write
   logic landed_valid_q;
@@ -247,20 +223,9 @@ module fl_line_buffer
     end
   end
 
-  // Release read accept
-  // An opening pass was scheduled two cycles ago and cannot wait, so the
-  // release read gives way when both want the same bank.
+  // Injected passes
   assign inject_is = acc_lb_inject_valid_i;
   assign inject_read_is = inject_is && acc_lb_inject_i.read_line;
-  assign release_clash_is = inject_read_is && (hif_lb_rd_slot_i[0] == acc_lb_inject_i.slot[0]);
-  assign lb_hif_rd_ready_o = port_ready_q && !release_clash_is;
-  assign release_accept = hif_lb_rd_valid_i && lb_hif_rd_ready_o;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
-      lb_trk_bank_block_o[b] = release_accept && (hif_lb_rd_slot_i[0] == 1'(b));
-    end
-  end
 
   // Issue
   assign issue_sync_is = is_sync_op(trk_lb_issue_i.desc.opcode);
@@ -300,89 +265,32 @@ module fl_line_buffer
   assign lb_trk_wb_free_int_o = port_ready_q && !wb_reserved_q[INT_WB_DEPTH];
   assign lb_trk_wb_free_fp_o  = port_ready_q && !wb_reserved_q[FP_WB_DEPTH];
 
-  // Data RAM banks
-  // WB writes the whole line image, the same one it forwards, so the RAM
-  // never disagrees with the forwarding paths.
-  always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
-      logic release_here;
-      logic issue_here;
-      logic open_here;
-      logic wb_here;
-      logic fill_here;
-      release_here = release_accept && (hif_lb_rd_slot_i[0] == 1'(b));
-      issue_here = issue_on_line_is && (trk_lb_issue_i.slot[0] == 1'(b));
-      open_here = inject_read_is && (acc_lb_inject_i.slot[0] == 1'(b));
-      ram_rd_en[b] = release_here || issue_here || open_here;
-      ram_rd_row[b] = trk_lb_issue_i.slot[SLOT_W-1:1];
-      if (release_here) begin
-        ram_rd_row[b] = hif_lb_rd_slot_i[SLOT_W-1:1];
-      end else if (open_here) begin
-        ram_rd_row[b] = acc_lb_inject_i.slot[SLOT_W-1:1];
-      end
-
-      wb_here = write_wb && (write_slot_wb[0] == 1'(b));
-      fill_here = hif_lb_fill_valid_i && (hif_lb_fill_i.slot[0] == 1'(b));
-      ram_wr_en[b] = wb_here || fill_here;
-      ram_wr_row[b] = wb_here ? write_slot_wb[SLOT_W-1:1] : hif_lb_fill_i.slot[SLOT_W-1:1];
-      ram_wr_data[b] = hif_lb_fill_i.data;
-      ram_wr_mask[b] = '1;
-      if (wb_here && acc_write_wb) begin
-        ram_wr_data[b] = acc_lb_wb_i.line_data;
-        ram_wr_mask[b] = bytes_to_bits(acc_lb_wb_i.line_mask);
-      end else if (wb_here) begin
-        ram_wr_data[b] = wb_line_q;
-      end
-    end
-  end
-
-  // Kept apart from the write mux, because the fill depends on it
-  always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
-      lb_hif_bank_wr_free_o[b] = port_ready_q && !(write_wb && (write_slot_wb[0] == 1'(b)));
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
-    fl_ram_1r1w #(
-        .WIDTH(LINE_W),
-        .DEPTH(ROWS)
-    ) u_data_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (ram_rd_en[b]),
-        .rd_addr_i(ram_rd_row[b]),
-        .rd_data_o(ram_rd_data[b]),
-        .wr_en_i  (ram_wr_en[b]),
-        .wr_addr_i(ram_wr_row[b]),
-        .wr_data_i(ram_wr_data[b]),
-        .wr_mask_i(ram_wr_mask[b])
-    );
-  end
-
-  // Release read data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_data_valid_q <= 1'b0;
-    end else begin
-      release_valid_q <= release_accept;
-      release_data_valid_q <= release_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (release_accept) begin
-      release_slot_q <= hif_lb_rd_slot_i;
-    end
-    if (release_valid_q) begin
-      release_data_q.slot   <= release_slot_q;
-      release_data_q.data   <= ram_rd_data[release_slot_q[0]];
-      release_data_q.poison <= slot_poison[release_slot_q];
-    end
-  end
-
-  assign lb_hif_rd_data_valid_o = release_data_valid_q;
-  assign lb_hif_rd_data_o = release_data_q;
+  // Data RAM and release reads
+  fl_lb_data_ram u_data_ram (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .port_ready_i          (port_ready_q),
+      .issue_valid_i         (issue_on_line_is),
+      .issue_slot_i          (trk_lb_issue_i.slot),
+      .open_valid_i          (inject_read_is),
+      .open_slot_i           (acc_lb_inject_i.slot),
+      .rd_data_o             (ram_rd_data),
+      .hif_lb_rd_valid_i     (hif_lb_rd_valid_i),
+      .hif_lb_rd_slot_i      (hif_lb_rd_slot_i),
+      .lb_hif_rd_ready_o     (lb_hif_rd_ready_o),
+      .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid_o),
+      .lb_hif_rd_data_o      (lb_hif_rd_data_o),
+      .lb_trk_bank_block_o   (lb_trk_bank_block_o),
+      .slot_poison_i         (slot_poison),
+      .write_valid_i         (write_wb),
+      .write_slot_i          (write_slot_wb),
+      .write_data_i          (write_data_wb),
+      .write_mask_i          (write_mask_wb),
+      .hif_lb_fill_valid_i   (hif_lb_fill_valid_i),
+      .hif_lb_fill_slot_i    (hif_lb_fill_i.slot),
+      .hif_lb_fill_data_i    (hif_lb_fill_i.data),
+      .lb_hif_bank_wr_free_o (lb_hif_bank_wr_free_o)
+  );
 
   // IS to RD
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,8 +328,7 @@ module fl_line_buffer
   // RD line select
   // The RAM returns old data when it is written in the cycle it is read, so
   // the WB of the previous cycle is taken from the landed register instead.
-  assign wb_hit_rd = wb_valid_q && wb_q.on_line && !wb_q.acc_add && rd_q.on_line &&
-      (wb_q.slot == rd_q.slot);
+  assign wb_hit_rd = wb_forward && rd_q.on_line && (wb_slot == rd_q.slot);
   assign landed_hit_rd = landed_valid_q && rd_q.on_line && (landed_slot_q == rd_q.slot);
 
   always_comb begin
@@ -649,111 +556,48 @@ module fl_line_buffer
 
   assign lb_acc_fp_result_o = long_line_f4;
 
-  // EX or F4 to WB
-  assign wb_take = short_ex || long_valid_f4;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= 1'b0;
-    end else begin
-      wb_valid_q <= wb_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (short_ex) begin
-      wb_q <= wb_ex;
-      wb_line_q <= alu_result_ex;
-      wb_data_q <= rsp_data_ex;
-    end else if (long_valid_f4) begin
-      wb_q <= long_wb_f4;
-      wb_line_q <= long_line_f4;
-      wb_data_q <= long_data_f4;
-    end
-  end
-
-  // WB commit
-  // Injected passes retire here without a response. The manager's line
-  // writes stay out of the forwarding paths, because every op that reads
-  // those bytes waits until the write has landed.
-  assign record_wb = wb_valid_q && !wb_q.acc_pass;
-  assign commit_wb = record_wb && wb_q.on_line;
-  assign line_write_wb = record_wb && wb_q.write;
-  assign acc_write_wb = acc_lb_wb_i.line_write;
-  assign write_wb = line_write_wb || acc_write_wb;
-  assign write_slot_wb = acc_write_wb ? acc_lb_wb_i.slot : wb_q.slot;
-  assign retire_wb = wb_valid_q && (wb_q.on_line || wb_q.acc_pass);
-  assign cidx_step_wb = commit_wb || acc_lb_wb_i.drain_commit;
-  assign cidx_slot_wb = commit_wb ? wb_q.slot : acc_lb_wb_i.slot;
-
-  // Accumulate adds and combines hand their flags over at WB
-  assign flags_wb = acc_lb_wb_i.flags_valid ? acc_lb_wb_i.flags : wb_q.flags;
-
-  always_comb begin
-    rsp_wb = '0;
-    rsp_wb.kind = RSP_COMP;
-    rsp_wb.rid = wb_q.rid;
-    rsp_wb.txn = wb_q.txn;
-    rsp_wb.status = wb_q.status;
-    rsp_wb.flags = wb_q.sticky ? '0 : flags_wb;
-    rsp_wb.beats = wb_q.beats;
-    rsp_wb.sync_info = wb_q.sync_info;
-    if (wb_q.on_line) begin
-      rsp_wb.epoch = slot_epoch[wb_q.slot];
-      rsp_wb.cidx  = slot_cidx[wb_q.slot];
-    end
-  end
-
-  assign lb_egr_rsp_valid_o = record_wb;
-  assign lb_egr_rsp_o.rsp = rsp_wb;
-  assign lb_egr_rsp_o.data = wb_data_q;
-  assign lb_egr_rsp_o.poison = wb_q.poison;
-
-  assign lb_trk_free_valid_o = record_wb;
-  assign lb_trk_free_o = wb_q.trk;
-  assign lb_csr_commit_o = commit_wb;
-
-  // Store forms of FP ops keep their flags in their requester's STICKY
-  assign lb_csr_flags_valid_o = record_wb && wb_q.sticky;
-  assign lb_csr_flags_rid_o = wb_q.rid;
-  assign lb_csr_flags_o = flags_wb;
-
-  // Monitor lookups, drains included
-  assign lb_mon_commit_valid_o = (commit_wb && (wb_q.status inside {ST_OK, ST_CAS_FAIL})) ||
-      acc_lb_wb_i.drain_commit;
-  assign lb_mon_commit_slot_o = cidx_slot_wb;
-  assign lb_mon_commit_line_o = commit_wb ? wb_q.line : hif_lb_slot_line_i[cidx_slot_wb];
-
-  // Only the barrier unit answers ST_ERR_UNSUPPORTED in the pipeline
-  always_comb begin
-    lb_csr_err_o = '0;
-    lb_csr_err_o.rid = wb_q.rid;
-    lb_csr_err_o.txn = wb_q.txn;
-    if (record_wb && (wb_q.status == ST_ERR_POISON)) begin
-      lb_csr_err_o.valid = 1'b1;
-      lb_csr_err_o.code  = ERRC_POISON_LINE;
-      lb_csr_err_o.line  = wb_q.line;
-    end else if (record_wb && (wb_q.status == ST_ERR_UNSUPPORTED)) begin
-      lb_csr_err_o.valid = 1'b1;
-      lb_csr_err_o.code  = ERRC_UNSUPPORTED;
-    end
-  end
-
-  // Landed write
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      landed_valid_q <= 1'b0;
-    end else begin
-      landed_valid_q <= commit_wb && !wb_q.acc_add;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (commit_wb && !wb_q.acc_add) begin
-      landed_slot_q <= wb_q.slot;
-      landed_line_q <= wb_line_q;
-    end
-  end
+  // WB
+  fl_lb_wb u_wb (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .short_ex_i           (short_ex),
+      .short_wb_i           (wb_ex),
+      .short_line_i         (alu_result_ex),
+      .short_data_i         (rsp_data_ex),
+      .long_f4_i            (long_valid_f4),
+      .long_wb_i            (long_wb_f4),
+      .long_line_i          (long_line_f4),
+      .long_data_i          (long_data_f4),
+      .acc_lb_wb_i          (acc_lb_wb_i),
+      .slot_epoch_i         (slot_epoch),
+      .slot_cidx_i          (slot_cidx),
+      .hif_lb_slot_line_i   (hif_lb_slot_line_i),
+      .wb_forward_o         (wb_forward),
+      .wb_slot_o            (wb_slot),
+      .wb_line_o            (wb_line_q),
+      .landed_valid_o       (landed_valid_q),
+      .landed_slot_o        (landed_slot_q),
+      .landed_line_o        (landed_line_q),
+      .write_valid_o        (write_wb),
+      .write_slot_o         (write_slot_wb),
+      .write_data_o         (write_data_wb),
+      .write_mask_o         (write_mask_wb),
+      .retire_valid_o       (retire_wb),
+      .cidx_step_o          (cidx_step_wb),
+      .cidx_slot_o          (cidx_slot_wb),
+      .lb_egr_rsp_valid_o   (lb_egr_rsp_valid_o),
+      .lb_egr_rsp_o         (lb_egr_rsp_o),
+      .lb_trk_free_valid_o  (lb_trk_free_valid_o),
+      .lb_trk_free_o        (lb_trk_free_o),
+      .lb_csr_err_o         (lb_csr_err_o),
+      .lb_csr_commit_o      (lb_csr_commit_o),
+      .lb_csr_flags_valid_o (lb_csr_flags_valid_o),
+      .lb_csr_flags_rid_o   (lb_csr_flags_rid_o),
+      .lb_csr_flags_o       (lb_csr_flags_o),
+      .lb_mon_commit_valid_o(lb_mon_commit_valid_o),
+      .lb_mon_commit_slot_o (lb_mon_commit_slot_o),
+      .lb_mon_commit_line_o (lb_mon_commit_line_o)
+  );
 
   // Per-slot state
   fl_lb_slot_state u_slot_state (
@@ -766,7 +610,7 @@ module fl_line_buffer
       .issue_valid_i (busy_issue_is),
       .issue_slot_i  (busy_slot_is),
       .retire_valid_i(retire_wb),
-      .retire_slot_i (wb_q.slot),
+      .retire_slot_i (wb_slot),
       .commit_valid_i(cidx_step_wb),
       .commit_slot_i (cidx_slot_wb),
       .write_valid_i (write_wb),

@@ -67,173 +67,100 @@ module fl_tracker
     input trk_idx_t lb_trk_free_i
 );
 
-  // An op behind an FP op on its line issues at least DEPTH_GAP + 1 cycles after it, so that
-  // its RD meets the FP result in F4 and its EX or F1 meets it in WB. This also keeps a short
-  // op behind a long op in its ordered stream from reaching WB first.
-  localparam int unsigned DEPTH_GAP = FP_WB_DEPTH - INT_WB_DEPTH;
-
-  typedef struct packed {
-    logic      valid;
-    logic      long_op;
-    logic      acc_add;
-    logic      slot_valid;
-    slot_idx_t slot;
-    trk_idx_t  trk;
-  } issue_history_t;
-
   // Tracker state
-  req_desc_t      [ NUM_TRK-1:0] desc_q;
-  logic           [ NUM_TRK-1:0] valid_q;
-  logic           [ NUM_TRK-1:0] issued_q;
-  logic           [ NUM_TRK-1:0] lineless_q;
-  logic           [ NUM_TRK-1:0] long_q;
-  logic           [   ARG_W-1:0] arg_q                [  NUM_TRK];
-  logic           [         1:0] halves_q             [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] chain_wait_q;
-  trk_idx_t                      chain_pred_q         [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] chain_tail_q;
-  logic           [ NUM_TRK-1:0] stream_wait_q;
-  trk_idx_t                      stream_pred_q        [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] stream_pred_issued_q;
-  logic           [ NUM_TRK-1:0] stream_commit_q;
-  logic           [ NUM_TRK-1:0] stream_tail_q;
-  logic           [ NUM_TRK-1:0] slot_valid_q;
-  slot_idx_t                     slot_q               [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] acquiring_q;
-  logic           [ NUM_TRK-1:0] err_home_q;
-  logic           [ NUM_TRK-1:0] older_q              [  NUM_TRK];
-  logic           [     TRK_W:0] free_count_q;
-  issue_history_t                history_q            [DEPTH_GAP];
+  req_desc_t [NUM_TRK-1:0] desc_q;
+  logic [NUM_TRK-1:0] valid_q;
+  logic [NUM_TRK-1:0] issued_q;
+  logic [NUM_TRK-1:0] lineless_q;
+  logic [NUM_TRK-1:0] long_q;
+  logic [ARG_W-1:0] arg_q[NUM_TRK];
+  logic [1:0] halves_q[NUM_TRK];
+  logic [NUM_TRK-1:0] chain_wait_q;
+  trk_idx_t chain_pred_q[NUM_TRK];
+  logic [NUM_TRK-1:0] chain_tail_q;
+  logic [NUM_TRK-1:0] stream_wait_q;
+  trk_idx_t stream_pred_q[NUM_TRK];
+  logic [NUM_TRK-1:0] stream_pred_issued_q;
+  logic [NUM_TRK-1:0] stream_commit_q;
+  logic [NUM_TRK-1:0] stream_tail_q;
+  logic [NUM_TRK-1:0] slot_valid_q;
+  slot_idx_t slot_q[NUM_TRK];
+  logic [NUM_TRK-1:0] acquiring_q;
+  logic [NUM_TRK-1:0] err_home_q;
+  logic [TRK_W:0] free_count_q;
 
-  logic           [ NUM_TRK-1:0] valid_d;
-  logic           [ NUM_TRK-1:0] issued_d;
-  logic           [ NUM_TRK-1:0] lineless_d;
-  logic           [ NUM_TRK-1:0] long_d;
-  logic           [ NUM_TRK-1:0] chain_wait_d;
-  trk_idx_t                      chain_pred_d         [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] chain_tail_d;
-  logic           [ NUM_TRK-1:0] stream_wait_d;
-  trk_idx_t                      stream_pred_d        [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] stream_pred_issued_d;
-  logic           [ NUM_TRK-1:0] stream_commit_d;
-  logic           [ NUM_TRK-1:0] stream_tail_d;
-  logic           [ NUM_TRK-1:0] slot_valid_d;
-  slot_idx_t                     slot_d               [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] acquiring_d;
-  logic           [ NUM_TRK-1:0] err_home_d;
+  logic [NUM_TRK-1:0] valid_d;
+  logic [NUM_TRK-1:0] issued_d;
+  logic [NUM_TRK-1:0] lineless_d;
+  logic [NUM_TRK-1:0] long_d;
+  logic [NUM_TRK-1:0] chain_wait_d;
+  trk_idx_t chain_pred_d[NUM_TRK];
+  logic [NUM_TRK-1:0] chain_tail_d;
+  logic [NUM_TRK-1:0] stream_wait_d;
+  trk_idx_t stream_pred_d[NUM_TRK];
+  logic [NUM_TRK-1:0] stream_pred_issued_d;
+  logic [NUM_TRK-1:0] stream_commit_d;
+  logic [NUM_TRK-1:0] stream_tail_d;
+  logic [NUM_TRK-1:0] slot_valid_d;
+  slot_idx_t slot_d[NUM_TRK];
+  logic [NUM_TRK-1:0] acquiring_d;
+  logic [NUM_TRK-1:0] err_home_d;
 
   // Allocation
-  req_desc_t                     alloc_desc;
-  logic                          alloc_lineless;
-  logic                          alloc_long;
-  logic           [ NUM_TRK-1:0] free_first;
-  trk_idx_t                      alloc_idx;
-  logic           [ NUM_TRK-1:0] alloc_onehot;
-  logic           [ NUM_TRK-1:0] chain_hit;
-  logic                          chain_hit_any;
-  trk_idx_t                      chain_hit_idx;
-  logic           [ NUM_TRK-1:0] stream_hit;
-  logic                          stream_hit_any;
-  trk_idx_t                      stream_hit_idx;
-  logic           [         1:0] alloc_halves;
-  logic           [NUM_SLOT-1:0] slot_hit;
-  logic                          slot_hit_any;
-  slot_idx_t                     slot_hit_idx;
+  req_desc_t alloc_desc;
+  logic alloc_lineless;
+  logic alloc_long;
+  logic [NUM_TRK-1:0] free_first;
+  trk_idx_t alloc_idx;
+  logic [NUM_TRK-1:0] alloc_onehot;
+  logic [1:0] alloc_halves;
+  logic [NUM_TRK-1:0] chain_hit;
+  logic chain_hit_any;
+  trk_idx_t chain_hit_idx;
+  logic [NUM_TRK-1:0] stream_hit;
+  logic stream_hit_any;
+  trk_idx_t stream_hit_idx;
+  logic slot_hit_any;
+  slot_idx_t slot_hit_idx;
+  logic [NUM_TRK-1:0] err_hit;
 
-  // Grant error search
-  line_addr_t                    grant_line;
-  logic           [ NUM_TRK-1:0] err_hit;
-
-  // Readiness and pick
-  logic           [ NUM_TRK-1:0] head;
-  logic           [ NUM_TRK-1:0] stream_hold;
-  logic           [ NUM_TRK-1:0] depth_hold;
-  logic           [ NUM_TRK-1:0] slot_open;
-  logic           [ NUM_TRK-1:0] unit_open;
-  logic           [ NUM_TRK-1:0] eligible;
-  logic           [ NUM_TRK-1:0] acc_add;
-  logic           [ NUM_TRK-1:0] two_pass;
-  logic           [ NUM_TRK-1:0] slot_held;
-  logic           [ NUM_TRK-1:0] prep_need;
-  acc_prep_e                     prep_kind            [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] prep_ready;
-  logic           [ NUM_TRK-1:0] prep_onehot;
-  logic                          short_eligible;
-  logic                          short_slot_wait;
-  logic                          short_turn;
-  logic                          short_turn_q;
-  logic           [ NUM_TRK-1:0] ready;
-  logic           [ NUM_TRK-1:0] urgent_ready;
-  logic           [ NUM_TRK-1:0] oldest_ready;
-  logic           [ NUM_TRK-1:0] oldest_urgent;
-  logic           [ NUM_TRK-1:0] pick_onehot;
-  logic           [ NUM_TRK-1:0] issue_onehot;
-  logic                          issue_fire;
-  trk_idx_t                      issue_idx;
-  logic                          issue_slot_valid;
-  slot_idx_t                     issue_slot;
-  logic                          issue_long;
-  logic                          issue_acc_add;
-  req_desc_t                     issue_desc;
-  logic           [   ARG_W-1:0] issue_arg;
+  // Readiness and issue
+  logic [NUM_TRK-1:0] head;
+  logic [NUM_TRK-1:0] stream_hold;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TRK-1:0] eligible;
+  logic [NUM_TRK-1:0] prep_need;
+  logic [NUM_TRK-1:0] two_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic issue_fire;
+  logic [NUM_TRK-1:0] issue_onehot;
+  trk_idx_t issue_idx;
+  logic issue_slot_valid;
+  slot_idx_t issue_slot;
+  logic [NUM_TRK-1:0] acquire_onehot;
 
   // Link events, found through the stored pointers
-  logic           [ NUM_TRK-1:0] free_onehot;
-  logic           [ NUM_TRK-1:0] chain_pred_issue;
-  logic           [ NUM_TRK-1:0] stream_pred_issue;
-  logic           [ NUM_TRK-1:0] stream_pred_free;
-  logic                          tail_issue;
-  logic                          tail_slot_valid;
-  slot_idx_t                     tail_slot;
-  logic                          stream_hit_issued;
-  logic                          stream_hit_free;
-  logic                          stream_hit_lineless;
-
-  // Acquire and slot waiting
-  logic           [NUM_SLOT-1:0] slot_decode          [  NUM_TRK];
-  logic           [ NUM_TRK-1:0] acquire_mask_q;
-  logic           [ NUM_TRK-1:0] acquire_masked;
-  logic           [ NUM_TRK-1:0] acquire_request;
-  logic           [ NUM_TRK-1:0] acquire_onehot;
-  trk_idx_t                      acquire_idx;
-  logic                          acquire_fire;
-
-  // One-hot selects and encoders are written as a reduction OR per output bit, so that
-  // synthesis builds balanced trees rather than 64-deep OR chains.
-  function automatic trk_idx_t trk_index(logic [NUM_TRK-1:0] onehot);
-    trk_idx_t idx;
-    logic [NUM_TRK-1:0] column;
-    for (int unsigned b = 0; b < TRK_W; b++) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        column[i] = onehot[i] && i[b];
-      end
-      idx[b] = |column;
-    end
-    return idx;
-  endfunction
-
-  // Bit i is set when any bit at or below i is set. Log-depth, not a priority chain.
-  function automatic logic [NUM_TRK-1:0] prefix_below(logic [NUM_TRK-1:0] vector);
-    logic [NUM_TRK-1:0] prefix;
-    prefix = vector;
-    for (int unsigned shift = 1; shift < NUM_TRK; shift *= 2) begin
-      prefix |= prefix << shift;
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [NUM_TRK-1:0] lowest_set(logic [NUM_TRK-1:0] vector);
-    return vector & ~prefix_below(vector << 1);
-  endfunction
+  logic [NUM_TRK-1:0] free_onehot;
+  logic [NUM_TRK-1:0] chain_pred_issue;
+  logic [NUM_TRK-1:0] stream_pred_issue;
+  logic [NUM_TRK-1:0] stream_pred_free;
+  logic tail_issue;
+  logic tail_slot_valid;
+  slot_idx_t tail_slot;
+  logic stream_hit_issued;
+  logic stream_hit_free;
+  logic stream_hit_lineless;
 
   function automatic logic lost_now(slot_idx_t slot);
     return hif_trk_slot_lost_valid_i && (hif_trk_slot_lost_i == slot);
   endfunction
 
-  // Free tracker choice
+  // Allocation
   assign alloc_desc = ing_trk_alloc_i.desc;
   assign alloc_lineless = is_sync_op(alloc_desc.opcode);
   assign alloc_long = is_long_op(alloc_desc.opcode);
+  assign alloc_onehot = ing_trk_alloc_valid_i ? free_first : '0;
 
   // Line halves an accumulate add covers
   assign alloc_halves = alloc_desc.vec ?
@@ -241,231 +168,95 @@ module fl_tracker
        |ing_trk_alloc_i.operand.mask[LINE_BYTES/2-1:0]} :
       {alloc_desc.offset[OFFSET_W-1], !alloc_desc.offset[OFFSET_W-1]};
 
-  assign free_first = lowest_set(~valid_q);
-  assign alloc_idx = trk_index(free_first);
-  assign alloc_onehot = ing_trk_alloc_valid_i ? free_first : '0;
-
-  // Tail searches
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      chain_hit[i] = valid_q[i] && !issued_q[i] && !lineless_q[i] && chain_tail_q[i] &&
-          (desc_q[i].line == alloc_desc.line);
-      stream_hit[i] = valid_q[i] && stream_tail_q[i] && (desc_q[i].rid == alloc_desc.rid);
-    end
-  end
+  fl_trk_search u_search (
+      .alloc_line_i    (alloc_desc.line),
+      .alloc_rid_i     (alloc_desc.rid),
+      .slot_line_i     (hif_trk_slot_line_i),
+      .slot_owned_i    (hif_trk_slot_owned_i),
+      .grant_id_i      (hif_trk_grant_i.id),
+      .desc_i          (desc_q),
+      .valid_i         (valid_q),
+      .issued_i        (issued_q),
+      .lineless_i      (lineless_q),
+      .chain_tail_i    (chain_tail_q),
+      .stream_tail_i   (stream_tail_q),
+      .free_onehot_o   (free_first),
+      .free_idx_o      (alloc_idx),
+      .chain_hit_o     (chain_hit),
+      .chain_hit_idx_o (chain_hit_idx),
+      .stream_hit_o    (stream_hit),
+      .stream_hit_idx_o(stream_hit_idx),
+      .slot_hit_any_o  (slot_hit_any),
+      .slot_hit_idx_o  (slot_hit_idx),
+      .err_hit_o       (err_hit)
+  );
 
   assign chain_hit_any  = (chain_hit != '0);
-  assign chain_hit_idx  = trk_index(chain_hit);
   assign stream_hit_any = (stream_hit != '0);
-  assign stream_hit_idx = trk_index(stream_hit);
 
-  // Owned slot search for a new chain head
-  always_comb begin
-    logic [NUM_SLOT-1:0] column;
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      slot_hit[s] = hif_trk_slot_owned_i[s] && (hif_trk_slot_line_i[s] == alloc_desc.line);
-    end
-    for (int unsigned b = 0; b < SLOT_W; b++) begin
-      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-        column[s] = slot_hit[s] && s[b];
-      end
-      slot_hit_idx[b] = |column;
-    end
-  end
-
-  assign slot_hit_any = (slot_hit != '0);
-
-  // Waiters on a failed grant
-  assign grant_line   = desc_q[hif_trk_grant_i.id].line;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      err_hit[i] = valid_q[i] && !issued_q[i] && !lineless_q[i] && (desc_q[i].line == grant_line);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      acc_add[i] = desc_q[i].acc && (desc_q[i].opcode == OP_FADD);
-    end
-  end
-
-  // Readiness
-  // Only FP ops are long ops with a slot, because barrier and monitor requests are lineless.
-  // Holding every op behind an FP op on its line, whatever bytes they touch, keeps WB in
-  // issue order per line, and forwarding works on whole line images anyway.
+  // Chain heads
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       head[i] = valid_q[i] && !issued_q[i] && !chain_wait_q[i];
       stream_hold[i] = stream_wait_q[i] && (!stream_pred_issued_q[i] || stream_commit_q[i]);
-      slot_open[i] = slot_valid_q[i] && hif_trk_slot_owned_i[slot_q[i]] &&
-          !lb_trk_bank_block_i[slot_q[i][0]];
-      unit_open[i] = !(is_barrier_op(desc_q[i].opcode) && !bar_trk_ready_i) &&
-          !(is_monitor_op(desc_q[i].opcode) && !mon_trk_ready_i);
-
-      // Accumulate adds of one line take turns on four partials, so they
-      // need no gap between them
-      depth_hold[i] = 1'b0;
-      for (int unsigned k = 0; k < DEPTH_GAP; k++) begin
-        depth_hold[i] |= history_q[k].valid && history_q[k].long_op &&
-            ((history_q[k].slot_valid && slot_valid_q[i] && (history_q[k].slot == slot_q[i]) &&
-              !(history_q[k].acc_add && acc_add[i])) ||
-             (!long_q[i] && stream_wait_q[i] && (history_q[k].trk == stream_pred_q[i])));
-      end
-
-      // Work the manager has to do before the head can issue
-      prep_need[i] = 1'b0;
-      prep_kind[i] = PREP_DRAIN;
-      if (acc_add[i]) begin
-        prep_kind[i] = PREP_OPEN;
-        prep_need[i] = !acc_trk_slot_mode_i[slot_q[i]] ||
-            (acc_trk_slot_key_i[slot_q[i]] != acc_key_t
-'{fmt: desc_q[i].fmt, rm: desc_q[i].rm}
-        );
-      end else if (desc_q[i].opcode == OP_READ) begin
-        prep_kind[i] = PREP_SNAP;
-        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]] && !acc_trk_slot_snap_i[slot_q[i]];
-      end else if (desc_q[i].opcode == OP_DRAIN) begin
-        prep_kind[i] = PREP_CARRY;
-        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]];
-      end else begin
-        prep_need[i] = acc_trk_slot_mode_i[slot_q[i]];
-      end
-      prep_need[i] = prep_need[i] && slot_valid_q[i] && !err_home_q[i] && !lineless_q[i];
-      slot_held[i] = slot_valid_q[i] && acc_trk_slot_hold_i[slot_q[i]];
-      two_pass[i] = acc_add[i] && (halves_q[i] == 2'b11);
-
-      prep_ready[i] = head[i] && !stream_hold[i] && slot_open[i] && prep_need[i] &&
-          !slot_held[i] && !err_home_q[i];
-
-      eligible[i] = head[i] && !stream_hold[i] && !depth_hold[i] && unit_open[i] &&
-          (err_home_q[i] || lineless_q[i] || slot_open[i]) &&
-          (err_home_q[i] || (!prep_need[i] && !slot_held[i] &&
-                             !(two_pass[i] && acc_trk_next_busy_i)));
     end
   end
 
-  // One preparation request per cycle, oldest first
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      prep_onehot[i] = prep_ready[i] && ((prep_ready & older_q[i]) == '0);
-    end
-  end
-
-  always_comb begin
-    acc_prep_t candidate;
-    trk_acc_prep_o = '0;
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      candidate = '{
-          slot: slot_q[i],
-          kind: prep_kind[i],
-          key: '{fmt: desc_q[i].fmt, rm: desc_q[i].rm}
-      };
-      trk_acc_prep_o |= prep_onehot[i] ? candidate : '0;
-    end
-  end
-
-  assign trk_acc_prep_valid_o = (prep_ready != '0);
-
-  // A short op whose WB cycle is taken stops long issue for the cycle. Its cycle is then
-  // free within three cycles, even under a steady stream of FP ops. In that first free
-  // cycle the short ops also go ahead of older long ops, or a hot accumulate line, which
-  // has older adds waiting all the time, would take the freed cycle back for ever.
-  assign short_eligible = (eligible & ~long_q) != '0;
-  assign short_slot_wait = !lb_trk_wb_free_int_i && short_eligible;
-  assign short_turn = short_turn_q && short_eligible;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      short_turn_q <= 1'b0;
-    end else begin
-      short_turn_q <= short_slot_wait;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      ready[i] = eligible[i] &&
-          (long_q[i] ? (lb_trk_wb_free_fp_i && !short_slot_wait && !short_turn) :
-                       lb_trk_wb_free_int_i);
-      urgent_ready[i] = ready[i] && slot_valid_q[i] && hif_trk_slot_urgent_i[slot_q[i]];
-    end
-  end
-
-  // Oldest first, urgent slots ahead. Both age searches run side by side and the urgent
-  // one wins late, which keeps the 64-input OR of the urgent set off the age search path.
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      oldest_ready[i]  = ready[i] && ((ready & older_q[i]) == '0);
-      oldest_urgent[i] = urgent_ready[i] && ((urgent_ready & older_q[i]) == '0);
-    end
-  end
-
-  assign pick_onehot = (urgent_ready != '0) ? oldest_urgent : oldest_ready;
-  assign issue_fire = (ready != '0) && egr_trk_rsp_avail_i && !acc_trk_is_busy_i;
-  assign issue_onehot = issue_fire ? pick_onehot : '0;
-  assign issue_idx = trk_index(pick_onehot);
-
-  // Issued tracker fields
-  always_comb begin
-    logic [NUM_TRK-1:0] column;
-    issue_slot_valid = (pick_onehot & slot_valid_q) != '0;
-    issue_long = (pick_onehot & long_q) != '0;
-    issue_acc_add = (pick_onehot & acc_add) != '0;
-    for (int unsigned b = 0; b < SLOT_W; b++) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        column[i] = pick_onehot[i] && slot_q[i][b];
-      end
-      issue_slot[b] = |column;
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_issue_halves
-    logic [NUM_TRK-1:0] column;
-    for (genvar i = 0; i < NUM_TRK; i++) begin : g_trk
-      assign column[i] = pick_onehot[i] && halves_q[i][b];
-    end
-    assign trk_acc_issue_halves_o[b] = |column;
-  end
-
-  for (genvar b = 0; b < $bits(req_desc_t); b++) begin : g_issue_desc
-    logic [NUM_TRK-1:0] column;
-    for (genvar i = 0; i < NUM_TRK; i++) begin : g_trk
-      assign column[i] = pick_onehot[i] && desc_q[i][b];
-    end
-    assign issue_desc[b] = |column;
-  end
-
-  always_comb begin
-    trk_lb_issue_o = '0;
-    trk_lb_issue_o.trk = issue_idx;
-    trk_lb_issue_o.slot = issue_slot_valid ? issue_slot : '0;
-    trk_lb_issue_o.err_home = (pick_onehot & err_home_q) != '0;
-    trk_lb_issue_o.desc = issue_desc;
-  end
+  // Issue rules and pick
+  fl_trk_pick u_pick (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_i     (ing_trk_alloc_valid_i),
+      .alloc_onehot_i    (alloc_onehot),
+      .desc_i            (desc_q),
+      .head_i            (head),
+      .stream_hold_i     (stream_hold),
+      .lineless_i        (lineless_q),
+      .long_i            (long_q),
+      .stream_wait_i     (stream_wait_q),
+      .stream_pred_i     (stream_pred_q),
+      .slot_valid_i      (slot_valid_q),
+      .slot_i            (slot_q),
+      .err_home_i        (err_home_q),
+      .halves_i          (halves_q),
+      .arg_i             (arg_q),
+      .slot_owned_i      (hif_trk_slot_owned_i),
+      .slot_urgent_i     (hif_trk_slot_urgent_i),
+      .bank_block_i      (lb_trk_bank_block_i),
+      .wb_free_int_i     (lb_trk_wb_free_int_i),
+      .wb_free_fp_i      (lb_trk_wb_free_fp_i),
+      .rsp_avail_i       (egr_trk_rsp_avail_i),
+      .bar_ready_i       (bar_trk_ready_i),
+      .mon_ready_i       (mon_trk_ready_i),
+      .acc_slot_mode_i   (acc_trk_slot_mode_i),
+      .acc_slot_key_i    (acc_trk_slot_key_i),
+      .acc_slot_snap_i   (acc_trk_slot_snap_i),
+      .acc_slot_hold_i   (acc_trk_slot_hold_i),
+      .acc_is_busy_i     (acc_trk_is_busy_i),
+      .acc_next_busy_i   (acc_trk_next_busy_i),
+      .prep_valid_o      (trk_acc_prep_valid_o),
+      .prep_o            (trk_acc_prep_o),
+      .eligible_o        (eligible),
+      .prep_need_o       (prep_need),
+      .two_pass_o        (two_pass),
+      .issue_fire_o      (issue_fire),
+      .issue_onehot_o    (issue_onehot),
+      .issue_idx_o       (issue_idx),
+      .issue_slot_valid_o(issue_slot_valid),
+      .issue_slot_o      (issue_slot),
+      .issue_o           (trk_lb_issue_o),
+      .issue_halves_o    (trk_acc_issue_halves_o),
+      .bar_valid_o       (trk_bar_valid_o),
+      .bar_opcode_o      (trk_bar_opcode_o),
+      .bar_arg_o         (trk_bar_arg_o),
+      .bar_rid_o         (trk_bar_rid_o),
+      .mon_valid_o       (trk_mon_valid_o),
+      .mon_opcode_o      (trk_mon_opcode_o),
+      .mon_line_o        (trk_mon_line_o),
+      .mon_rid_o         (trk_mon_rid_o)
+  );
 
   assign trk_lb_issue_valid_o = issue_fire;
-
-  // Barrier and monitor issue
-  always_comb begin
-    logic [NUM_TRK-1:0] column;
-    for (int unsigned b = 0; b < ARG_W; b++) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        column[i] = pick_onehot[i] && arg_q[i][b];
-      end
-      issue_arg[b] = |column;
-    end
-  end
-
-  assign trk_bar_valid_o  = issue_fire && is_barrier_op(issue_desc.opcode);
-  assign trk_bar_opcode_o = issue_desc.opcode;
-  assign trk_bar_arg_o    = issue_arg;
-  assign trk_bar_rid_o    = issue_desc.rid;
-
-  assign trk_mon_valid_o  = issue_fire && is_monitor_op(issue_desc.opcode);
-  assign trk_mon_opcode_o = issue_desc.opcode;
-  assign trk_mon_line_o   = issue_desc.line;
-  assign trk_mon_rid_o    = issue_desc.rid;
 
   // Operand RAM
   fl_ram_1r1w #(
@@ -482,55 +273,23 @@ module fl_tracker
       .wr_mask_i('1)
   );
 
-  // Acquires for chain heads without a slot
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      acquire_request[i] = head[i] && !lineless_q[i] && !slot_valid_q[i] && !acquiring_q[i] &&
-          !err_home_q[i];
-    end
-  end
-
-  // Round robin, the mask keeps the trackers above the last one served
-  assign acquire_masked = acquire_request & acquire_mask_q;
-  assign acquire_onehot = lowest_set((acquire_masked != '0) ? acquire_masked : acquire_request);
-  assign acquire_fire = (acquire_request != '0);
-  assign acquire_idx = trk_index(acquire_onehot);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acquire_mask_q <= '1;
-    end else if (acquire_fire) begin
-      acquire_mask_q <= prefix_below(acquire_onehot << 1);
-    end
-  end
-
-  always_comb begin
-    logic [NUM_TRK-1:0] column;
-    for (int unsigned b = 0; b < LINE_ADDR_W; b++) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        column[i] = acquire_onehot[i] && desc_q[i].line[b];
-      end
-      trk_hif_acq_o.line[b] = |column;
-    end
-  end
-
-  assign trk_hif_acq_valid_o = acquire_fire;
-  assign trk_hif_acq_o.id = acquire_idx;
-
-  // Slots whose head could issue now
-  always_comb begin
-    logic [NUM_TRK-1:0] column;
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      slot_decode[i] = (head[i] && slot_valid_q[i] && !stream_hold[i]) ?
-          (NUM_SLOT'(1) << slot_q[i]) : '0;
-    end
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        column[i] = slot_decode[i][s];
-      end
-      trk_hif_slot_waiting_o[s] = |column;
-    end
-  end
+  // Acquires and waiting slots
+  fl_trk_acquire u_acquire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_i        (desc_q),
+      .head_i        (head),
+      .stream_hold_i (stream_hold),
+      .lineless_i    (lineless_q),
+      .slot_valid_i  (slot_valid_q),
+      .slot_i        (slot_q),
+      .acquiring_i   (acquiring_q),
+      .err_home_i    (err_home_q),
+      .acq_valid_o   (trk_hif_acq_valid_o),
+      .acq_o         (trk_hif_acq_o),
+      .acq_onehot_o  (acquire_onehot),
+      .slot_waiting_o(trk_hif_slot_waiting_o)
+  );
 
   // Link events
   assign free_onehot = lb_trk_free_valid_i ? (NUM_TRK'(1) << lb_trk_free_i) : '0;
@@ -620,7 +379,7 @@ module fl_tracker
       end
 
       // Acquire sent
-      if (acquire_fire && acquire_onehot[i]) begin
+      if (trk_hif_acq_valid_o && acquire_onehot[i]) begin
         acquiring_d[i] = 1'b1;
       end
 
@@ -717,36 +476,6 @@ module fl_tracker
       desc_q[alloc_idx] <= alloc_desc;
       arg_q[alloc_idx] <= ing_trk_alloc_i.arg;
       halves_q[alloc_idx] <= alloc_halves;
-    end
-  end
-
-  // Age matrix: row i holds the trackers allocated before tracker i
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '{default: '0};
-    end else if (ing_trk_alloc_valid_i) begin
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        older_q[i] <= alloc_onehot[i] ? ~alloc_onehot : (older_q[i] & ~alloc_onehot);
-      end
-    end
-  end
-
-  // Recent issues for the depth hold
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_q <= '{default: '0};
-    end else begin
-      history_q[0] <= '{
-          valid: issue_fire,
-          long_op: issue_long,
-          acc_add: issue_acc_add,
-          slot_valid: issue_slot_valid,
-          slot: issue_slot,
-          trk: issue_idx
-      };
-      for (int unsigned k = 1; k < DEPTH_GAP; k++) begin
-        history_q[k] <= history_q[k-1];
-      end
     end
   end
 

@@ -60,6 +60,7 @@ package fl_ref_pkg;
     bit released = 0;
     fp_flags_t drains[$];
     int unsigned drains_consumed = 0;
+    int top_cidx = -1;
     home_c_kind_e release_kind = HC_WB_DIRTY;
     line_data_t release_data = '0;
     line_poison_t release_poison = '0;
@@ -485,6 +486,16 @@ package fl_ref_pkg;
       last_ordered_seq[rid] = r.id;
     endfunction
 
+    // The wire carries cidx modulo 2^16. Far fewer than 2^15 ops of one line are in flight,
+    // so we take the index nearest to the highest one seen in the epoch.
+    static function int unwrap_cidx(fl_epoch e, cidx_t cidx);
+      int index = int'(cidx);
+      if (e.top_cidx >= 0)
+        index = e.top_cidx + int'($signed(16'(cidx - 16'(e.top_cidx))));
+      if (index > e.top_cidx) e.top_cidx = index;
+      return index;
+    endfunction
+
     // Response as seen at the ports
     function void note_response(fl_req r, bit credit_held, longint t);
       ingress_verdict_e verdict = ingress_verdict(r, credit_held);
@@ -553,6 +564,7 @@ package fl_ref_pkg;
       begin
         longint key = epoch_key(era, s.epoch);
         fl_epoch e;
+        int index;
         if (!epochs.exists(key)) begin
           error($sformatf("%s: response names epoch %0d, which no grant had", name, s.epoch));
           return;
@@ -562,11 +574,18 @@ package fl_ref_pkg;
           error($sformatf("%s: epoch %0d belongs to line 0x%0h", name, s.epoch, e.line));
           return;
         end
-        if (e.ops.exists(int'(s.cidx))) begin
-          error($sformatf("%s: commit index %0d of epoch %0d used twice", name, s.cidx, s.epoch));
+        index = unwrap_cidx(e, s.cidx);
+        if (index < 0) begin
+          error($sformatf("%s: commit index %0d of epoch %0d lies before the grant", name,
+                          s.cidx, s.epoch));
           return;
         end
-        e.ops[int'(s.cidx)] = r;
+        if (e.ops.exists(index)) begin
+          error($sformatf("%s: commit index %0d (%0d unwrapped) of epoch %0d used twice", name,
+                          s.cidx, index, s.epoch));
+          return;
+        end
+        e.ops[index] = r;
         commits++;
       end
     endfunction

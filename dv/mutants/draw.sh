@@ -4,17 +4,23 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [-n] UNIT [TOP_TEST]" >&2
+  echo "usage: dv/mutants/draw.sh [-n] [-r CLASS] UNIT [TOP_TEST]" >&2
   echo "  -n        print the draw without adding it to the table" >&2
+  echo "  -r CLASS  draw one control or datapath row in place of a row whose line is gone" >&2
   echo "  TOP_TEST  test from a list in dv/tests, needed when UNIT has no unit testbench" >&2
   exit 2
 }
 
 dry_run=0
-if [[ ${1:-} == -n ]]; then
-  dry_run=1
-  shift
-fi
+replace=""
+while [[ ${1:-} == -* ]]; do
+  case $1 in
+    -n) dry_run=1 && shift ;;
+    -r) replace=${2:-} && shift 2 ;;
+    *) usage ;;
+  esac
+done
+[[ -z $replace || $replace == control || $replace == datapath ]] || usage
 (($# >= 1 && $# <= 2)) || usage
 unit=fl_${1#fl_}
 short=${unit#fl_}
@@ -32,6 +38,7 @@ case $unit in
   fl_fabric_ingress) files=(rtl/fl_fabric_ingress.sv rtl/fl_ingress_*.sv) ;;
   fl_home_if) files=(rtl/fl_home_*.sv) ;;
   fl_fp_datapath) files=(rtl/fl_fp_*.sv) ;;
+  fl_line_buffer) files=(rtl/fl_line_buffer.sv rtl/fl_lb_*.sv) ;;
   fl_acc_manager) files=(rtl/fl_acc_*.sv) ;;
   *) files=(rtl/"$unit".sv) && shopt -s nullglob && files+=(rtl/"$unit"_*.sv) ;;
 esac
@@ -48,8 +55,16 @@ else
   cat dv/tests/*_tests.txt | grep -q "^$test " || { echo "$test is in no test list" >&2; exit 2; }
 fi
 
+have_rows=0
 if [[ -f $table ]] && awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
-  echo "$unit already has rows in $table, later draws only add other units" >&2
+  have_rows=1
+fi
+if ((have_rows && !${#replace})); then
+  echo "$unit already has rows in $table, later draws only add other units or replacements" >&2
+  exit 1
+fi
+if ((!have_rows && ${#replace})); then
+  echo "$unit has no rows to replace" >&2
   exit 1
 fi
 
@@ -143,29 +158,41 @@ if grep -q $'\t.*\t.*\t.*\t' <<<"$candidates"; then
   exit 1
 fi
 
-# Half from each pool, the odd one to control. A unit with too few lines in
-# one pool takes the rest from the other, and we say so.
 control=$(grep -P '^[^\t]*\t[^\t]*\tcontrol\t' <<<"$candidates" |
   shuf --random-source=<(random_source "$unit/control") || true)
 datapath=$(grep -P '^[^\t]*\t[^\t]*\tdatapath\t' <<<"$candidates" |
   shuf --random-source=<(random_source "$unit/datapath") || true)
-have_control=$(grep -c . <<<"$control" || true)
-have_datapath=$(grep -c . <<<"$datapath" || true)
-total=${share[$unit]}
-want_control=$(((total + 1) / 2))
-want_datapath=$((total - want_control))
-if ((have_datapath < want_datapath)); then
-  want_datapath=$have_datapath
-  want_control=$((total - have_datapath))
-  echo "note: $unit has $have_datapath datapath lines, $want_control mutants come from control" >&2
-elif ((have_control < want_control)); then
-  want_control=$have_control
-  want_datapath=$((total - have_control))
-  echo "note: $unit has $have_control control lines, $want_datapath mutants come from datapath" >&2
+
+if [[ -n $replace ]]; then
+  # A replacement takes the first line of its pool that no row of the unit
+  # already has, so a rerun on the same RTL draws the same line
+  pool=$control
+  [[ $replace == control ]] || pool=$datapath
+  picked=$(awk -F'\t' -v u="$unit" '
+    FNR == NR { if ($2 == u) taken[$3 "\t" $6] = 1; next }
+    !(($1 "\t" $4) in taken) { print; exit }' "$table" - <<<"$pool")
+  [[ -n $picked ]] || { echo "$unit has no $replace line left" >&2; exit 1; }
+else
+  # Half from each pool, the odd one to control. A unit with too few lines in
+  # one pool takes the rest from the other, and we say so.
+  have_control=$(grep -c . <<<"$control" || true)
+  have_datapath=$(grep -c . <<<"$datapath" || true)
+  total=${share[$unit]}
+  want_control=$(((total + 1) / 2))
+  want_datapath=$((total - want_control))
+  if ((have_datapath < want_datapath)); then
+    want_datapath=$have_datapath
+    want_control=$((total - have_datapath))
+    echo "note: $unit has $have_datapath datapath lines, $want_control mutants come from control" >&2
+  elif ((have_control < want_control)); then
+    want_control=$have_control
+    want_datapath=$((total - have_control))
+    echo "note: $unit has $have_control control lines, $want_datapath mutants come from datapath" >&2
+  fi
+  ((want_control <= have_control && want_datapath <= have_datapath)) ||
+    { echo "$unit has too few candidate lines" >&2; exit 1; }
+  picked=$( (head -n "$want_control" <<<"$control"; head -n "$want_datapath" <<<"$datapath") | grep .)
 fi
-((want_control <= have_control && want_datapath <= have_datapath)) ||
-  { echo "$unit has too few candidate lines" >&2; exit 1; }
-picked=$( (head -n "$want_control" <<<"$control"; head -n "$want_datapath" <<<"$datapath") | grep .)
 
 # Rows
 if [[ ! -f $table ]]; then

@@ -55,8 +55,23 @@ def read_list(path):
     return rows
 
 
-def test_plan(test):
-    """Make target, binary and run arguments of a test column."""
+def top_variant(test, file=""):
+    """Variant whose top runs a top-level test, the smaller I top where it serves."""
+    rows = [row for path in sorted((ROOT / "dv/tests").glob("*_tests.txt"))
+            for row in read_list(path) if row[0] == test]
+    if not rows:
+        sys.exit(f"test {test} is in no test list")
+    in_f = any("F" in row[2] for row in rows)
+    in_i = any("I" in row[2] for row in rows)
+    # FP and accumulate files only elaborate in F, so a fault there would not be in the I top
+    fp_file = file.startswith(("rtl/fl_fp_", "rtl/fl_acc_"))
+    if in_i and not (in_f and fp_file):
+        return "i"
+    return "f"
+
+
+def test_plan(test, file=""):
+    """Binary and run arguments of a test column, for a mutant of file."""
     if test.startswith("unit."):
         unit = test[len("unit."):]
         binary = f"build/unit_{unit}/Vfl_{unit}_tb"
@@ -67,12 +82,9 @@ def test_plan(test):
             for run in runs:
                 run.append(f"+vectors=build/unit_{unit}/vectors_s{run[0][len('+seed='):]}.txt")
         return binary, runs
+    variant = top_variant(test, file)
     rows = [row for path in sorted((ROOT / "dv/tests").glob("*_tests.txt"))
             for row in read_list(path) if row[0] == test]
-    if not rows:
-        sys.exit(f"test {test} is in no test list")
-    # The F build carries every unit, so we run it unless the test is I only
-    variant = "f" if any("F" in row[2] for row in rows) else "i"
     runs = [[f"+test={test}", f"+seed={row[1]}"] + row[3:] for row in rows
             if variant.upper() in row[2]]
     return f"build/top_{variant}/Vfl_tb", runs
@@ -101,8 +113,8 @@ def plant(row, copy):
     return where or None
 
 
-def make_copy(name):
-    copy = ROOT / "build/mutants" / name
+def make_copy(name, args):
+    copy = args.work / name
     if copy.exists():
         shutil.rmtree(copy)
     skip = shutil.ignore_patterns("build", ".git")
@@ -122,13 +134,12 @@ def build(copy, binary, args, runs=()):
         return f"build ran past {args.build_timeout} s"
     (copy / "build.log").write_text(proc.stdout + proc.stderr)
     if proc.returncode != 0:
-        return f"see {copy.relative_to(ROOT)}/build.log"
+        return f"see {copy}/build.log"
     return None
 
 
-def run_test(copy, test, args):
+def run_test(copy, test, binary, runs, args):
     """Runs every seed of a test, stopping at the first failure."""
-    binary, runs = test_plan(test)
     timed_out = unparsed = None
     for number, extra in enumerate(runs):
         label = " ".join(extra)
@@ -158,26 +169,26 @@ def run_test(copy, test, args):
     return "survived", f"{len(runs)} runs passed"
 
 
-def run_baseline(binary, tests, args):
+def run_baseline(binary, plans, args):
     """Builds the unchanged design once and runs each test on it."""
-    copy = make_copy("base." + pathlib.Path(binary).parent.name)
-    problem = build(copy, binary, args, [run for test in tests for run in test_plan(test)[1]])
+    copy = make_copy("base." + pathlib.Path(binary).parent.name, args)
+    problem = build(copy, binary, args, [run for runs in plans.values() for run in runs])
     if problem:
-        return {test: ("no-build", problem) for test in tests}
-    return {test: run_test(copy, test, args) for test in tests}
+        return {test: ("no-build", problem) for test in plans}
+    return {test: run_test(copy, test, binary, runs, args) for test, runs in plans.items()}
 
 
 def run_mutant(row, args):
-    copy = make_copy(row["id"])
+    copy = make_copy(row["id"], args)
     problem = plant(row, copy)
     if problem in ("file gone", "line gone"):
         return "line gone", problem
     note = f"{problem}, " if problem else ""
-    binary, runs = test_plan(row["test"])
+    binary, runs = test_plan(row["test"], row["file"])
     problem = build(copy, binary, args, runs)
     if problem:
         return "no-build", note + problem
-    verdict, detail = run_test(copy, row["test"], args)
+    verdict, detail = run_test(copy, row["test"], binary, runs, args)
     return verdict, note + detail
 
 
@@ -190,7 +201,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="wall clock per run, s")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build/mutants",
+                        help="folder for the copies")
     args = parser.parse_args()
+    args.work = args.work.resolve()
 
     rows = read_table()
     waivers = read_waivers()
@@ -201,28 +215,30 @@ def main():
         rows = [row for row in rows if row["id"] in args.id]
     if not rows:
         sys.exit("no mutant selected")
-    (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
+    args.work.mkdir(parents=True, exist_ok=True)
 
     # Every test must pass on the unchanged design first, or its kills mean nothing
     binaries = {}
-    for test in sorted({row["test"] for row in rows}):
-        binaries.setdefault(test_plan(test)[0], []).append(test)
+    for row in rows:
+        row["binary"], runs = test_plan(row["test"], row["file"])
+        binaries.setdefault(row["binary"], {})[row["test"]] = runs
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_baseline, binary, tests, args)
-                   for binary, tests in binaries.items()]
+        futures = {pool.submit(run_baseline, binary, plans, args): binary
+                   for binary, plans in binaries.items()}
         for future in concurrent.futures.as_completed(futures):
+            binary = futures[future]
             for test, (verdict, detail) in future.result().items():
-                baseline[test] = verdict == "survived"
-                result = "passes" if baseline[test] else f"does not pass ({verdict}, {detail})"
-                print(f"baseline  {test} {result}", flush=True)
+                good = baseline[test, binary] = verdict == "survived"
+                result = "passes" if good else f"does not pass ({verdict}, {detail})"
+                print(f"baseline  {test} on {binary} {result}", flush=True)
 
     passed = failed = waived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, row, args): row
-                   for row in rows if baseline[row["test"]]}
+                   for row in rows if baseline[row["test"], row["binary"]]}
         for row in rows:
-            if not baseline[row["test"]]:
+            if not baseline[row["test"], row["binary"]]:
                 failed += 1
                 print(f"{'untested':9} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                       f"{row['test']} fails without the mutant", flush=True)
@@ -232,7 +248,7 @@ def main():
             if verdict == "killed":
                 passed += 1
                 if not args.keep:
-                    shutil.rmtree(ROOT / "build/mutants" / row["id"] / "build", ignore_errors=True)
+                    shutil.rmtree(args.work / row["id"] / "build", ignore_errors=True)
             elif verdict == "survived" and row["id"] in waivers:
                 waived += 1
                 verdict = "waived"
@@ -246,7 +262,7 @@ def main():
     if not args.keep:
         for binary in binaries:
             base = "base." + pathlib.Path(binary).parent.name
-            shutil.rmtree(ROOT / "build/mutants" / base / "build", ignore_errors=True)
+            shutil.rmtree(args.work / base / "build", ignore_errors=True)
     print(f"waived: {waived}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

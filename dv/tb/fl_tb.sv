@@ -5,6 +5,8 @@ module fl_tb;
   import fl_top_tests_pkg::*;
   import fl_fp_tests_pkg::*;
   import fl_sync_tests_pkg::*;
+  import fl_reg_tests_pkg::*;
+  import fl_mix_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -210,7 +212,7 @@ module fl_tb;
     env.trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("fl_tb: test %s seed %0d variant %s", test_name, seed, HAS_FP ? "F" : "I");
-    // FP and accumulate tests, and barrier and monitor tests, live in their own classes
+    // Test classes by name prefix
     if (test_name.substr(0, 2) == "fp_" || test_name.substr(0, 3) == "acc_") begin
       fl_fp_tests fp_tests;
       fp_tests = new(tbif, HAS_FP, test_name, max_cycles);
@@ -220,6 +222,14 @@ module fl_tb;
       fl_sync_tests sync_tests;
       sync_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = sync_tests;
+    end else if (test_name.substr(0, 3) == "reg_") begin
+      fl_reg_tests reg_tests;
+      reg_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = reg_tests;
+    end else if (test_name.substr(0, 3) == "mix_") begin
+      fl_mix_tests mix_tests;
+      mix_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = mix_tests;
     end else begin
       tests = new(tbif, HAS_FP, test_name, max_cycles);
     end

@@ -1203,6 +1203,31 @@ package fl_fp_tests_pkg;
       void'(submit(make_scalar(5, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
       wait_idle();
       for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 64;
+
+      // Scalar FP32 adds alone, as the target is stated
+      start = env.now;
+      for (int i = 0; i < 2000; i++)
+        last = submit(make_acc(1 + i % 4, FMT_FP32, RM_RNE, line, i % 16, fp_random(FMT_FP32)));
+      wait_done(last, 50000);
+      rate = 2000.0 / real'(last.t_done - start);
+      target("hot_line_acc_fp32_rate", rate, 0.9, 1'b0);
+      wait_idle();
+
+      // Lane-wise adds for comparison, 32 bytes in one pass and 64 bytes in two. Each carries
+      // two operand beats, so DAT in alone holds them to 0.5 per cycle.
+      for (int half = 0; half < 2; half++) begin
+        start = env.now;
+        for (int i = 0; i < 1000; i++)
+          last = submit(make_acc_vec(1 + i % 4, FMT_FP32, RM_RNE, line,
+                                     half ? '1 : 64'h0000_0000_FFFF_FFFF, fp_image(FMT_FP32)));
+        wait_done(last, 50000);
+        rate = 1000.0 / real'(last.t_done - start);
+        $display("fl_tb: lane-wise %0d-byte FP32 accumulate rate %0.3f per cycle",
+                 half ? 64 : 32, rate);
+        wait_idle();
+      end
+
+      // The same stream with an integer fetch to another line every few cycles
       start = env.now;
       for (int i = 0; i < 2000; i++)
         last = submit(make_acc(1 + i % 4, FMT_FP32, RM_RNE, line, i % 16, fp_random(FMT_FP32)));
@@ -1214,7 +1239,7 @@ package fl_fp_tests_pkg;
       end
       wait_idle();
       rate = 2000.0 / real'(last.t_done - start);
-      target("hot_line_acc_fp32_rate", rate, 0.9, 1'b0);
+      $display("fl_tb: accumulate FP32 rate beside integer fetches %0.3f per cycle", rate);
       $display("fl_tb: worst integer fetch beside the accumulate line %0d cycles", worst);
       if (worst > 40) env.error($sformatf("an integer fetch waited %0d cycles beside accumulate adds", worst));
       finish_test();
@@ -1420,15 +1445,6 @@ package fl_fp_tests_pkg;
         end
         wait_idle(2000000);
 
-        // Releases every line after its batch, because the model does not unwrap cidx and an
-        // epoch of a full run would pass 2^16 operations
-        for (int g = 0; g < ACC_BATCH; g++) begin
-          env.recall_request[line_at(9900 + g)] = 1'b1;
-          env.recall_request[line_at(9920 + g)] = 1'b1;
-        end
-        cycles(2);
-        wait_home_quiet();
-
         // One row per reduction: index, seed, terms, sign mix, direct and accumulated sums
         for (int g = 0; g < ACC_BATCH; g++)
           for (int l = 0; l < lanes_of[g]; l++) begin
@@ -1446,6 +1462,698 @@ package fl_fp_tests_pkg;
       $display("fl_tb: %0d of %0d BF16 reductions written to %s", written, reductions, out_path);
       if (written != reductions)
         env.error($sformatf("only %0d of %0d reductions finished", written, reductions));
+      finish_test();
+    endtask
+
+    // Accumulate-mode checks of commit indices and counters
+
+    // Indices left for drains between two answered ops of one epoch, or -1 if they are not
+    // comparable
+    function int drains_between(fl_req first, fl_req second);
+      if (!first.done || !second.done || first.rsp.epoch == '0 ||
+          first.rsp.epoch != second.rsp.epoch)
+        return -1;
+      return int'(16'(second.rsp.cidx - first.rsp.cidx)) - 1;
+    endfunction
+
+    function void expect_drains(fl_req first, fl_req second, int want, string what);
+      int seen = drains_between(first, second);
+      if (seen != want)
+        env.error($sformatf("%s: %0d drain indices between %s (%0d, %0d) and %s (%0d, %0d), expected %0d",
+                            what, seen, first.flit.opcode.name(), first.rsp.epoch,
+                            first.rsp.cidx, second.flit.opcode.name(), second.rsp.epoch,
+                            second.rsp.cidx, want));
+    endfunction
+
+    task read_count(logic [11:0] addr, output int unsigned count);
+      logic [31:0] value;
+      read_reg(addr, value);
+      count = value;
+    endtask
+
+    task expect_count_step(logic [11:0] addr, int unsigned start_count, int unsigned step,
+                           string what);
+      int unsigned now;
+      read_count(addr, now);
+      if (now - start_count != step)
+        env.error($sformatf("%s: counter 0x%03h rose by %0d, expected %0d", what, addr,
+                            now - start_count, step));
+    endtask
+
+    task expect_drain_flags(fp_flags_t want, string what);
+      logic [31:0] value;
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
+        env.error($sformatf("%s: DRAIN_FLAGS 0x%02h, model 0x%02h", what, value,
+                            env.model.reg_expected(REG_DRAIN_FLAGS)));
+      if (value !== {27'd0, want})
+        env.error($sformatf("%s: DRAIN_FLAGS 0x%02h, expected 0x%02h", what, value, want));
+    endtask
+
+    task expect_sticky(int unsigned rid, fp_flags_t want, string what);
+      logic [31:0] value;
+      write_reg(REG_STICKY_SEL, rid);
+      read_reg(REG_STICKY, value);
+      if (value !== {27'd0, want})
+        env.error($sformatf("%s: STICKY of rid %0d reads 0x%02h, expected 0x%02h", what, rid,
+                            value, want));
+    endtask
+
+    function void expect_element(fl_req read, int unsigned element, fp_fmt_e fmt,
+                                 logic [63:0] want, string what);
+      int unsigned bytes = 1 << fp_size(fmt);
+      line_data_t got = {read.rsp_data[1], read.rsp_data[0]};
+      logic [63:0] value = 64'(fl_ref_model::get_bytes(got, element * bytes, bytes));
+      if (!read.done || read.rsp.beats == 0) begin
+        env.error($sformatf("%s: no data for element %0d", what, element));
+        return;
+      end
+      if (value !== want)
+        env.error($sformatf("%s: element %0d reads 0x%0h, expected 0x%0h", what, element, value,
+                            want));
+    endfunction
+
+    function void expect_flags(fl_req r, fp_flags_t want, string what);
+      if (!r.done) return;
+      if (r.rsp.flags !== want)
+        env.error($sformatf("%s: %s flags 0x%02h, expected 0x%02h", what, r.flit.opcode.name(),
+                            r.rsp.flags, want));
+    endfunction
+
+    // Every row of the table of what ends accumulate mode, with the drain indices counted
+    task test_acc_end_events();
+      line_addr_t line = line_at(10000);
+      start_test();
+      require_accumulate();
+      fill_line(1, line, fp_image(FMT_FP16));
+      wait_idle();
+      for (int row = 0; row < 12; row++) begin
+        fl_req last;
+        fl_req op;
+        fl_req next;
+        int unsigned drains;
+        int before_op = 1;
+        int before_next = 0;
+        int unsigned step = 1;
+        string what = $sformatf("row %0d", row);
+
+        read_count(REG_CNT_DRAIN, drains);
+
+        // One requester, so the adds and the ops behind them arrive in this order
+        for (int i = 0; i < 5; i++)
+          last = submit(make_acc(1, FMT_FP16, RM_RNE, line, i, fp_random(FMT_FP16)));
+        unique case (row)
+          0: begin
+            op = submit(make_acc(1, FMT_FP16, RM_RNE, line, 6, fp_random(FMT_FP16)));
+            before_op = 0;
+            before_next = 1;
+          end
+          1: begin
+            op = submit(make_req(1, OP_READ, 1'b1, SZ_8, {line, 6'd0}));
+            before_op = 0;
+            before_next = 1;
+          end
+          2: begin
+            op = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+            before_op = 0;
+          end
+          3: begin
+            op = submit(make_acc(1, FMT_BF16, RM_RNE, line, 7, fp_random(FMT_BF16)));
+            before_next = 1;
+            step = 2;
+          end
+          4: begin
+            op = submit(make_acc(1, FMT_FP16, RM_RUP, line, 7, fp_random(FMT_FP16)));
+            before_next = 1;
+            step = 2;
+          end
+          5: op = submit(make_scalar(1, OP_ADD, 1'b1, SZ_4, {line, 6'd32}, 128'h1));
+          6: op = submit(make_fp(1, OP_FMIN, 1'b1, FMT_FP16, RM_RNE, line, 3, fp_random(FMT_FP16)));
+          7: op = submit(make_scalar(1, OP_CAS, 1'b1, SZ_8, {line, 6'd48}, 128'h1234_5678_9ABC_DEF1,
+                                     128'h1));
+          8: op = submit(make_vec(1, OP_SWAP, 1'b0, SZ_2, line, 64'hFF00_0000_0000_0000, '0));
+          9: begin
+            op = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+            before_op = 0;
+          end
+          10: begin
+            wait_idle();
+            recall_line(line);
+            wait_home_quiet();
+          end
+          default: begin
+            // Forty other lines push the accumulate line out of the buffer
+            wait_idle();
+            for (int i = 0; i < 40; i++)
+              void'(submit(make_scalar(2 + i % 4, OP_ADD, 1'b0, SZ_8, {line_at(10010 + i), 6'd0},
+                                       128'h1)));
+            wait_idle();
+            wait_home_quiet();
+          end
+        endcase
+        if (row == 9) next = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+        else next = submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd40}, 128'h1));
+        wait_idle();
+
+        if (row < 10) begin
+          expect_drains(last, op, before_op, what);
+          expect_drains(op, next, before_next, what);
+        end else if (!next.done || next.rsp.epoch == last.rsp.epoch || next.rsp.cidx != '0) begin
+          env.error($sformatf("%s: op after the release at (%0d, %0d), last add at (%0d, %0d)",
+                              what, next.rsp.epoch, next.rsp.cidx, last.rsp.epoch,
+                              last.rsp.cidx));
+        end
+        if (row == 7) expect_status(op, ST_CAS_FAIL);
+        if (row == 9) expect_flags(next, FL_NONE, "DRAIN of a line in normal mode");
+        expect_count_step(REG_CNT_DRAIN, drains, step, what);
+      end
+      finish_test();
+    endtask
+
+    // A ninth accumulate line drains the least recently used one, which stays owned
+    task test_acc_nine_lines();
+      fl_req opened[9];
+      fl_req probe[9];
+      fl_req again[9];
+      int unsigned drains;
+      start_test();
+      require_accumulate();
+      for (int i = 0; i < 9; i++) fill_line(1, line_at(10100 + i), fp_image(FMT_FP32));
+      wait_idle();
+
+      // Open lines 0 to 7 in turn, then use 1 to 7 again, so line 0 is the oldest
+      for (int i = 0; i < 8; i++) begin
+        opened[i] = submit(make_acc(1, FMT_FP32, RM_RNE, line_at(10100 + i), 0,
+                                    fp_random(FMT_FP32)));
+        wait_idle();
+      end
+      for (int i = 1; i < 8; i++) begin
+        opened[i] = submit(make_acc(1, FMT_FP32, RM_RNE, line_at(10100 + i), 1,
+                                    fp_random(FMT_FP32)));
+        wait_idle();
+      end
+      read_count(REG_CNT_DRAIN, drains);
+      opened[8] = submit(make_acc(1, FMT_FP32, RM_RNE, line_at(10108), 0, fp_random(FMT_FP32)));
+      wait_idle();
+
+      // READ probes leave accumulate mode alone
+      for (int i = 0; i < 9; i++) begin
+        probe[i] = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line_at(10100 + i), 6'd0}));
+        wait_idle();
+      end
+      for (int i = 0; i < 9; i++)
+        expect_drains(opened[i], probe[i], i == 0 ? 1 : 0, $sformatf("line %0d after the ninth opened", i));
+      expect_count_step(REG_CNT_DRAIN, drains, 1, "ninth line");
+      foreach (probe[i])
+        if (!env.owned_lines.exists(line_at(10100 + i)))
+          env.error($sformatf("line %0d was released", i));
+
+      // Line 0 opens again and line 1 is now the oldest
+      read_count(REG_CNT_DRAIN, drains);
+      again[0] = submit(make_acc(1, FMT_FP32, RM_RNE, line_at(10100), 2, fp_random(FMT_FP32)));
+      wait_idle();
+      for (int i = 1; i < 9; i++) begin
+        again[i] = submit(make_req(1, OP_READ, 1'b1, SZ_4, {line_at(10100 + i), 6'd0}));
+        wait_idle();
+      end
+      expect_drains(probe[0], again[0], 0, "line 0 opening again");
+      for (int i = 1; i < 9; i++)
+        expect_drains(probe[i], again[i], i == 1 ? 1 : 0, $sformatf("line %0d after line 0 opened again", i));
+      expect_count_step(REG_CNT_DRAIN, drains, 1, "line 0 opening again");
+
+      // Nine lines in rotation, so nearly every add drains another line
+      for (int i = 0; i < 900; i++) begin
+        line_addr_t line = line_at(10100 + i % 9);
+        if (i % 50 == 49) void'(submit(make_req(1 + i % 4, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+        else if (i % 7 == 3)
+          void'(submit(make_acc_vec(1 + i % 4, FMT_FP32, RM_RNE, line, random_element_mask(SZ_4),
+                                    fp_image(FMT_FP32))));
+        else
+          void'(submit(make_acc(1 + i % 4, FMT_FP32, RM_RNE, line, $urandom_range(0, 15),
+                                fp_random(FMT_FP32))));
+      end
+      wait_idle();
+      for (int i = 0; i < 9; i++)
+        void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line_at(10100 + i), 6'd0})));
+      wait_idle();
+      check_sticky('{1, 2, 3, 4});
+      expect_drain_flags(env.model.drain_flags_expected(), "after the rotation");
+      finish_test();
+    endtask
+
+    // Flush-to-zero at widening and at the final rounding, latched when the line opens
+    task test_acc_ftz();
+      start_test();
+      require_accumulate();
+      for (int f = 1; f < 4; f++) begin
+        fp_fmt_e fmt = fp_fmt_e'(f);
+        int unsigned bytes = 1 << fp_size(fmt);
+        logic [3:0] bit_of_fmt = 4'b0001 << f;
+        logic [63:0] tiny = fp_const(fmt, FK_MIN_SUB);
+        logic [63:0] normal = fp_const(fmt, FK_MIN_NORM);
+        logic [63:0] half_normal = normal >> 1;
+        logic [63:0] normal_and_half = normal | half_normal;
+
+        // Mode 0 flushes throughout and mode 1 never. Modes 2 and 3 write FTZ between
+        // opening and the drain, which must not matter.
+        for (int mode = 0; mode < 4; mode++) begin
+          bit at_open = mode inside {0, 3};
+          line_addr_t line = line_at(10200 + 4 * f + mode);
+          line_data_t image = '0;
+          fl_req drain;
+          fl_req read;
+          string what = $sformatf("%s FTZ mode %0d", fmt.name(), mode);
+          image = fl_ref_model::put_bytes(image, 0, bytes, 128'(tiny));
+          image = fl_ref_model::put_bytes(image, bytes, bytes, 128'(normal));
+          image = fl_ref_model::put_bytes(image, 2 * bytes, bytes, 128'(normal_and_half));
+          set_ftz(at_open ? bit_of_fmt : 4'b0000);
+          fill_line(1, line, image);
+          wait_idle();
+
+          // A subnormal line value, a subnormal operand and a tiny exact sum
+          void'(submit(make_acc(1, fmt, RM_RNE, line, 0, normal)));
+          if (mode >= 2) set_ftz(at_open ? 4'b0000 : bit_of_fmt);
+          void'(submit(make_acc(1, fmt, RM_RNE, line, 1, tiny)));
+          void'(submit(make_acc(1, fmt, RM_RNE, line, 2, normal | fp_sign(fmt))));
+          drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+          read = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+          wait_idle();
+          expect_element(read, 0, fmt, at_open ? normal : normal | 64'd1, what);
+          expect_element(read, 1, fmt, at_open ? normal : normal | 64'd1, what);
+          expect_element(read, 2, fmt, at_open ? 64'd0 : half_normal, what);
+          expect_element(read, 3, fmt, 64'd0, what);
+          expect_flags(drain, at_open ? FL_UF | FL_NX : FL_NONE, what);
+        end
+      end
+      set_ftz(4'b0000);
+      check_sticky('{1});
+      expect_sticky(1, FL_NONE, "exact partial adds");
+      finish_test();
+    endtask
+
+    // Flags of partial adds, of READ and DRAIN combines, and of drains without a response
+    task test_acc_flags();
+      line_addr_t line = line_at(10300);
+      line_addr_t wide = line_at(10301);
+      line_addr_t narrow = line_at(10302);
+      logic [63:0] one = fp_const(FMT_FP32, FK_ONE);
+      logic [63:0] tiny_term = 64'h2180_0000;
+      line_data_t image = '0;
+      fl_req reads[2];
+      fl_req op;
+      fl_req drain;
+      start_test();
+      require_accumulate();
+      write_reg(REG_DRAIN_FLAGS, 32'h1F);
+      image[32*0+:32] = one;
+      image[32*1+:32] = fp_const(FMT_FP32, FK_INF);
+      image[32*2+:32] = one;
+      image[32*9+:32] = 32'h1234_5678;
+      fill_line(1, line, image);
+      wait_idle();
+
+      // Adds 0 to 4 in partials 0 to 3 and 0 again. 1 + 2^-60 is inexact in FP64, an empty
+      // partial takes a signaling NaN without a flag, and inf + -inf is invalid.
+      void'(submit(make_acc(2, FMT_FP32, RM_RNE, line, 0, tiny_term)));
+      wait_idle();
+      void'(submit(make_acc(3, FMT_FP32, RM_RNE, line, 2, fp_const(FMT_FP32, FK_SNAN))));
+      wait_idle();
+      void'(submit(make_acc(4, FMT_FP32, RM_RNE, line, 3, one)));
+      wait_idle();
+      void'(submit(make_acc(4, FMT_FP32, RM_RNE, line, 3, tiny_term)));
+      wait_idle();
+      void'(submit(make_acc(3, FMT_FP32, RM_RNE, line, 1, fp_const(FMT_FP32, FK_INF, 1'b1))));
+      wait_idle();
+      expect_sticky(2, FL_NX, "inexact partial add");
+      expect_sticky(3, FL_NV, "invalid partial add");
+      expect_sticky(4, FL_NONE, "exact partial adds");
+      check_sticky('{2, 3, 4});
+
+      // A READ of one untouched word returns the flags of the whole combine, twice
+      for (int i = 0; i < 2; i++) begin
+        reads[i] = submit(make_req(5, OP_READ, 1'b1, SZ_4, {line, 6'd36}));
+        wait_idle();
+        expect_flags(reads[i], FL_NV | FL_NX, "READ snapshot");
+        expect_element(reads[i], 0, FMT_FP32, 64'h1234_5678, "READ of an untouched word");
+      end
+      expect_drains(reads[0], reads[1], 0, "second READ");
+      expect_drain_flags(FL_NONE, "after READ snapshots");
+
+      // A recall drains without a response
+      recall_line(line);
+      wait_home_quiet();
+      expect_drain_flags(FL_NV | FL_NX, "after the recall");
+      write_reg(REG_DRAIN_FLAGS, 32'h01);
+      expect_drain_flags(FL_NV, "after clearing inexact");
+      write_reg(REG_DRAIN_FLAGS, 32'h1F);
+      expect_drain_flags(FL_NONE, "after clearing all");
+
+      // An integer op drains without a response, a DRAIN answers with the flags
+      for (int k = 0; k < 2; k++) begin
+        void'(submit(make_acc(2, FMT_FP32, RM_RNE, line, 0, tiny_term)));
+        void'(submit(make_acc(2, FMT_FP32, RM_RNE, line, 0, tiny_term)));
+        if (k == 0) op = submit(make_scalar(2, OP_ADD, 1'b1, SZ_4, {line, 6'd60}, 128'h1));
+        else drain = submit(make_req(2, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+        wait_idle();
+        expect_drain_flags(k == 0 ? FL_NX : FL_NONE, k == 0 ? "after an integer op" : "after DRAIN");
+        write_reg(REG_DRAIN_FLAGS, 32'h1F);
+      end
+      expect_flags(op, FL_NONE, "integer op on an accumulate line");
+      expect_flags(drain, FL_NX, "DRAIN");
+
+      // FP32 partials overflow on BF16 maxima, and FP16 maxima overflow in the final rounding
+      fill_line(1, wide, '0);
+      fill_line(1, narrow, '0);
+      wait_idle();
+      void'(submit(make_scalar(6, OP_SWAP, 1'b0, SZ_2, {wide, 6'd0}, 128'h7F7F)));
+      void'(submit(make_acc(6, FMT_BF16, RM_RNE, wide, 0, 64'h7F7F)));
+      void'(submit(make_scalar(7, OP_SWAP, 1'b0, SZ_2, {narrow, 6'd0}, 128'h7BFF)));
+      void'(submit(make_acc(7, FMT_FP16, RM_RNE, narrow, 0, 64'h7BFF)));
+      wait_idle();
+      expect_sticky(6, FL_OF | FL_NX, "BF16 partial overflow");
+      expect_sticky(7, FL_NONE, "FP16 partial add");
+      drain = submit(make_req(6, OP_DRAIN, 1'b0, SZ_64, {wide, 6'd0}));
+      op = submit(make_req(7, OP_DRAIN, 1'b0, SZ_64, {narrow, 6'd0}));
+      reads[0] = submit(make_req(6, OP_READ, 1'b1, SZ_2, {wide, 6'd0}));
+      reads[1] = submit(make_req(7, OP_READ, 1'b1, SZ_2, {narrow, 6'd0}));
+      wait_idle();
+      expect_flags(drain, FL_NONE, "DRAIN of an infinite partial");
+      expect_flags(op, FL_OF | FL_NX, "DRAIN overflowing FP16");
+      expect_element(reads[0], 0, FMT_BF16, 64'h7F80, "BF16 overflow");
+      expect_element(reads[1], 0, FMT_FP16, 64'h7C00, "FP16 overflow");
+      check_sticky('{2, 3, 4, 5, 6, 7});
+      finish_test();
+    endtask
+
+    // Poison on an accumulate line. Refused adds keep their index and leave n alone. Under
+    // RUP the final element 0 shows which partial each later add used.
+    task test_acc_poison();
+      line_addr_t line = line_at(10400);
+      logic [63:0] one = fp_const(FMT_FP32, FK_ONE);
+      logic [63:0] tiny_term = 64'h2180_0000;
+      byte_mask_t clean = 64'h00FF_FFFF_FFFF_FFFF;
+      line_data_t image = '0;
+      line_data_t operand = '0;
+      fl_req refused[$];
+      fl_req lane_wise;
+      fl_req read;
+      fl_req op;
+      fl_req drain;
+      fl_req after;
+      start_test();
+      require_accumulate();
+      env.force_poison[line] = 8'h80;
+      for (int e = 0; e < 14; e++) image[32*e+:32] = one;
+      void'(submit(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, clean, image)));
+      wait_idle();
+      write_reg(REG_DRAIN_FLAGS, 32'h1F);
+
+      // n = 0 opens the line with an exact add to element 0
+      void'(submit(make_acc(1, FMT_FP32, RM_RUP, line, 0, 64'h0)));
+      refused.push_back(submit(make_acc_vec(1, FMT_FP32, RM_RUP, line, '1, fp_image(FMT_FP32))));
+      refused.push_back(submit(make_acc(1, FMT_FP32, RM_RUP, line, 15, one)));
+
+      // n = 1 spans both halves, so its wide partial takes two passes
+      operand[31:0] = tiny_term;
+      lane_wise = submit(make_acc_vec(1, FMT_FP32, RM_RUP, line, clean, operand));
+      void'(submit(make_acc(1, FMT_FP32, RM_RUP, line, 3, one)));
+      void'(submit(make_acc(1, FMT_FP32, RM_RUP, line, 3, one)));
+      void'(submit(make_acc_vec(1, FMT_FP32, RM_RUP, line, clean, '0)));
+      void'(submit(make_acc(1, FMT_FP32, RM_RUP, line, 2, tiny_term)));
+
+      // A READ over the poisoned chunk combines a snapshot that no response carries
+      read = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+      wait_idle();
+      foreach (refused[i]) begin
+        expect_status(refused[i], ST_ERR_POISON);
+        expect_flags(refused[i], FL_NONE, "refused add");
+      end
+      expect_drains(refused[1], lane_wise, 0, "add after refused adds");
+      expect_status(read, ST_ERR_POISON);
+      expect_drain_flags(FL_NX, "after a poisoned READ");
+      expect_sticky(1, FL_NONE, "exact partial adds around poison");
+
+      // An integer op on the poisoned chunk still drains first
+      op = submit(make_scalar(1, OP_ADD, 1'b0, SZ_4, {line, 6'd56}, 128'h1));
+      drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+      after = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+      wait_idle();
+      expect_status(op, ST_ERR_POISON);
+      expect_drains(read, op, 1, "integer op on the poisoned chunk");
+      expect_drains(op, drain, 0, "DRAIN after the drain");
+      expect_flags(drain, FL_NONE, "DRAIN of a line in normal mode");
+      expect_drain_flags(FL_NX, "after the drain");
+
+      // P0 + P1 rounds 1 + 2^-60 to 1 in both elements, so nothing is left for RUP
+      expect_element(after, 0, FMT_FP32, one, "element 0, one add after two refused");
+      expect_element(after, 2, FMT_FP32, one, "element 2, one add after a two-pass add");
+      check_sticky('{1});
+      finish_test();
+    endtask
+
+    // DRAIN and READ meeting a fetch-form op of their line in the pipeline or in egress
+    task test_acc_fetch_in_flight();
+      line_addr_t line = line_at(10500);
+      line_addr_t other = line_at(10501);
+      start_test();
+      require_accumulate();
+      fill_line(1, line, fp_image(FMT_FP32));
+      wait_idle();
+      for (int kind = 0; kind < 6; kind++)
+        for (int gap = 0; gap <= 7; gap++) begin
+          fl_req last;
+          fl_req fetch_op;
+          fl_req probe;
+          bit probe_first = kind >= 3;
+          string what = $sformatf("kind %0d gap %0d", kind, gap);
+          for (int i = 0; i < 4; i++)
+            last = submit(make_acc(1, FMT_FP32, RM_RNE, line, i, fp_random(FMT_FP32)));
+          wait_idle();
+          unique case (kind % 3)
+            0: fetch_op = make_scalar(2, OP_ADD, 1'b1, SZ_8, {line, 6'd40}, 128'h1);
+            1: fetch_op = make_fp(2, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 5, fp_random(FMT_FP32));
+            default: fetch_op = make_fp_vec(2, OP_FMAX, 1'b1, FMT_FP32, RM_RNE, line,
+                                            64'hFFFF_FFFF_0000_0000, fp_image(FMT_FP32));
+          endcase
+          probe = make_req(2, kind % 2 ? OP_READ : OP_DRAIN, 1'b1, SZ_64, {line, 6'd0});
+          if (probe_first) begin
+            void'(submit(probe));
+            cycles(gap);
+            void'(submit(fetch_op));
+          end else begin
+            void'(submit(fetch_op));
+            cycles(gap);
+            void'(submit(probe));
+          end
+          wait_idle();
+          if (probe_first) begin
+            expect_drains(last, probe, 0, what);
+            expect_drains(probe, fetch_op, probe.flit.opcode == OP_READ ? 1 : 0, what);
+          end else begin
+            expect_drains(last, fetch_op, 1, what);
+            expect_drains(fetch_op, probe, 0, what);
+            expect_flags(probe, FL_NONE, {what, ", line already drained"});
+          end
+        end
+
+      // Responses held by egress while the line is recalled. The burst to another line uses
+      // up the RSP credits the unit holds.
+      for (int offset = 0; offset <= 12; offset += 3)
+        for (int kind = 0; kind < 2; kind++) begin
+          fl_req probe;
+          if (!env.owned_lines.exists(line)) begin
+            fill_line(1, line, fp_image(FMT_FP32));
+            wait_idle();
+          end
+          env.rsp_credit_pct = 0;
+          env.dato_credit_pct = 0;
+          for (int i = 0; i < 72; i++)
+            void'(submit(make_scalar(3, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+          cycles(300);
+          for (int i = 0; i < 4; i++)
+            void'(submit(make_acc(1, FMT_FP32, RM_RDN, line, 8 + i, fp_random(FMT_FP32))));
+          probe = submit(make_req(1, kind ? OP_READ : OP_DRAIN, 1'b1, SZ_64, {line, 6'd0}));
+          void'(submit(make_fp(1, OP_FADD, 1'b1, FMT_FP32, RM_RNE, line, 12, fp_random(FMT_FP32))));
+          cycles(40 + offset);
+          recall_line(line);
+          cycles(60);
+          env.rsp_credit_pct = 100;
+          env.dato_credit_pct = 100;
+          wait_idle();
+          wait_home_quiet();
+        end
+      finish_test();
+    endtask
+
+    // An accumulate line opening in the cycles around a recall or eviction of another line
+    task test_acc_open_beside_release();
+      line_addr_t opening = line_at(10600);
+      line_addr_t leaving = line_at(10601);
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+      for (int round = 0; round < 2; round++)
+        for (int offset = -6; offset <= 10; offset++) begin
+          fl_req first;
+          longint t;
+          fill_line(1, opening, fp_image(FMT_FP16));
+          fill_line(2, leaving, fp_image(FMT_FP16));
+          wait_idle();
+
+          // Round 1 recalls a line that is accumulating itself, with adds still arriving
+          if (round == 1) begin
+            void'(submit(make_acc(2, FMT_FP16, RM_RNE, leaving, 0, fp_random(FMT_FP16))));
+            wait_idle();
+            for (int i = 0; i < 6; i++)
+              void'(submit(make_acc(2, FMT_FP16, RM_RNE, leaving, i, fp_random(FMT_FP16))));
+          end
+          if (offset < 0) begin
+            env.recall_request[leaving] = 1'b1;
+            cycles(-offset);
+          end
+          first = submit(make_acc(1, FMT_FP16, RM_RTZ, opening, 1, fp_random(FMT_FP16)));
+          for (int i = 0; i < 3; i++)
+            void'(submit(make_acc(1, FMT_FP16, RM_RTZ, opening, 2 + i, fp_random(FMT_FP16))));
+          if (offset >= 0) begin
+            wait_sent(first, t);
+            wait_until(t + offset);
+            env.recall_request[leaving] = 1'b1;
+          end
+          void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {opening, 6'd0})));
+          wait_idle();
+          cycles(2);
+          wait_home_quiet();
+        end
+
+      // Forty lines through the 32-line buffer, one in five or one in four accumulating, so
+      // evictions drain accumulate lines while others open
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < 40; i++) begin
+          line_addr_t line = line_at(10610 + i);
+          if (i % (round < 2 ? 5 : 4) == 0)
+            void'(submit(make_acc(1 + i % 4, FMT_BF16, RM_RNE, line, $urandom_range(0, 31),
+                                  fp_random(FMT_BF16))));
+          else void'(submit(make_scalar(1 + i % 4, OP_ADD, 1'b0, SZ_8, {line, 6'd8}, 128'h1)));
+        end
+        cycles(20);
+      end
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Random accumulate traffic beside direct FP and integer ops, under recalls and backpressure
+
+    function fl_req random_acc_op(int unsigned rid, line_addr_t line, fp_fmt_e fmt,
+                                  round_mode_e rm, bit ordered);
+      int unsigned pick = $urandom_range(0, 99);
+      fl_req r;
+      if ($urandom_range(0, 99) < 6) begin
+        fmt = fp_fmt_e'($urandom_range(1, 3));
+        rm = round_mode_e'($urandom_range(0, 4));
+      end
+      if (pick < 65) begin
+        r = make_acc(rid, fmt, rm, line, $urandom_range(0, LINE_BYTES / (1 << fp_size(fmt)) - 1),
+                     fp_random(fmt));
+      end else if (pick < 85) begin
+        r = make_acc_vec(rid, fmt, rm, line, $urandom_range(0, 3) == 0 ? '1 :
+                         random_element_mask(fp_size(fmt)), fp_image(fmt));
+      end else if (pick < 94) begin
+        size_e size = size_e'($urandom_range(0, 6));
+        int unsigned bytes = 1 << size;
+        r = make_req(rid, OP_READ, 1'b1, size, {line, 6'(($urandom_range(0, 63) / bytes) * bytes)});
+      end else begin
+        r = make_req(rid, OP_DRAIN, 1'b0, size_e'($urandom_range(0, 6)),
+                     {line, 6'($urandom_range(0, 63))});
+      end
+      r.flit.ordered = ordered;
+      return r;
+    endfunction
+
+    task test_acc_rand_mix();
+      int unsigned requesters = $urandom_range(3, 8);
+      int unsigned lines = $urandom_range(3, 20);
+      fp_fmt_e line_fmt[];
+      round_mode_e line_rm[];
+      start_test();
+      set_ftz(4'($urandom_range(0, 15)));
+      line_fmt = new[lines];
+      line_rm = new[lines];
+      foreach (line_fmt[i]) begin
+        line_fmt[i] = fp_fmt_e'($urandom_range(1, 3));
+        line_rm[i] = round_mode_e'($urandom_range(0, 4));
+      end
+      for (int i = 0; i < 3000; i++) begin
+        int unsigned rid = 1 + $urandom_range(0, requesters - 1);
+        int unsigned pick = $urandom_range(0, 99);
+        int unsigned index = $urandom_range(0, lines - 1);
+        line_addr_t line = line_at(10700 + index);
+        bit ordered = $urandom_range(0, 99) < 20;
+        fl_req r;
+        if (pick < 50) r = random_acc_op(rid, line, line_fmt[index], line_rm[index], ordered);
+        else if (pick < 70) r = random_fp_op(rid, line, ordered);
+        else if (pick < 98) r = random_int_op(rid, line, ordered, 20, 10);
+        else make_bad(rid, line, r);
+        void'(submit(r));
+      end
+      random_knobs();
+      env.core_rate_permille = $urandom_range(10, 50);
+      if ($urandom_range(0, 1)) begin
+        env.rsp_credit_pct = $urandom_range(3, 15);
+        env.dato_credit_pct = $urandom_range(3, 15);
+      end
+      $display("fl_tb: %0d requesters, %0d lines, RSP credits %0d%%, core %0d/1000", requesters,
+               lines, env.rsp_credit_pct, env.core_rate_permille);
+      wait_idle(400000);
+
+      // Recalls drain lines without a response, so stop them start_count reading DRAIN_FLAGS
+      env.core_rate_permille = 0;
+      cycles(20);
+      wait_home_quiet();
+      expect_drain_flags(env.model.drain_flags_expected(), "after random traffic");
+      finish_random(requesters);
+    endtask
+
+    // More than 2^16 commits in one epoch, with accumulate drains across the wrap of cidx.
+    // Variant I refuses the accumulate adds and DRAIN and still crosses the wrap.
+    task test_acc_cidx_wrap();
+      line_addr_t line = line_at(10800);
+      fl_req first;
+      fl_req adds[$];
+      fl_req read;
+      fl_req op;
+      fl_req drain;
+      fl_req tail;
+      start_test();
+      first = submit(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, '1, '0));
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 64;
+      for (int i = 0; i < 65525; i++)
+        void'(submit(make_scalar(1 + i % 4, OP_ADD, 1'b0, SZ_8, {line, 6'(8 * (i % 4))}, 128'h1)));
+      wait_idle(300000);
+
+      // Sixteen accumulate adds take indices 65526 to 65541, all from one requester
+      for (int i = 0; i < 16; i++)
+        adds.push_back(submit(make_acc(5, FMT_FP32, RM_RNE, line, 8 + i % 8, fp_random(FMT_FP32))));
+      read = submit(make_req(5, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+      op = submit(make_scalar(5, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+      for (int i = 0; i < 4; i++)
+        void'(submit(make_acc(5, FMT_FP32, RM_RUP, line, 9, fp_random(FMT_FP32))));
+      drain = submit(make_req(5, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+      for (int i = 0; i < 40; i++)
+        tail = submit(make_scalar(5, OP_ADD, 1'b0, SZ_8, {line, 6'd16}, 128'h1));
+      wait_idle();
+      if (first.rsp.epoch == '0 || tail.rsp.epoch != first.rsp.epoch || tail.rsp.cidx > 16'd100)
+        env.error($sformatf("cover: first op at (%0d, %0d), last at (%0d, %0d), no wrap in one epoch",
+                            first.rsp.epoch, first.rsp.cidx, tail.rsp.epoch, tail.rsp.cidx));
+      if (has_fp) begin
+        expect_drains(adds[$], read, 0, "READ across the wrap");
+        expect_drains(read, op, 1, "integer op across the wrap");
+        expect_drains(drain, tail, 39, "integer adds after the DRAIN");
+      end else begin
+        expect_drains(first, read, 65525, "READ after refused accumulate adds");
+        expect_drains(read, op, 0, "integer op after READ");
+        expect_drains(op, tail, 39, "integer adds across the wrap");
+      end
       finish_test();
     endtask
 
@@ -1476,6 +2184,15 @@ package fl_fp_tests_pkg;
         "acc_recall_sweep": test_acc_recall_sweep();
         "acc_recall_eight": test_acc_recall_eight();
         "acc_bf16_accuracy": test_acc_bf16_accuracy();
+        "acc_end_events": test_acc_end_events();
+        "acc_nine_lines": test_acc_nine_lines();
+        "acc_ftz": test_acc_ftz();
+        "acc_flags": test_acc_flags();
+        "acc_poison": test_acc_poison();
+        "acc_fetch_in_flight": test_acc_fetch_in_flight();
+        "acc_open_beside_release": test_acc_open_beside_release();
+        "acc_rand_mix": test_acc_rand_mix();
+        "acc_cidx_wrap": test_acc_cidx_wrap();
         default: super.run_test(name);
       endcase
     endtask

@@ -170,6 +170,57 @@ module fl_acc_manager_chk
   a_no_div_zero :
   assert property (acc_csr_drain_flags_valid_o |-> !acc_csr_drain_flags_o.div_zero);
 
+  // Opening time, from the first opening request of a line slot to its first
+  // add, printed at the end of a run with +acc_open_stats. A stop drops the
+  // measurement, because the request then acquires the line again.
+  int open_start[NUM_SLOT];
+  bit open_other_key[NUM_SLOT];
+  int open_count[2] = '{default: 0};
+  int open_sum[2] = '{default: 0};
+  int open_min[2] = '{default: 1 << 30};
+  int open_max[2] = '{default: 0};
+  int open_cycle = 0;
+
+  initial begin
+    for (int s = 0; s < NUM_SLOT; s++) open_start[s] = -1;
+  end
+
+  always @(posedge clk_i) begin
+    open_cycle <= open_cycle + 1;
+    if (reset_seen_q && active_q) begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (hif_acc_stop_i[s]) open_start[s] = -1;
+      end
+      if (trk_acc_prep_valid_i && (trk_acc_prep_i.kind == PREP_OPEN) &&
+          (open_start[trk_acc_prep_i.slot] < 0)) begin
+        open_start[trk_acc_prep_i.slot] = open_cycle;
+        open_other_key[trk_acc_prep_i.slot] = acc_trk_slot_mode_o[trk_acc_prep_i.slot];
+      end
+      if (issue_add && (open_start[issue_slot] >= 0)) begin
+        automatic int k = int'(open_other_key[issue_slot]);
+        automatic int took = open_cycle - open_start[issue_slot];
+        open_count[k]++;
+        open_sum[k] += took;
+        if (took < open_min[k]) open_min[k] = took;
+        if (took > open_max[k]) open_max[k] = took;
+        open_start[issue_slot] = -1;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("acc_open_stats")) begin
+      for (int k = 0; k < 2; k++) begin
+        if (open_count[k] != 0) begin
+          $display("acc_open_stats: %0d openings %s, %0d to %0d cycles, %0d.%0d on average",
+                   open_count[k], k ? "with another key" : "of a line not in accumulate mode",
+                   open_min[k], open_max[k], open_sum[k] / open_count[k],
+                   (10 * open_sum[k] / open_count[k]) % 10);
+        end
+      end
+    end
+  end
+
   // Coverage
   c_two_pass_add :
   cover property (issue_add && (trk_acc_issue_halves_i == 2'b11));

@@ -133,6 +133,31 @@ module fl_tracker_chk
     end
   end
 
+  // Long passes in IS and short ops held for WB, kept apart from the design's own flops
+  logic [1:0] long_recent_q;
+  logic short_held_q;
+  logic short_eligible;
+  logic short_issue;
+
+  assign short_eligible = (eligible & ~long_q) != '0;
+  assign short_issue = trk_lb_issue_valid_o && !long_q[issue_trk];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_recent_q <= '0;
+      short_held_q  <= 1'b0;
+    end else begin
+      long_recent_q <= {
+        long_recent_q[0], (trk_lb_issue_valid_o && long_q[issue_trk]) || acc_trk_is_busy_i
+      };
+      if (short_issue || !short_eligible) begin
+        short_held_q <= 1'b0;
+      end else if (!lb_trk_wb_free_int_i) begin
+        short_held_q <= 1'b1;
+      end
+    end
+  end
+
   // Reset
   // Reset is sampled as data here so that the outputs can be checked while it is held.
   /* verilator lint_off SYNCASYNCNET */
@@ -195,11 +220,17 @@ module fl_tracker_chk
       trk_lb_issue_o.desc.opcode
   ));
 
-  // A short op held only for its WB cycle keeps long ops from issuing
+  // A short op held for its WB cycle keeps long ops out when WB t + 4 and t + 5
+  // are taken as well, and takes the next free WB cycle ahead of long ops
   a_no_long_issue_over_held_short :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_lb_issue_valid_o && long_q[issue_trk] |->
-                   lb_trk_wb_free_int_i || ((eligible & ~long_q) == '0));
+                   lb_trk_wb_free_int_i || !short_eligible || (long_recent_q != 2'b11));
+
+  a_short_takes_free_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_lb_issue_valid_o && long_q[issue_trk] |->
+                   !(short_held_q && short_eligible && lb_trk_wb_free_int_i));
 
   // Accumulate manager
   a_issue_not_injected :

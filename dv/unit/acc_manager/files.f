@@ -13,6 +13,7 @@ rtl/fl_fp_unit.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_acc_lru.sv
 rtl/fl_acc_frames.sv
+rtl/fl_acc_pick.sv
 rtl/fl_acc_slots.sv
 rtl/fl_acc_datapath.sv
 rtl/fl_acc_manager.sv

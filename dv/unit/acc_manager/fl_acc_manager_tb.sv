@@ -31,6 +31,8 @@ module fl_acc_manager_tb;
 
   localparam int unsigned LINES = 10;
   localparam int unsigned STEPS = 3000;
+  // Lines 0 and 1 hold a poisoned chunk, and one add in three to them touches it
+  localparam int unsigned POISON_LINES = 2;
 
   typedef enum int {
     K_ADD,
@@ -49,6 +51,7 @@ module fl_acc_manager_tb;
   // Reference state of one line
   typedef struct {
     bit              mode;
+    bit              live;
     acc_key_t        key;
     bit              ftz;
     int              n;
@@ -96,6 +99,8 @@ module fl_acc_manager_tb;
   logic drain_flags_valid;
   fp_flags_t drain_flags;
   logic drain_event;
+  logic issue_poisoned;
+  logic poisoned_rd;
 
   fl_acc_manager u_dut (
       .clk_i                      (clk),
@@ -119,8 +124,8 @@ module fl_acc_manager_tb;
       .acc_lb_inject_valid_o      (inject_valid),
       .acc_lb_inject_o            (inject),
       .lb_acc_line_i              (line_rd),
-      .lb_acc_poisoned_i          (1'b0),
-      .lb_acc_slot_poisoned_i     ('0),
+      .lb_acc_poisoned_i          (poisoned_rd),
+      .lb_acc_slot_poisoned_i     (NUM_SLOT'((1 << POISON_LINES) - 1)),
       .lb_acc_slot_busy_i         (slot_busy),
       .acc_lb_fp_valid_o          (fp_valid),
       .acc_lb_fp_ctrl_o           (fp_ctrl),
@@ -163,6 +168,17 @@ module fl_acc_manager_tb;
   int cycle = 0;
   int recall_start[LINES];
   int recall_worst = 0;
+
+  // Opening time, from the first opening request of a head add to the issue of that add, for
+  // a free accumulate slot, a line open with another key, and no free slot
+  localparam int unsigned OPEN_CLASSES = 3;
+  localparam string OPEN_CLASS_NAME[OPEN_CLASSES] = '{"free slot", "other key", "no free slot"};
+  int open_start[LINES];
+  int open_class[LINES];
+  int open_count[OPEN_CLASSES] = '{default: 0};
+  int open_sum[OPEN_CLASSES] = '{default: 0};
+  int open_min[OPEN_CLASSES] = '{default: 1000000};
+  int open_max[OPEN_CLASSES] = '{default: 0};
   int step_count = 0;
   fp_flags_t drain_flags_seen = '0;
   fp_flags_t drain_flags_want = '0;
@@ -197,6 +213,7 @@ module fl_acc_manager_tb;
 
   function automatic void ref_open(int l, acc_key_t k);
     model[l].mode = 1'b1;
+    model[l].live = 1'b0;
     model[l].key = k;
     model[l].ftz = ftz_bits[k.fmt];
     model[l].n = 0;
@@ -230,6 +247,7 @@ module fl_acc_manager_tb;
       end
     end
     model[l].n++;
+    model[l].live = 1'b1;
     return flags;
   endfunction
 
@@ -376,6 +394,7 @@ module fl_acc_manager_tb;
   always @(negedge clk) begin
     prep_valid <= 1'b0;
     issue_valid <= 1'b0;
+    issue_poisoned <= 1'b0;
     issue <= '0;
     halves <= '0;
     if (rst_n) begin
@@ -394,16 +413,35 @@ module fl_acc_manager_tb;
             last_prep[l] = cycle;
             prep_valid <= 1'b1;
             prep <= '{slot: SLOT_W'(l), kind: kind, key: queue[l][0].key};
+            if (kind == PREP_OPEN && open_start[l] < 0) begin
+              open_start[l] = cycle;
+              open_class[l] = 2;
+              for (int a = 0; a < NUM_ACC; a++)
+                if (u_dut.u_slots.state_q[a] == ACC_FREE) open_class[l] = 0;
+              if (model[l].mode) open_class[l] = 1;
+            end
           end
         end else if (!issued && !is_busy && $urandom_range(0, 3) != 0) begin
           automatic op_t op = queue[l][0];
+          automatic bit poisoned = (op.kind == K_ADD) && (l < POISON_LINES) &&
+              ($urandom_range(0, 2) == 0);
           logic [1:0] h;
           h = {op.mask[63:32] != '0, op.mask[31:0] != '0};
           if (op.kind == K_ADD && h == 2'b11 && next_busy) continue;
           if (op.kind != K_ADD && wb_taken.exists(cycle + 3)) continue;
           issued = 1;
           void'(queue[l].pop_front());
+          if (op.kind == K_ADD && open_start[l] >= 0) begin
+            automatic int c = open_class[l];
+            automatic int took = cycle - open_start[l];
+            open_count[c]++;
+            open_sum[c] += took;
+            if (took < open_min[c]) open_min[c] = took;
+            if (took > open_max[c]) open_max[c] = took;
+            open_start[l] = -1;
+          end
           issue_valid <= 1'b1;
+          issue_poisoned <= poisoned;
           issue.slot <= SLOT_W'(l);
           issue.desc.opcode <= (op.kind == K_ADD) ? OP_FADD : (op.kind == K_READ) ? OP_READ :
               (op.kind == K_DRAIN) ? OP_DRAIN : OP_ADD;
@@ -412,27 +450,30 @@ module fl_acc_manager_tb;
           issue.desc.rm <= op.key.rm;
           halves <= (op.kind == K_ADD) ? h : 2'b00;
           operand_pending = '{data: op.data, mask: op.mask};
-          apply_issue(l, op, h);
+          apply_issue(l, op, h, poisoned);
         end
       end
     end
   end
 
   // The reference sees every request at its issue, in issue order
-  task automatic apply_issue(int l, op_t op, logic [1:0] h);
+  // A line whose adds were all refused is freed without a drain, so the
+  // reference leaves accumulate mode when the next request of another kind issues.
+  task automatic apply_issue(int l, op_t op, logic [1:0] h, bit poisoned);
     expect_t ex = '{default: 0};
     int wb_cycle;
     if ($test$plusargs("trace")) begin
       $display("%0d issue line %0d kind %0d key %p mask %h model mode %b n %0d", cycle, l, op.kind,
                op.key, op.mask, model[l].mode, model[l].n);
     end
+    if ((op.kind != K_ADD) && model[l].mode && !model[l].live) model[l].mode = 0;
     unique case (op.kind)
       K_ADD: begin
-        if (!model[l].mode) ref_open(l, op.key);
+        if (!model[l].mode || (!model[l].live && (model[l].key != op.key))) ref_open(l, op.key);
         else if (model[l].key != op.key)
           error($sformatf("line %0d add with another key in mode", l));
         ex.flags_valid = 1;
-        ex.flags = ref_add(l, op.data, op.mask);
+        ex.flags = poisoned ? '0 : ref_add(l, op.data, op.mask);
         wb_cycle = cycle + 6 + ((h == 2'b11) ? 1 : 0);
         wb_taken[cycle+6] = 1;
         busy_until[l] = (wb_cycle > busy_until[l]) ? wb_cycle : busy_until[l];
@@ -466,8 +507,11 @@ module fl_acc_manager_tb;
     expects[wb_cycle] = ex;
   endtask
 
-  // Operand RAM output and line read in RD
+  // Operand RAM output and line read in RD. The second pass of a two-pass add
+  // sees the poison of its first.
   always @(posedge clk) begin
+    poisoned_rd <= (issue_valid && issue_poisoned) ||
+        (inject_valid && inject.second_half && poisoned_rd);
     operand_rd <= operand_pending;
     if (inject_valid && inject.read_line) line_rd <= ram[inject.slot];
   end
@@ -526,7 +570,7 @@ module fl_acc_manager_tb;
       if ($test$plusargs("trace") && u_dut.u_slots.pick_action != 0) begin
         $display("%0d action %0d slot %0d acc %0d end %0d prep %b kind %0d", cycle,
                  u_dut.u_slots.pick_action, u_dut.u_slots.pick_slot, u_dut.u_slots.pick_acc,
-                 u_dut.u_slots.want_end[u_dut.u_slots.pick_slot],
+                 u_dut.u_slots.u_pick.want_end[u_dut.u_slots.pick_slot],
                  u_dut.u_slots.prep_valid_q[u_dut.u_slots.pick_slot],
                  u_dut.u_slots.prep_kind_q[u_dut.u_slots.pick_slot]);
       end
@@ -601,12 +645,14 @@ module fl_acc_manager_tb;
     stop[l] = 1'b1;
     while (release_hold[l] || slot_busy[l] || busy_until[l] >= cycle) @(posedge clk);
     if (cycle - start > recall_worst) recall_worst = cycle - start;
+    if (model[l].mode && !model[l].live) model[l].mode = 0;
     if (model[l].mode) error($sformatf("line %0d released in accumulate mode", l));
     checks++;
     if (ram[l] !== model[l].line) error($sformatf("line %0d released data differs", l));
     for (int b = 0; b < LINE_BYTES / 4; b++) ram[l][32*b+:32] = $urandom;
     model[l].line = ram[l];
     queue[l].delete();
+    open_start[l] = -1;
     while (hold[l]) @(posedge clk);
     @(negedge clk);
     stop[l] = 1'b0;
@@ -645,6 +691,8 @@ module fl_acc_manager_tb;
     ftz_bits = 4'($urandom);
     prep_valid = 1'b0;
     issue_valid = 1'b0;
+    issue_poisoned = 1'b0;
+    poisoned_rd = 1'b0;
     for (int l = 0; l < LINES; l++) begin
       for (int b = 0; b < LINE_BYTES / 4; b++) ram[l][32*b+:32] = $urandom;
       model[l].line = ram[l];
@@ -652,6 +700,7 @@ module fl_acc_manager_tb;
       inflight[l]   = 0;
       busy_until[l] = 0;
       last_prep[l]  = -10;
+      open_start[l] = -1;
     end
     slot_busy = '0;
     repeat (4) @(posedge clk);
@@ -684,6 +733,13 @@ module fl_acc_manager_tb;
     if (drain_flags_seen !== drain_flags_want) error("DRAIN_FLAGS differ");
     $display("acc_manager: %0d checks, %0d errors, recall drain at most %0d cycles (seed %0d)",
              checks, errors, recall_worst, seed);
+    for (int c = 0; c < OPEN_CLASSES; c++) begin
+      if (open_count[c] != 0) begin
+        $display("acc_manager: %0d openings with %s, %0d to %0d cycles, %0d on average",
+                 open_count[c], OPEN_CLASS_NAME[c], open_min[c], open_max[c],
+                 open_sum[c] / open_count[c]);
+      end
+    end
     if (errors == 0 && checks > 100) $display("TEST acc_manager PASS");
     else $display("TEST acc_manager FAIL %0d errors", errors);
     $finish;

@@ -4,6 +4,8 @@ rtl/prim/fl_ram_1r1w.sv
 rtl/fl_int_alu.sv
 rtl/fl_lb_slot_state.sv
 rtl/fl_lb_long_pipe.sv
+rtl/fl_lb_data_ram.sv
+rtl/fl_lb_wb.sv
 rtl/fl_line_buffer.sv
 rtl/chk/fl_line_buffer_chk.sv
 rtl/chk/fl_line_buffer_bind.sv

@@ -351,11 +351,13 @@ module fl_tracker_tb;
   endfunction
 
   // Model reset
-  // A short op stalled for its WB cycle goes ahead of long ops once the cycle is free
-  bit short_turn;
+  // Short ops held for their WB cycle, and long passes in IS one and two cycles ago
+  bit short_pending;
+  bit [1:0] long_recent;
 
   task automatic clear_model();
-    short_turn = 1'b0;
+    short_pending = 1'b0;
+    long_recent   = '0;
     foreach (reqs[uid]) begin
       if (!reqs[uid].freed) begin
         reqs[uid].dropped = 1'b1;
@@ -673,6 +675,8 @@ module fl_tracker_tb;
     bit eligible_of[int];
     bit short_wait;
     bit short_any;
+    bit long_stop;
+    bit short_turn;
     int ready_list[$];
     int urgent_list[$];
     int expected;
@@ -699,10 +703,11 @@ module fl_tracker_tb;
       end
     end
 
-    // Ready set and expected pick. A short op held only for its WB cycle
-    // keeps every long op from issuing.
+    // Ready set and expected pick. A short op held for its WB cycle stops long
+    // ops for a cycle when WB t + 4 and t + 5 are taken as well, and takes the
+    // first free WB cycle ahead of older long ops.
     short_wait = 1'b0;
-    short_any = 1'b0;
+    short_any  = 1'b0;
     foreach (live[i]) begin
       bit eligible;
       int s;
@@ -733,13 +738,15 @@ module fl_tracker_tb;
         reqs[uid].slot_wait = 0;
       end
     end
+    long_stop  = short_wait && (long_recent == 2'b11);
+    short_turn = short_pending && wb_free_int && short_any;
     foreach (live[i]) begin
       bit ready;
       int s;
       uid = live[i];
       s = reqs[uid].lineless ? -1 : owned_slot(reqs[uid].desc.line);
       ready = eligible_of[uid] &&
-          (reqs[uid].long_op ? (wb_free_fp && !short_wait && !(short_turn && short_any)) :
+          (reqs[uid].long_op ? (wb_free_fp && !long_stop && !short_turn) :
                                wb_free_int);
       if (ready) begin
         ready_list.push_back(uid);
@@ -748,11 +755,13 @@ module fl_tracker_tb;
         end
       end
     end
-    short_turn = short_wait;
     expected = -1;
     if (egr_avail && (ready_list.size() > 0)) begin
       expected = (urgent_list.size() > 0) ? urgent_list[0] : ready_list[0];
     end
+    short_pending = !((expected >= 0) && !reqs[expected].long_op) &&
+        (short_wait || (short_pending && short_any));
+    long_recent = {long_recent[0], (expected >= 0) && reqs[expected].long_op};
 
     // Issue
     if (!issue_valid && (bar_valid !== 1'b0 || mon_valid !== 1'b0)) begin

@@ -1,0 +1,226 @@
+// Action picker of the accumulate manager. Every line slot works out what it
+// wants from its stop, victim and tracker request, and we grant one action a
+// cycle, recalls first, evictions next and the rest last. A lower class frame
+// waits while a higher class one is blocked, so recall drains keep their bound.
+module fl_acc_pick
+  import fl_pkg::*;
+  import fl_acc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Line slot records
+    input logic      [NUM_SLOT-1:0] mode_i,
+    input logic      [NUM_SLOT-1:0] carry_i,
+    input logic      [NUM_SLOT-1:0] snap_i,
+    input acc_idx_t  [NUM_SLOT-1:0] slot_acc_i,
+    input acc_key_t  [NUM_SLOT-1:0] line_key_i,
+    input logic      [NUM_SLOT-1:0] prep_valid_i,
+    input acc_prep_e [NUM_SLOT-1:0] prep_kind_i,
+    input acc_key_t  [NUM_SLOT-1:0] prep_key_i,
+
+    // Accumulate slot records
+    input acc_state_e  [NUM_ACC-1:0] state_i,
+    input slot_idx_t   [NUM_ACC-1:0] line_i,
+    input logic        [NUM_ACC-1:0] live_i,
+    input logic        [NUM_ACC-1:0] victim_i,
+    input logic        [NUM_ACC-1:0] add_recent_i,
+    input line_units_t [NUM_ACC-1:0] touched_i,
+
+    // Uses for the LRU order
+    input logic     issue_add_i,
+    input acc_idx_t issue_acc_i,
+
+    input logic [NUM_SLOT-1:0] hif_acc_stop_i,
+    input logic [NUM_SLOT-1:0] hif_acc_recall_i,
+    input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
+    input logic                frame_legal_i,
+
+    // Decision
+    output acc_action_e pick_action_o,
+    output slot_idx_t   pick_slot_o,
+    output acc_idx_t    pick_acc_o,
+    output acc_idx_t    free_idx_o,
+    output acc_idx_t    victim_idx_o,
+    output logic        frame_start_o,
+    output acc_frame_t  frame_o
+);
+
+  logic [NUM_ACC-1:0] acc_free;
+  logic free_any;
+  acc_idx_t free_idx;
+  logic [NUM_ACC-1:0] victim_candidate;
+  logic victim_valid;
+  acc_action_e [NUM_SLOT-1:0] want;
+  acc_end_e [NUM_SLOT-1:0] want_end;
+  logic [NUM_SLOT-1:0] want_frame;
+  logic [NUM_SLOT-1:0] class0;
+  logic [NUM_SLOT-1:0] class1;
+  logic [NUM_SLOT-1:0] exec0;
+  logic [NUM_SLOT-1:0] exec1;
+  logic [NUM_SLOT-1:0] exec2;
+  logic [NUM_SLOT-1:0] pick_request;
+  logic pick_valid;
+  slot_idx_t pick_slot;
+  acc_idx_t pick_acc;
+  acc_action_e pick_action;
+
+  // Free slot and victim
+  always_comb begin
+    free_idx = '0;
+    for (int i = NUM_ACC - 1; i >= 0; i--) begin
+      acc_free[i] = (state_i[i] == ACC_FREE);
+      if (acc_free[i]) begin
+        free_idx = ACC_W'(i);
+      end
+      victim_candidate[i] = (state_i[i] == ACC_RUN) && !victim_i[i] &&
+          !prep_valid_i[line_i[i]] && !hif_acc_stop_i[line_i[i]];
+    end
+    free_any = (acc_free != '0);
+  end
+
+  fl_acc_lru u_lru (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .first_touch_valid_i (issue_add_i),
+      .first_touch_i       (issue_acc_i),
+      .second_touch_valid_i(frame_start_o && (pick_action == ACT_OPEN)),
+      .second_touch_i      (free_idx),
+      .candidate_i         (victim_candidate),
+      .victim_valid_o      (victim_valid),
+      .victim_o            (victim_idx_o)
+  );
+
+  // What each line slot wants
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      acc_idx_t a;
+      logic settled;
+      a = slot_acc_i[s];
+      settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_recent_i[a];
+      want[s] = ACT_NONE;
+      want_end[s] = END_OWN;
+      if (hif_acc_stop_i[s]) begin
+        if (carry_i[s] && (state_i[a] == ACC_CARRY)) begin
+          want[s] = ACT_COMMIT;
+        end else if (settled) begin
+          want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+        end else if (prep_valid_i[s]) begin
+          want[s] = ACT_CLEAR;
+        end
+      end else if (mode_i[s] && victim_i[a]) begin
+        if (settled) begin
+          want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+        end
+      end else if (prep_valid_i[s]) begin
+        unique case (prep_kind_i[s])
+          PREP_OPEN: begin
+            if (mode_i[s]) begin
+              if (line_key_i[s] == prep_key_i[s]) begin
+                want[s] = ACT_CLEAR;
+              end else if (settled) begin
+                want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+              end
+            end else if (!carry_i[s]) begin
+              if (free_any) begin
+                want[s] = ACT_OPEN;
+              end else if ((victim_i == '0) && victim_valid) begin
+                want[s] = ACT_VICTIM;
+              end
+            end
+          end
+          PREP_SNAP: begin
+            if (!mode_i[s] || snap_i[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+              want_end[s] = END_SNAP;
+            end
+          end
+          PREP_CARRY: begin
+            if (!mode_i[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+              want_end[s] = END_CARRY;
+            end
+          end
+          default: begin
+            if (!mode_i[s]) begin
+              want[s] = ACT_CLEAR;
+            end else if (settled) begin
+              want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
+            end
+          end
+        endcase
+      end
+      want_frame[s] = want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+      class0[s] = hif_acc_stop_i[s] && hif_acc_recall_i[s];
+      class1[s] = hif_acc_stop_i[s] && !hif_acc_recall_i[s];
+    end
+  end
+
+  // A frame waits while a frame of a higher class waits. An opening also
+  // needs its line quiet, because the open passes read the line RAM at IS.
+  always_comb begin
+    logic frame0;
+    logic frame1;
+    frame0 = ((want_frame & class0) != '0);
+    frame1 = ((want_frame & class1) != '0);
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      logic go;
+      go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_legal_i) &&
+          !((want[s] == ACT_OPEN) && lb_acc_slot_busy_i[s]);
+      exec0[s] = go && class0[s];
+      exec1[s] = go && class1[s] && !(want_frame[s] && frame0);
+      exec2[s] = go && !class0[s] && !class1[s] && !(want_frame[s] && (frame0 || frame1));
+    end
+  end
+
+  assign pick_request = (exec0 != '0) ? exec0 : ((exec1 != '0) ? exec1 : exec2);
+
+  fl_arb_rr #(
+      .N(NUM_SLOT)
+  ) u_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pick_request),
+      .advance_i    (1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o  (pick_slot),
+      .grant_valid_o(pick_valid)
+  );
+
+  assign pick_action = pick_valid ? want[pick_slot] : ACT_NONE;
+  assign pick_acc = slot_acc_i[pick_slot];
+  assign frame_start_o = pick_action inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+
+  // New frame
+  always_comb begin
+    frame_o = '0;
+    frame_o.valid = frame_start_o;
+    frame_o.slot = pick_slot;
+    frame_o.acc = pick_acc;
+    frame_o.ending = want_end[pick_slot];
+    frame_o.halves = {
+      touched_i[pick_acc][LINE_UNITS-1:HALF_UNITS] != '0, touched_i[pick_acc][HALF_UNITS-1:0] != '0
+    };
+    frame_o.count = FRAME_CNT_W'(1);
+    unique case (pick_action)
+      ACT_COMMIT: frame_o.kind = FRAME_COMMIT;
+      ACT_OPEN: begin
+        frame_o.kind = FRAME_OPEN;
+        frame_o.acc  = free_idx;
+      end
+      default: frame_o.kind = FRAME_COMBINE;
+    endcase
+  end
+
+  assign pick_action_o = pick_action;
+  assign pick_slot_o = pick_slot;
+  assign pick_acc_o = pick_acc;
+  assign free_idx_o = free_idx;
+
+endmodule
