@@ -25,6 +25,8 @@ module fl_tracker
     output home_a_t trk_hif_acq_o,
     input logic hif_trk_grant_valid_i,
     input grant_note_t hif_trk_grant_i,
+    output req_id_t trk_hif_grant_rid_o,
+    output txn_id_t trk_hif_grant_txn_o,
     input logic hif_trk_slot_lost_valid_i,
     input slot_idx_t hif_trk_slot_lost_i,
 
@@ -88,6 +90,8 @@ module fl_tracker
   logic [NUM_TRK-1:0] acquiring_q;
   logic [NUM_TRK-1:0] err_home_q;
   logic [TRK_W:0] free_count_q;
+  logic lost_valid_q;
+  slot_idx_t lost_slot_q;
 
   logic [NUM_TRK-1:0] valid_d;
   logic [NUM_TRK-1:0] issued_d;
@@ -151,10 +155,6 @@ module fl_tracker
   logic stream_hit_issued;
   logic stream_hit_free;
   logic stream_hit_lineless;
-
-  function automatic logic lost_now(slot_idx_t slot);
-    return hif_trk_slot_lost_valid_i && (hif_trk_slot_lost_i == slot);
-  endfunction
 
   // Allocation
   assign alloc_desc = ing_trk_alloc_i.desc;
@@ -349,7 +349,7 @@ module fl_tracker
       // Line successor becomes head and takes the slot
       if (chain_pred_issue[i]) begin
         chain_wait_d[i] = 1'b0;
-        slot_valid_d[i] = issue_slot_valid && !lost_now(issue_slot);
+        slot_valid_d[i] = issue_slot_valid;
         slot_d[i] = issue_slot;
       end
 
@@ -361,8 +361,8 @@ module fl_tracker
         stream_wait_d[i] = 1'b0;
       end
 
-      // Slot loss
-      if (hif_trk_slot_lost_valid_i && slot_valid_q[i] && (slot_q[i] == hif_trk_slot_lost_i)) begin
+      // Slot loss, one cycle late
+      if (lost_valid_q && slot_valid_q[i] && (slot_q[i] == lost_slot_q)) begin
         slot_valid_d[i] = 1'b0;
       end
 
@@ -370,7 +370,7 @@ module fl_tracker
       if (hif_trk_grant_valid_i && (hif_trk_grant_i.id == trk_idx_t'(i))) begin
         acquiring_d[i] = 1'b0;
         if (!hif_trk_grant_i.err) begin
-          slot_valid_d[i] = !lost_now(hif_trk_grant_i.slot);
+          slot_valid_d[i] = 1'b1;
           slot_d[i] = hif_trk_grant_i.slot;
         end
       end
@@ -413,13 +413,13 @@ module fl_tracker
         if (!alloc_lineless && chain_hit_any) begin
           // A tail that issues in this very cycle hands its slot straight to the newcomer
           if (tail_issue) begin
-            slot_valid_d[i] = tail_slot_valid && !lost_now(tail_slot);
+            slot_valid_d[i] = tail_slot_valid;
             slot_d[i] = tail_slot;
           end else begin
             chain_wait_d[i] = 1'b1;
           end
         end else if (!alloc_lineless && slot_hit_any) begin
-          slot_valid_d[i] = !lost_now(slot_hit_idx);
+          slot_valid_d[i] = 1'b1;
           slot_d[i] = slot_hit_idx;
         end
 
@@ -479,6 +479,22 @@ module fl_tracker
     end
   end
 
+  // Slot loss
+  // We clear the holder of a lost slot one cycle late, which keeps the home
+  // interface's stop arbiter out of every tracker's next state. The slot reads as
+  // not owned in that cycle, so nothing issues to it, but it may still show as waiting.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_slot_q  <= '0;
+    end else begin
+      lost_valid_q <= hif_trk_slot_lost_valid_i;
+      if (hif_trk_slot_lost_valid_i) begin
+        lost_slot_q <= hif_trk_slot_lost_i;
+      end
+    end
+  end
+
   // Free tracker count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,5 +505,9 @@ module fl_tracker
   end
 
   assign trk_ing_free_count_o = free_count_q;
+
+  // Requester of a grant's acquire, for the error log
+  assign trk_hif_grant_rid_o = desc_q[hif_trk_grant_i.id].rid;
+  assign trk_hif_grant_txn_o = desc_q[hif_trk_grant_i.id].txn;
 
 endmodule

@@ -61,11 +61,12 @@ module fl_trk_acquire
   assign acq_o.id = trk_index(acq_onehot_o);
 
   // Slots whose head could issue now
+  // Only a chain head ever holds a slot, so the head term is left out to keep
+  // this path to the home interface short.
   always_comb begin
     logic [NUM_TRK-1:0] column;
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      slot_decode[i] = (head_i[i] && slot_valid_i[i] && !stream_hold_i[i]) ?
-          (NUM_SLOT'(1) << slot_i[i]) : '0;
+      slot_decode[i] = (slot_valid_i[i] && !stream_hold_i[i]) ? (NUM_SLOT'(1) << slot_i[i]) : '0;
     end
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin

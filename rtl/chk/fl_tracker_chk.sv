@@ -242,9 +242,12 @@ module fl_tracker_chk
                    trk_lb_issue_valid_o && !trk_lb_issue_o.err_home && !lineless_q[issue_trk] |->
                    !prep_need[issue_trk] && !acc_trk_slot_hold_i[trk_lb_issue_o.slot]);
 
+  // An add answered ERR_HOME touches no line and sends the manager nothing, so it
+  // has no second pass and may issue whatever the next IS holds.
   a_two_pass_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   trk_lb_issue_valid_o && two_pass[issue_trk] |-> !acc_trk_next_busy_i);
+                   trk_lb_issue_valid_o && two_pass[issue_trk] && !trk_lb_issue_o.err_home |->
+                   !acc_trk_next_busy_i);
 
   // Barrier and monitor units
   a_bar_issue_ready :
@@ -284,7 +287,7 @@ module fl_tracker_chk
 
   a_holder_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (unissued & slot_valid_q & chain_wait_q) == '0);
+                   (slot_valid_q & ~(unissued & ~chain_wait_q)) == '0);
 
   a_err_home_without_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -298,10 +301,18 @@ module fl_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (trk_hif_slot_waiting_o & ~slot_held) == '0);
 
+  // The holder of a lost slot lets go one cycle late, which relies on the slot
+  // reading as not owned from the cycle after the loss
+  a_lost_slot_unowned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hif_trk_slot_lost_valid_i |=> !hif_trk_slot_owned_i[$past(
+      hif_trk_slot_lost_i
+  )]);
+
   a_slot_loss_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hif_trk_slot_lost_valid_i |=> !slot_held[$past(
-      hif_trk_slot_lost_i
+                   hif_trk_slot_lost_valid_i |=> ##1 !slot_held[$past(
+      hif_trk_slot_lost_i, 2
   )]);
 
   // Acquires and grants
@@ -325,8 +336,7 @@ module fl_tracker_chk
 
   a_grant_sets_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hif_trk_grant_valid_i && !hif_trk_grant_i.err &&
-                   !(hif_trk_slot_lost_valid_i && (hif_trk_slot_lost_i == hif_trk_grant_i.slot)) |=>
+                   hif_trk_grant_valid_i && !hif_trk_grant_i.err |=>
                    slot_valid_q[$past(
       hif_trk_grant_i.id
   )] && (slot_q[$past(

@@ -33,6 +33,8 @@ module fl_tracker_tb;
     bit               lineless;
     bit               fp;
     bit               long_op;
+    bit               acc_add;
+    bit               two_pass;
     bit               err_expected;
     bit               acquiring;
     int               stream_pred;
@@ -65,6 +67,9 @@ module fl_tracker_tb;
     int egr_pm;
     int wb_block_pm;
     int unit_block_pm;
+    int acc_pm;
+    int vec_pm;
+    int acc_busy_pm;
     int max_cycles;
     int reset_at;
   } knobs_t;
@@ -96,6 +101,9 @@ module fl_tracker_tb;
   trk_idx_t free_trk;
   logic bar_ready;
   logic mon_ready;
+  logic [NUM_SLOT-1:0] acc_mode;
+  logic acc_is_busy;
+  logic acc_next_busy;
   logic bar_valid;
   opcode_e bar_opcode;
   logic [ARG_W-1:0] bar_arg;
@@ -104,6 +112,8 @@ module fl_tracker_tb;
   opcode_e mon_opcode;
   line_addr_t mon_line;
   req_id_t mon_rid;
+  req_id_t grant_rid;
+  txn_id_t grant_txn;
 
   fl_tracker u_dut (
       .clk_i                    (clk),
@@ -119,6 +129,8 @@ module fl_tracker_tb;
       .trk_hif_acq_o            (acq),
       .hif_trk_grant_valid_i    (grant_valid),
       .hif_trk_grant_i          (grant),
+      .trk_hif_grant_rid_o      (grant_rid),
+      .trk_hif_grant_txn_o      (grant_txn),
       .hif_trk_slot_lost_valid_i(lost_valid),
       .hif_trk_slot_lost_i      (lost_slot),
       .lb_trk_bank_block_i      (bank_block),
@@ -127,12 +139,12 @@ module fl_tracker_tb;
       .egr_trk_rsp_avail_i      (egr_avail),
       .bar_trk_ready_i          (bar_ready),
       .mon_trk_ready_i          (mon_ready),
-      .acc_trk_slot_mode_i      ('0),
+      .acc_trk_slot_mode_i      (acc_mode),
       .acc_trk_slot_key_i       ('0),
       .acc_trk_slot_snap_i      ('0),
       .acc_trk_slot_hold_i      ('0),
-      .acc_trk_is_busy_i        (1'b0),
-      .acc_trk_next_busy_i      (1'b0),
+      .acc_trk_is_busy_i        (acc_is_busy),
+      .acc_trk_next_busy_i      (acc_next_busy),
       .trk_acc_prep_valid_o     (),
       .trk_acc_prep_o           (),
       .trk_acc_issue_halves_o   (),
@@ -177,6 +189,7 @@ module fl_tracker_tb;
   int inflight[NUM_SLOT];
   bit first_op_pending[NUM_SLOT];
   bit recall_req[NUM_SLOT];
+  bit lost_last[NUM_SLOT];
   bit urgent_m[NUM_SLOT];
   int urgent_since[NUM_SLOT];
   acquire_t acq_q[$];
@@ -203,6 +216,10 @@ module fl_tracker_tb;
   int first_issue_cycle;
   int last_alloc_cycle;
   int window_issues;
+  int n_two_pass;
+  int n_two_pass_held;
+  int n_err_two_pass_busy;
+  int n_stale_waiting;
 
   function automatic bit chance(int per_mille);
     return $urandom_range(999, 0) < per_mille;
@@ -235,6 +252,9 @@ module fl_tracker_tb;
         egr_pm: 1000,
         wb_block_pm: 0,
         unit_block_pm: 0,
+        acc_pm: 0,
+        vec_pm: 0,
+        acc_busy_pm: 0,
         max_cycles: 20000,
         reset_at: 0
     };
@@ -332,6 +352,24 @@ module fl_tracker_tb;
         k.unit_block_pm = 200;
         k.max_cycles = 40000;
       end
+      // Every line op is an accumulate add on a line already in accumulate mode, and the
+      // manager takes IS cycles at random. Adds answered ERR_HOME have no second pass.
+      "acc_two_pass": begin
+        k.requests = 1500;
+        k.alloc_pm = 800;
+        k.lines = 6;
+        k.ordered_pm = 300;
+        k.sync_pm = 50;
+        k.acc_pm = 1000;
+        k.vec_pm = 700;
+        k.acc_busy_pm = 300;
+        k.err_pm = 300;
+        k.delay_max = 30;
+        k.recall_pm = 20;
+        k.block_pm = 50;
+        k.egr_pm = 900;
+        k.max_cycles = 40000;
+      end
       "reset": begin
         k.requests = 1200;
         k.alloc_pm = 700;
@@ -378,6 +416,7 @@ module fl_tracker_tb;
       inflight[s] = 0;
       first_op_pending[s] = 1'b0;
       recall_req[s] = 1'b0;
+      lost_last[s] = 1'b0;
       urgent_m[s] = 1'b0;
       urgent_since[s] = 0;
     end
@@ -410,6 +449,9 @@ module fl_tracker_tb;
     free_trk = '0;
     bar_ready = 1'b0;
     mon_ready = 1'b0;
+    acc_mode = '0;
+    acc_is_busy = 1'b0;
+    acc_next_busy = 1'b0;
   endtask
 
   // Home model queries
@@ -462,6 +504,8 @@ module fl_tracker_tb;
         2: opcode = OP_MON_ARM;
         default: opcode = OP_MON_DISARM;
       endcase
+    end else if (chance(knobs.acc_pm)) begin
+      opcode = OP_FADD;
     end else if (chance(knobs.fp_pm)) begin
       opcode = chance(700) ? OP_FADD : OP_FMAX;
     end else begin
@@ -490,6 +534,8 @@ module fl_tracker_tb;
     r.desc.txn = txn_id_t'(txn);
     r.desc.line = line_base + line_addr_t'($urandom_range(knobs.lines - 1, 0));
     r.desc.offset = line_offset_t'($urandom_range(7, 0) * 8);
+    r.desc.acc = (opcode == OP_FADD) && (knobs.acc_pm > 0);
+    r.desc.vec = r.desc.acc && chance(knobs.vec_pm);
     for (int w = 0; w < $bits(operand_t) / 32; w++) begin
       r.operand[w*32+:32] = $urandom();
     end
@@ -504,6 +550,21 @@ module fl_tracker_tb;
     r.lineless = is_sync_op(opcode);
     r.fp = is_fp_op(opcode);
     r.long_op = is_long_op(opcode);
+
+    // Lane-wise adds cover one half of the line or both
+    r.acc_add = r.desc.acc;
+    r.two_pass = 1'b0;
+    if (r.desc.vec) begin
+      case ($urandom_range(
+          2, 0
+      ))
+        0: r.operand.mask[LINE_BYTES-1:LINE_BYTES/2] = '0;
+        1: r.operand.mask[LINE_BYTES/2-1:0] = '0;
+        default: ;
+      endcase
+      r.two_pass = (r.operand.mask[LINE_BYTES-1:LINE_BYTES/2] != '0) &&
+          (r.operand.mask[LINE_BYTES/2-1:0] != '0);
+    end
     r.err_expected = 1'b0;
     r.acquiring = 1'b0;
     r.stream_pred = -1;
@@ -636,6 +697,9 @@ module fl_tracker_tb;
     wb_free_fp = !wb_taken[(cycle+FP_WB_DEPTH)%RING] && !chance(knobs.wb_block_pm);
     bar_ready = !chance(knobs.unit_block_pm);
     mon_ready = !chance(knobs.unit_block_pm);
+    acc_mode = (knobs.acc_pm > 0) ? '1 : '0;
+    acc_is_busy = chance(knobs.acc_busy_pm);
+    acc_next_busy = chance(knobs.acc_busy_pm);
     free_valid = (free_ring[cycle%RING] >= 0);
     free_trk = free_valid ? trk_idx_t'(free_ring[cycle%RING]) : '0;
   endtask
@@ -651,7 +715,8 @@ module fl_tracker_tb;
   endfunction
 
   // Every op waits four cycles behind an FP op of its line, and a short op
-  // behind a long op of its ordered stream
+  // behind a long op of its ordered stream. Accumulate adds of one line take
+  // turns on the partials and need no gap between them.
   function automatic bit depth_ok(int uid);
     foreach (recent_uid[k]) begin
       int q;
@@ -661,7 +726,8 @@ module fl_tracker_tb;
           return 1'b0;
         end
         if (!reqs[uid].err_expected && !reqs[uid].lineless && !reqs[q].err_expected &&
-            !reqs[q].lineless && (reqs[q].desc.line == reqs[uid].desc.line)) begin
+            !reqs[q].lineless && (reqs[q].desc.line == reqs[uid].desc.line) &&
+            !(reqs[q].acc_add && reqs[uid].acc_add)) begin
           return 1'b0;
         end
       end
@@ -724,6 +790,12 @@ module fl_tracker_tb;
         eligible &= head_of.exists(reqs[uid].desc.line) && (head_of[reqs[uid].desc.line] == uid);
         eligible &= reqs[uid].err_expected || ((s >= 0) && !bank_block[s%NUM_BANK]);
       end
+
+      // A two-pass add needs the next IS for its second pass
+      if (eligible && reqs[uid].two_pass && !reqs[uid].err_expected && acc_next_busy) begin
+        eligible = 1'b0;
+        n_two_pass_held++;
+      end
       eligible_of[uid] = eligible;
       short_any |= eligible && !reqs[uid].long_op;
       if (eligible && !reqs[uid].long_op && !wb_free_int) begin
@@ -756,12 +828,12 @@ module fl_tracker_tb;
       end
     end
     expected = -1;
-    if (egr_avail && (ready_list.size() > 0)) begin
+    if (egr_avail && !acc_is_busy && (ready_list.size() > 0)) begin
       expected = (urgent_list.size() > 0) ? urgent_list[0] : ready_list[0];
     end
     short_pending = !((expected >= 0) && !reqs[expected].long_op) &&
         (short_wait || (short_pending && short_any));
-    long_recent = {long_recent[0], (expected >= 0) && reqs[expected].long_op};
+    long_recent = {long_recent[0], ((expected >= 0) && reqs[expected].long_op) || acc_is_busy};
 
     // Issue
     if (!issue_valid && (bar_valid !== 1'b0 || mon_valid !== 1'b0)) begin
@@ -826,12 +898,14 @@ module fl_tracker_tb;
       end
     end
 
-    // Slots whose head could issue
+    // Slots whose head could issue. The head keeps a slot lost in the previous
+    // cycle for one more cycle and may show it as waiting.
     for (int s = 0; s < NUM_SLOT; s++) begin
       bit waiting;
       waiting = 1'b0;
-      if ((slot_state[s] == SLOT_OWNED) && head_of.exists(slot_line_m[s])) begin
-        waiting = stream_ok(head_of[slot_line_m[s]]);
+      if (((slot_state[s] == SLOT_OWNED) || lost_last[s]) && head_of.exists(slot_line_m[s])) begin
+        waiting = stream_ok(head_of[slot_line_m[s]]) && !reqs[head_of[slot_line_m[s]]].err_expected;
+        n_stale_waiting += int'(waiting && lost_last[s]);
       end
       if (slot_waiting[s] !== waiting) begin
         fail($sformatf("waiting[%0d] is %b, model %b", s, slot_waiting[s], waiting));
@@ -899,6 +973,12 @@ module fl_tracker_tb;
         first_op_pending[s] = 1'b0;
       end
       last_issue_uid = uid;
+      if (reqs[uid].two_pass) begin
+        n_two_pass++;
+        if (reqs[uid].err_expected && acc_next_busy) begin
+          n_err_two_pass_busy++;
+        end
+      end
       recent_uid.push_back(uid);
       recent_cycle.push_back(cycle);
       n_issue++;
@@ -963,7 +1043,11 @@ module fl_tracker_tb;
     end
 
     // Slot loss and release
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      lost_last[s] = 1'b0;
+    end
     if (lost_valid) begin
+      lost_last[loss_pick]  = 1'b1;
       slot_state[loss_pick] = SLOT_RELEASING;
       release_at[loss_pick] = cycle + RELEASE_DELAY;
       recall_req[loss_pick] = 1'b0;
@@ -1013,6 +1097,10 @@ module fl_tracker_tb;
     first_issue_cycle = -1;
     last_alloc_cycle = 0;
     window_issues = 0;
+    n_two_pass = 0;
+    n_two_pass_held = 0;
+    n_err_two_pass_busy = 0;
+    n_stale_waiting = 0;
     reset_cycle = -1;
     line_base = line_addr_t'({$urandom(), $urandom()});
     clear_model();
@@ -1096,6 +1184,21 @@ module fl_tracker_tb;
       end
     end
 
+    if (!failed && (name == "slot_loss")) begin
+      $display("slot_loss: %0d lost slots still shown as waiting for a cycle", n_stale_waiting);
+      if (n_stale_waiting == 0) begin
+        fail("no lost slot was shown as waiting in the cycle after its loss");
+      end
+    end
+    if (!failed && (name == "acc_two_pass")) begin
+      $display(
+          "acc_two_pass: %0d two-pass adds, %0d holds for the next IS, %0d ERR_HOME issues beside a taken IS",
+          n_two_pass, n_two_pass_held, n_err_two_pass_busy);
+      if ((n_two_pass_held == 0) || (n_err_two_pass_busy == 0)) begin
+        fail("two-pass cases not covered");
+      end
+    end
+
     $display(
         "%s: %0d cycles, %0d allocated, %0d issued, %0d acquires, %0d grant errors, %0d losses, %0d urgent, most passed over %0d",
         name, cycle, n_alloc, n_issue, n_acquire, n_grant_err, n_loss, n_urgent, max_passed);
@@ -1125,6 +1228,7 @@ module fl_tracker_tb;
         "fp_order",
         "fp_hot",
         "random",
+        "acc_two_pass",
         "reset"
     };
     rst_n = 1'b0;
