@@ -106,6 +106,8 @@ module fl_amo
   home_a_t trk_hif_acq;
   logic hif_trk_grant_valid;
   grant_note_t hif_trk_grant;
+  req_id_t trk_hif_grant_rid;
+  txn_id_t trk_hif_grant_txn;
   logic hif_trk_slot_lost_valid;
   slot_idx_t hif_trk_slot_lost;
 
@@ -266,6 +268,8 @@ module fl_amo
     .trk_hif_acq_o            (trk_hif_acq),
     .hif_trk_grant_valid_i    (hif_trk_grant_valid),
     .hif_trk_grant_i          (hif_trk_grant),
+    .trk_hif_grant_rid_o      (trk_hif_grant_rid),
+    .trk_hif_grant_txn_o      (trk_hif_grant_txn),
     .hif_trk_slot_lost_valid_i(hif_trk_slot_lost_valid),
     .hif_trk_slot_lost_i      (hif_trk_slot_lost),
     .lb_trk_bank_block_i      (lb_trk_bank_block),
@@ -320,6 +324,8 @@ module fl_amo
     .trk_hif_acq_i            (trk_hif_acq),
     .hif_trk_grant_valid_o    (hif_trk_grant_valid),
     .hif_trk_grant_o          (hif_trk_grant),
+    .trk_hif_grant_rid_i      (trk_hif_grant_rid),
+    .trk_hif_grant_txn_i      (trk_hif_grant_txn),
     .hif_trk_slot_lost_valid_o(hif_trk_slot_lost_valid),
     .hif_trk_slot_lost_o      (hif_trk_slot_lost),
     .hif_trk_slot_line_o      (hif_trk_slot_line),

@@ -31,6 +31,8 @@ module fl_home_if
     input home_a_t trk_hif_acq_i,
     output logic hif_trk_grant_valid_o,
     output grant_note_t hif_trk_grant_o,
+    input req_id_t trk_hif_grant_rid_i,
+    input txn_id_t trk_hif_grant_txn_i,
     output logic hif_trk_slot_lost_valid_o,
     output slot_idx_t hif_trk_slot_lost_o,
     output line_addr_t [NUM_SLOT-1:0] hif_trk_slot_line_o,
@@ -703,8 +705,8 @@ module fl_home_if
     end else begin
       err_q.valid <= grant_err;
       err_q.code <= grant_err ? ERRC_HOME_GRANT : ERRC_NONE;
-      err_q.rid <= '0;
-      err_q.txn <= '0;
+      err_q.rid <= grant_err ? trk_hif_grant_rid_i : '0;
+      err_q.txn <= grant_err ? trk_hif_grant_txn_i : '0;
       err_q.line <= grant_err ? grant_line : '0;
       acquire_q <= hif_home_a_valid_o && home_hif_a_ready_i;
       recall_q <= recall_fire;

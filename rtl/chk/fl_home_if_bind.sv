@@ -21,6 +21,8 @@ bind fl_home_if fl_home_if_chk u_home_if_chk (
     .trk_hif_acq_i            (trk_hif_acq_i),
     .hif_trk_grant_valid_o    (hif_trk_grant_valid_o),
     .hif_trk_grant_o          (hif_trk_grant_o),
+    .trk_hif_grant_rid_i      (trk_hif_grant_rid_i),
+    .trk_hif_grant_txn_i      (trk_hif_grant_txn_i),
     .hif_trk_slot_lost_valid_o(hif_trk_slot_lost_valid_o),
     .hif_trk_slot_lost_o      (hif_trk_slot_lost_o),
     .hif_trk_slot_line_o      (hif_trk_slot_line_o),

@@ -23,6 +23,8 @@ module fl_home_if_chk
     input home_a_t trk_hif_acq_i,
     input logic hif_trk_grant_valid_o,
     input grant_note_t hif_trk_grant_o,
+    input req_id_t trk_hif_grant_rid_i,
+    input txn_id_t trk_hif_grant_txn_i,
     input logic hif_trk_slot_lost_valid_o,
     input slot_idx_t hif_trk_slot_lost_o,
     input line_addr_t [NUM_SLOT-1:0] hif_trk_slot_line_o,
@@ -333,7 +335,11 @@ module fl_home_if_chk
     !hif_lb_fill_valid_o ##1 hif_csr_err_o.valid && (hif_csr_err_o.code == ERRC_HOME_GRANT) &&
     (hif_csr_err_o.line == $past(
       fill_line
-  )) && (hif_csr_err_o.rid == '0) && (hif_csr_err_o.txn == '0));
+  )) && (hif_csr_err_o.rid == $past(
+      trk_hif_grant_rid_i
+  )) && (hif_csr_err_o.txn == $past(
+      trk_hif_grant_txn_i
+  )));
   a_error_only_for_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hif_csr_err_o.valid |-> $past(
       d_fire && home_hif_d_i.err
