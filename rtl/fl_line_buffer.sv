@@ -351,8 +351,10 @@ module fl_line_buffer
     end
   end
 
+  // DRAIN has no target bytes, whatever mask its size and offset give. It
+  // writes only touched elements, and those never lie in a poisoned chunk.
   assign poisoned_rd = rd_q.second ? held_poisoned_q :
-      (rd_q.on_line && |(chunk_touched_rd & poison_rd));
+      (rd_q.on_line && (rd_q.desc.opcode != OP_DRAIN) && |(chunk_touched_rd & poison_rd));
 
   // Two-pass accumulate add: the first pass goes on alone
   assign split_rd = rd_valid_q && rd_q.on_line && !rd_q.second && is_acc_add(

@@ -180,6 +180,7 @@ module fl_acc_manager_tb;
   int open_min[OPEN_CLASSES] = '{default: 1000000};
   int open_max[OPEN_CLASSES] = '{default: 0};
   int step_count = 0;
+  int poisoned_two_pass = 0;
   fp_flags_t drain_flags_seen = '0;
   fp_flags_t drain_flags_want = '0;
 
@@ -474,6 +475,7 @@ module fl_acc_manager_tb;
           error($sformatf("line %0d add with another key in mode", l));
         ex.flags_valid = 1;
         ex.flags = poisoned ? '0 : ref_add(l, op.data, op.mask);
+        if (poisoned && (h == 2'b11)) poisoned_two_pass++;
         wb_cycle = cycle + 6 + ((h == 2'b11) ? 1 : 0);
         wb_taken[cycle+6] = 1;
         busy_until[l] = (wb_cycle > busy_until[l]) ? wb_cycle : busy_until[l];
@@ -731,8 +733,10 @@ module fl_acc_manager_tb;
       else if (ram[l] !== model[l].line) error($sformatf("line %0d final data differs", l));
     end
     if (drain_flags_seen !== drain_flags_want) error("DRAIN_FLAGS differ");
+    if (poisoned_two_pass == 0) error("cover: no poisoned two-pass add");
     $display("acc_manager: %0d checks, %0d errors, recall drain at most %0d cycles (seed %0d)",
              checks, errors, recall_worst, seed);
+    $display("acc_manager: %0d poisoned two-pass adds", poisoned_two_pass);
     for (int c = 0; c < OPEN_CLASSES; c++) begin
       if (open_count[c] != 0) begin
         $display("acc_manager: %0d openings with %s, %0d to %0d cycles, %0d on average",

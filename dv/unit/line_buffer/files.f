@@ -2,6 +2,14 @@ rtl/fl_pkg.sv
 rtl/fl_acc_pkg.sv
 rtl/prim/fl_ram_1r1w.sv
 rtl/fl_int_alu.sv
+rtl/fl_fp_pkg.sv
+rtl/fl_fp_unpack.sv
+rtl/fl_fp_prep.sv
+rtl/fl_fp_align_add.sv
+rtl/fl_fp_normalize.sv
+rtl/fl_fp_round.sv
+rtl/fl_fp_unit.sv
+rtl/fl_fp_datapath.sv
 rtl/fl_lb_slot_state.sv
 rtl/fl_lb_long_pipe.sv
 rtl/fl_lb_data_ram.sv

@@ -1,6 +1,7 @@
 // Unit testbench of the line buffer against a sequential line model
 module fl_line_buffer_tb;
   import fl_pkg::*;
+  import fl_acc_pkg::*;
   import fl_int_alu_model_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
@@ -32,6 +33,13 @@ module fl_line_buffer_tb;
     line_poison_t    poison;
   } expect_rsp_t;
 
+  // Line seen by an opening pass in RD, and the retire of the pass
+  typedef struct {
+    longint unsigned due;
+    slot_idx_t       slot;
+    line_data_t      data;
+  } expect_open_t;
+
   // Release read data expected
   typedef struct {
     longint unsigned due;
@@ -57,6 +65,11 @@ module fl_line_buffer_tb;
   logic [NUM_BANK-1:0] lb_hif_bank_wr_free;
   logic hif_lb_rd_valid;
   slot_idx_t hif_lb_rd_slot;
+  logic acc_lb_inject_valid;
+  acc_inject_t acc_lb_inject;
+  line_data_t lb_acc_line;
+  logic acc_lb_fp_valid;
+  fp_ctrl_t acc_lb_fp_ctrl;
   logic lb_hif_rd_ready;
   logic lb_hif_rd_data_valid;
   drain_data_t lb_hif_rd_data;
@@ -78,9 +91,10 @@ module fl_line_buffer_tb;
   fp_flags_t lb_csr_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Integer ops and READ only, so the build without FP lanes is enough
+  // Integer ops, READ, DRAIN and the opening passes of the accumulate manager,
+  // which need the FP lanes
   fl_line_buffer #(
-      .HAS_FP(1'b0)
+      .HAS_FP(1'b1)
   ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
@@ -105,14 +119,14 @@ module fl_line_buffer_tb;
       .lb_hif_touch_valid_o  (lb_hif_touch_valid),
       .lb_hif_touch_slot_o   (lb_hif_touch_slot),
       .hif_lb_slot_line_i    ('0),
-      .acc_lb_inject_valid_i (1'b0),
-      .acc_lb_inject_i       ('0),
-      .lb_acc_line_o         (),
+      .acc_lb_inject_valid_i (acc_lb_inject_valid),
+      .acc_lb_inject_i       (acc_lb_inject),
+      .lb_acc_line_o         (lb_acc_line),
       .lb_acc_poisoned_o     (),
       .lb_acc_slot_poisoned_o(),
       .lb_acc_slot_busy_o    (),
-      .acc_lb_fp_valid_i     (1'b0),
-      .acc_lb_fp_ctrl_i      ('0),
+      .acc_lb_fp_valid_i     (acc_lb_fp_valid),
+      .acc_lb_fp_ctrl_i      (acc_lb_fp_ctrl),
       .acc_lb_fp_a_i         ('0),
       .acc_lb_fp_b_i         ('0),
       .acc_lb_fp_a_valid_i   ('0),
@@ -163,7 +177,13 @@ module fl_line_buffer_tb;
   slot_idx_t release_queue[$];
   expect_rsp_t expect_rsp[$];
   expect_release_t expect_release[$];
+  expect_open_t expect_open[$];
+  expect_open_t open_retire[$];
+  longint unsigned open_lanes[$];
   logic auto_refill;
+  int unsigned open_percent;
+  int unsigned open_count;
+  int unsigned release_clash_count;
   int unsigned poison_fill_percent;
 
   longint unsigned cycle_count;
@@ -243,17 +263,17 @@ module fl_line_buffer_tb;
     op.desc = '0;
     op.desc.opcode = int_ops[$urandom_range(0, 9)];
     if (allow_read && $urandom_range(0, 5) == 0) begin
-      op.desc.opcode = OP_READ;
+      op.desc.opcode = ($urandom_range(0, 3) == 0) ? OP_DRAIN : OP_READ;
     end
     op.desc.fetch = $urandom_range(0, 1) == 1;
     op.desc.rid = req_id_t'($urandom);
     op.desc.txn = txn_id_t'($urandom);
     op.desc.line = model_addr[slot];
-    op.desc.vec = (op.desc.opcode != OP_CAS) && (op.desc.opcode != OP_READ) &&
+    op.desc.vec = is_int_op(op.desc.opcode) && (op.desc.opcode != OP_CAS) &&
         ($urandom_range(0, 2) == 0);
     op.operand.data = random_line();
-    if (op.desc.opcode == OP_READ) begin
-      op.desc.fetch = 1'b0;
+    if (op.desc.opcode inside {OP_READ, OP_DRAIN}) begin
+      op.desc.fetch = op.desc.fetch && (op.desc.opcode == OP_DRAIN);
       op.desc.size  = size_e'($urandom_range(int'(SZ_1), int'(SZ_64)));
     end else begin
       op.desc.size = size_e'($urandom_range(int'(SZ_1), int'(SZ_16)));
@@ -332,10 +352,11 @@ module fl_line_buffer_tb;
       end
     end
 
+    // DRAIN on a line out of accumulate mode changes nothing, poisoned or not
     old = model_line[slot];
     poisoned = 1'b0;
     for (int b = 0; b < LINE_BYTES; b++) begin
-      if (op.operand.mask[b] && model_poison[slot][b/8]) begin
+      if (op.operand.mask[b] && model_poison[slot][b/8] && (op.desc.opcode != OP_DRAIN)) begin
         poisoned = 1'b1;
       end
     end
@@ -343,7 +364,7 @@ module fl_line_buffer_tb;
     rsp.status = ST_OK;
     if (poisoned) begin
       rsp.status = ST_ERR_POISON;
-    end else if (op.desc.opcode != OP_READ) begin
+    end else if (is_int_op(op.desc.opcode)) begin
       alu(op.desc.opcode, op.desc.size, op.desc.offset, old, op.operand, result, cas_fail);
       if (cas_fail) begin
         rsp.status = ST_CAS_FAIL;
@@ -357,7 +378,7 @@ module fl_line_buffer_tb;
     rsp.cidx = model_cidx[slot];
     model_cidx[slot] = model_cidx[slot] + 1'b1;
 
-    returns_data = op.desc.fetch || (op.desc.opcode == OP_READ);
+    returns_data = (op.desc.fetch && (op.desc.opcode != OP_DRAIN)) || (op.desc.opcode == OP_READ);
     if (returns_data) begin
       bytes = op.desc.vec ? LINE_BYTES : (1 << op.desc.size);
       rsp.beats = (bytes > BEAT_BYTES) ? 2'd2 : 2'd1;
@@ -375,8 +396,22 @@ module fl_line_buffer_tb;
   task automatic check_outputs();
     // Nothing reserves a WB cycle beyond a long op's, so its cycle is free
     // whenever the pipeline takes issues
-    if (lb_trk_wb_free_fp !== lb_hif_rd_ready) begin
+    if (lb_trk_wb_free_fp !== (lb_hif_rd_ready || acc_lb_inject_valid)) begin
       fail("long op WB cycle not offered");
+    end
+
+    // Opening pass in RD sees the line as the model has it
+    if (expect_open.size() != 0 && expect_open[0].due == cycle_count) begin
+      expect_open_t opened;
+      opened = expect_open.pop_front();
+      if (lb_acc_line !== opened.data) begin
+        fail($sformatf(
+             "opening read of slot %0d wrong\n  got %h\n  exp %h",
+             opened.slot,
+             lb_acc_line,
+             opened.data
+             ));
+      end
     end
 
     // A tracker freed at WB may be issued again from the next cycle
@@ -390,6 +425,12 @@ module fl_line_buffer_tb;
              "slot %0d busy %b, model has %0d in flight", s, lb_hif_slot_busy[s], model_inflight[s]
              ));
       end
+    end
+
+    // Opening passes retire at WB without a response
+    while (open_retire.size() != 0 && open_retire[0].due == cycle_count) begin
+      model_inflight[open_retire[0].slot]--;
+      void'(open_retire.pop_front());
     end
 
     if (lb_egr_rsp_valid === 1'b1) begin
@@ -523,6 +564,7 @@ module fl_line_buffer_tb;
   // Drive one cycle of requests
   task automatic drive_inputs();
     int release_bank;
+    int release_slot;
 
     trk_lb_issue_valid = 1'b0;
     trk_lb_issue = issue_t'({$urandom, $urandom, $urandom, $urandom});
@@ -530,7 +572,16 @@ module fl_line_buffer_tb;
     hif_lb_fill = '0;
     hif_lb_rd_valid = 1'b0;
     hif_lb_rd_slot = slot_idx_t'($urandom);
+    acc_lb_inject_valid = 1'b0;
+    acc_lb_inject = '0;
     trk_lb_operand.data = random_line();
+
+    // The manager drives the lanes of its pass in F1, here with no element valid
+    acc_lb_fp_valid = 1'b0;
+    if (open_lanes.size() != 0 && open_lanes[0] == cycle_count) begin
+      void'(open_lanes.pop_front());
+      acc_lb_fp_valid = 1'b1;
+    end
     trk_lb_operand.mask = {$urandom, $urandom};
     if (operand_pending) begin
       trk_lb_operand = operand_next;
@@ -544,17 +595,68 @@ module fl_line_buffer_tb;
       end
     end
 
-    // Release read of an idle stopped slot
+    // Release read candidate
     release_bank = -1;
+    release_slot = -1;
     if (release_queue.size() != 0) begin
       slot_idx_t slot;
       slot = release_queue[0];
       stopped[slot] = 1'b1;
-      if (owned[slot] && model_inflight[slot] == 0 && !lb_hif_slot_busy[slot] &&
-          lb_hif_rd_ready) begin
+      if (owned[slot] && model_inflight[slot] == 0 && !lb_hif_slot_busy[slot]) begin
+        release_slot = int'(slot);
+      end
+    end
+
+    // Opening read of an idle slot, often in the bank of the release read
+    if (open_percent != 0 && $urandom_range(0, 99) < open_percent) begin
+      int candidates[$];
+      int same_bank [$];
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (owned[s] && !stopped[s] && model_inflight[s] == 0 && !lb_hif_slot_busy[s]) begin
+          candidates.push_back(s);
+          if (release_slot >= 0 && (s % 2) == (release_slot % 2)) begin
+            same_bank.push_back(s);
+          end
+        end
+      end
+      if (same_bank.size() != 0 && $urandom_range(0, 1) == 1) begin
+        candidates = same_bank;
+      end
+      if (candidates.size() != 0) begin
+        expect_open_t opened;
+        opened.slot = slot_idx_t'(candidates[$urandom_range(0, candidates.size()-1)]);
+        opened.due  = cycle_count + 1;
+        opened.data = model_line[opened.slot];
+        expect_open.push_back(opened);
+        opened.due = cycle_count + longint'(FP_WB_DEPTH);
+        open_retire.push_back(opened);
+        open_lanes.push_back(cycle_count + 2);
+        model_inflight[opened.slot]++;
+        acc_lb_inject_valid = 1'b1;
+        acc_lb_inject.slot = opened.slot;
+        acc_lb_inject.read_line = 1'b1;
+        open_count++;
+      end
+    end
+
+    // Release read, which gives way to an opening read of its bank
+    if (release_slot >= 0) begin
+      slot_idx_t slot;
+      logic ready_expected;
+      slot = slot_idx_t'(release_slot);
+      hif_lb_rd_valid = 1'b1;
+      hif_lb_rd_slot = slot;
+      #1;
+      ready_expected = !(acc_lb_inject_valid && (acc_lb_inject.slot[0] == slot[0]));
+      if (lb_hif_rd_ready !== ready_expected) begin
+        fail($sformatf(
+             "release read ready %b beside opening read, expected %b",
+             lb_hif_rd_ready,
+             ready_expected
+             ));
+      end
+      if (lb_hif_rd_ready === 1'b1) begin
         expect_release_t expected_read;
-        hif_lb_rd_valid = 1'b1;
-        hif_lb_rd_slot = slot;
         release_bank = int'(slot[0]);
         expected_read.due = cycle_count + 2;
         expected_read.slot = slot;
@@ -570,6 +672,8 @@ module fl_line_buffer_tb;
         if (auto_refill) begin
           queue_fill(slot);
         end
+      end else begin
+        release_clash_count++;
       end
     end
 
@@ -578,7 +682,7 @@ module fl_line_buffer_tb;
       fill_t fill;
       fill = fill_queue[0];
       if (!owned[fill.slot] && !owned_next[fill.slot] && model_inflight[fill.slot] == 0 &&
-          !(hif_lb_rd_valid && hif_lb_rd_slot == fill.slot) &&
+          !(release_bank >= 0 && hif_lb_rd_slot == fill.slot) &&
           lb_hif_bank_wr_free[fill.slot[0]] === 1'b1) begin
         void'(fill_queue.pop_front());
         next_epoch = next_epoch + 1'b1;
@@ -597,7 +701,7 @@ module fl_line_buffer_tb;
     end
 
     // Issue the next op once its gap has passed
-    if (op_queue.size() != 0 && idle_cycles >= op_queue[0].gap) begin
+    if (op_queue.size() != 0 && idle_cycles >= op_queue[0].gap && !acc_lb_inject_valid) begin
       op_t  op;
       int   trk;
       logic slot_ok;
@@ -639,7 +743,7 @@ module fl_line_buffer_tb;
       fail("touch does not follow the issue");
     end
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (lb_trk_bank_block[b] !== (hif_lb_rd_valid && int'(hif_lb_rd_slot[0]) == b)) begin
+      if (lb_trk_bank_block[b] !== (release_bank == b)) begin
         fail($sformatf("bank %0d block wrong", b));
       end
     end
@@ -660,7 +764,8 @@ module fl_line_buffer_tb;
 
   function automatic logic all_done();
     return op_queue.size() == 0 && fill_queue.size() == 0 && release_queue.size() == 0 &&
-        expect_rsp.size() == 0 && expect_release.size() == 0;
+        expect_rsp.size() == 0 && expect_release.size() == 0 && expect_open.size() == 0 &&
+        open_retire.size() == 0 && open_lanes.size() == 0;
   endfunction
 
   task automatic run_until_done();
@@ -700,6 +805,8 @@ module fl_line_buffer_tb;
     trk_lb_issue_valid = 1'b0;
     hif_lb_fill_valid = 1'b0;
     hif_lb_rd_valid = 1'b0;
+    acc_lb_inject_valid = 1'b0;
+    acc_lb_fp_valid = 1'b0;
     #1;
     for (int unsigned i = 0; i < cycles; i++) begin
       @(negedge clk);
@@ -725,6 +832,9 @@ module fl_line_buffer_tb;
     release_queue.delete();
     expect_rsp.delete();
     expect_release.delete();
+    expect_open.delete();
+    open_retire.delete();
+    open_lanes.delete();
     operand_pending = 1'b0;
     idle_cycles = 0;
     @(posedge clk);
@@ -878,6 +988,34 @@ module fl_line_buffer_tb;
     finish_test("random");
   endtask
 
+  // Opening reads of the accumulate manager beside release reads of the same
+  // bank, with ops, fills and refills going on
+  task automatic test_open_beside_release();
+    int unsigned clashes_before;
+    clashes_before = release_clash_count;
+    auto_refill = 1'b1;
+    poison_fill_percent = 20;
+    fill_slots(0, 16);
+    open_percent = 30;
+    for (int unsigned n = 0; n < 2000; n++) begin
+      op_queue.push_back(random_op(slot_idx_t'($urandom_range(0, 15)), $urandom_range(0, 2), 1'b1));
+      if (n % 5 == 2) begin
+        release_queue.push_back(slot_idx_t'($urandom_range(0, 15)));
+      end
+    end
+    run_until_done();
+    open_percent = 0;
+    auto_refill  = 1'b0;
+    release_all();
+    poison_fill_percent = 0;
+    $display("line_buffer: %0d opening reads, %0d release reads held by one", open_count,
+             release_clash_count - clashes_before);
+    if (release_clash_count == clashes_before) begin
+      fail("no release read met an opening read of its bank");
+    end
+    finish_test("open_beside_release");
+  endtask
+
   // Reset with ops in flight, then a fill and issue as early as allowed
   task automatic test_reset_mid();
     fill_slots(0, 4);
@@ -924,6 +1062,9 @@ module fl_line_buffer_tb;
     operand_pending = 1'b0;
     auto_refill = 1'b0;
     poison_fill_percent = 0;
+    open_percent = 0;
+    open_count = 0;
+    release_clash_count = 0;
     next_epoch = epoch_t'($urandom);
     for (int s = 0; s < NUM_SLOT; s++) begin
       owned[s] = 1'b0;
@@ -948,6 +1089,14 @@ module fl_line_buffer_tb;
     hif_lb_fill = '0;
     hif_lb_rd_valid = 1'b0;
     hif_lb_rd_slot = '0;
+    acc_lb_inject_valid = 1'b0;
+    acc_lb_inject = '0;
+    acc_lb_fp_valid = 1'b0;
+    acc_lb_fp_ctrl = '0;
+    acc_lb_fp_ctrl.opcode = OP_FADD;
+    acc_lb_fp_ctrl.fmt = FMT_FP64;
+    acc_lb_fp_ctrl.narrow_fmt = FMT_FP32;
+    acc_lb_fp_ctrl.rm = RM_RNE;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
@@ -961,6 +1110,7 @@ module fl_line_buffer_tb;
     test_err_home();
     test_release_interleave();
     test_random();
+    test_open_beside_release();
     test_reset_mid();
 
     $display(
