@@ -1400,6 +1400,14 @@ register, or a write with ``apb_pstrb_i`` other than 0xF. Such a write
 changes nothing, and such a read returns 0. Unused bits read 0 and writes to
 them are ignored. RW1C bits are cleared by writing 1.
 
+A read returns the register as it stands in its access cycle, and a write
+takes effect at the clock edge that ends the access cycle. Reads and writes
+behave the same whether the unit is busy or idle. When a flag or an error is
+raised at the same edge as a write that clears it, the clear acts first and
+the new bit stays set. For example, if a store-form FP add records its flags
+in STICKY at the edge that ends a write of 0x1F to STICKY, STICKY then holds
+that add's flags.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 16 8 68
@@ -1420,7 +1428,8 @@ them are ignored. RW1C bits are cleared by writing 1.
      - FEATURES
      - RO
      - [0] FP datapath, [1] accumulate mode, [2] barriers, [3] monitors. A
-       bit is 1 when the build has the feature.
+       bit is 1 when the build has the feature (0xF in variant F, 0xC in
+       variant I).
    * - 0x010
      - CTRL
      - RW
@@ -1450,7 +1459,7 @@ them are ignored. RW1C bits are cleared by writing 1.
      - [0] valid, an error is captured. [1] overflow, another error came
        after the capture. Writing 1 to bit 0 clears both bits and
        ERR_COUNT. Writing 1 to bit 1 alone clears only the overflow bit.
-
+       An error reported at the clearing edge is captured, with ERR_COUNT 1.
    * - 0x034
      - ERR_INFO
      - RO
@@ -1547,8 +1556,7 @@ them by one cycle.
 Build status
 ============
 
-The specification describes the complete block. This build has the FP
-datapath, barriers and monitors. Accumulate mode is not built yet, so requests
-with ``acc`` set and DRAIN are answered ST_ERR_UNSUPPORTED in both variants,
-and FEATURES[1], DRAIN_FLAGS and CNT_DRAIN read 0. The README lists the known
-issues.
+The specification describes the complete block, and this build has every
+unit in it. Variant I has no FP datapath and no accumulate manager, so there
+FP requests, requests with ``acc`` set and DRAIN are answered
+ST_ERR_UNSUPPORTED. The README lists the known issues.

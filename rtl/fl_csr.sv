@@ -1,8 +1,9 @@
-// APB4 control and status registers. Read data and the error response are
-// registered from the address during the setup phase, so the access phase
-// always finds them ready and PREADY is simply the unit's reset. The error
-// log keeps the first error report and counts all of them, and STICKY keeps
-// the FP flags of store forms for each requester.
+// APB4 control and status registers. The address and the error response
+// are registered in the setup phase and the read data is muxed from the
+// live registers in the access phase, so a read returns the state of its
+// access cycle with no wait state. The error log keeps the first report and
+// counts every one, and STICKY keeps the FP flags of store forms for each
+// requester.
 module fl_csr
   import fl_pkg::*;
 #(
@@ -62,7 +63,7 @@ module fl_csr
   logic addr_mapped;
   logic addr_writable;
   logic access_error;
-  word_t prdata_q;
+  logic [11:0] addr_q;
   logic error_q;
 
   // Register storage
@@ -117,46 +118,59 @@ module fl_csr
   assign unused_apb = {apb_pprot_i, apb_pwdata_i[31:16]};
   // verilator lint_on UNUSEDSIGNAL
 
-  // PREADY follows the synchronized reset directly. A transfer waiting in
-  // reset then completes in the first cycle after it, with the response
-  // registered during reset from the reset values.
+  // PREADY follows the synchronized reset directly, so a transfer waiting
+  // in reset completes in the first cycle after it.
   assign apb_pready_o = rst_ni;
   assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign write_en = access && apb_pwrite_i && !error_q;
 
-  // Address decode and read mux
+  // Setup phase
+  // These flops have no reset on purpose. A setup phase held in reset must
+  // still load them, and every access has a setup cycle before it is used.
+  always_ff @(posedge clk_i) begin
+    if (apb_psel_i) begin
+      addr_q  <= apb_paddr_i;
+      error_q <= access_error;
+    end
+  end
+
+  // Address check
   always_comb begin
-    read_data = '0;
-    addr_mapped = 1'b1;
+    addr_mapped = 1'b0;
     addr_writable = 1'b0;
     unique case (apb_paddr_i)
+      REG_CTRL, REG_FTZ, REG_DRAIN_FLAGS, REG_STICKY_SEL, REG_STICKY, REG_ERR_STATUS,
+          REG_IRQ_ENABLE: begin
+        addr_mapped   = 1'b1;
+        addr_writable = 1'b1;
+      end
+      REG_ID, REG_VERSION, REG_FEATURES, REG_ERR_INFO, REG_ERR_LINE_LO, REG_ERR_LINE_HI,
+          REG_ERR_COUNT, REG_CNT_COMMIT, REG_CNT_RETRY, REG_CNT_ACQUIRE, REG_CNT_RECALL,
+          REG_CNT_EVICT, REG_CNT_NOTICE, REG_CNT_DRAIN, REG_CNT_BAR_WAKE, REG_CNT_MON_WAKE,
+          REG_CNT_BROADCAST: begin
+        addr_mapped = 1'b1;
+      end
+      default: addr_mapped = 1'b0;
+    endcase
+  end
+
+  assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != 4'hF)));
+
+  // Read mux
+  always_comb begin
+    read_data = '0;
+    unique case (addr_q)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
       REG_FEATURES: read_data[3:0] = FEATURES;
-      REG_CTRL: begin
-        read_data[HOLD_W-1:0] = hold_window_q;
-        addr_writable = 1'b1;
-      end
-      REG_FTZ: begin
-        read_data[FTZ_W-1:0] = ftz_q;
-        addr_writable = 1'b1;
-      end
-      REG_DRAIN_FLAGS: begin
-        read_data[FLAGS_W-1:0] = HAS_FP ? drain_flags_q : '0;
-        addr_writable = 1'b1;
-      end
-      REG_STICKY: begin
-        read_data[FLAGS_W-1:0] = HAS_FP ? sticky_q[sticky_sel_q] : '0;
-        addr_writable = 1'b1;
-      end
-      REG_STICKY_SEL: begin
-        read_data[STICKY_SEL_W-1:0] = sticky_sel_q;
-        addr_writable = 1'b1;
-      end
+      REG_CTRL: read_data[HOLD_W-1:0] = hold_window_q;
+      REG_FTZ: read_data[FTZ_W-1:0] = ftz_q;
+      REG_DRAIN_FLAGS: read_data[FLAGS_W-1:0] = HAS_FP ? drain_flags_q : '0;
+      REG_STICKY: read_data[FLAGS_W-1:0] = HAS_FP ? sticky_q[sticky_sel_q] : '0;
+      REG_STICKY_SEL: read_data[STICKY_SEL_W-1:0] = sticky_sel_q;
       REG_ERR_STATUS: begin
         read_data[ERR_VALID_BIT] = err_valid_q;
         read_data[ERR_OVERFLOW_BIT] = err_overflow_q;
-        addr_writable = 1'b1;
       end
       REG_ERR_INFO: begin
         read_data[3:0]   = err_code_q;
@@ -166,10 +180,7 @@ module fl_csr
       REG_ERR_LINE_LO: read_data = err_line_q[LINE_LO_W-1:0];
       REG_ERR_LINE_HI: read_data[LINE_HI_W-1:0] = err_line_q[LINE_ADDR_W-1:LINE_LO_W];
       REG_ERR_COUNT: read_data = err_count_q;
-      REG_IRQ_ENABLE: begin
-        read_data[0]  = irq_enable_q;
-        addr_writable = 1'b1;
-      end
+      REG_IRQ_ENABLE: read_data[0] = irq_enable_q;
       REG_CNT_COMMIT: read_data = cnt_commit_q;
       REG_CNT_RETRY: read_data = cnt_retry_q;
       REG_CNT_ACQUIRE: read_data = cnt_acquire_q;
@@ -180,30 +191,18 @@ module fl_csr
       REG_CNT_BAR_WAKE: read_data = cnt_bar_wake_q;
       REG_CNT_MON_WAKE: read_data = cnt_mon_wake_q;
       REG_CNT_BROADCAST: read_data = cnt_broadcast_q;
-      default: addr_mapped = 1'b0;
+      default: read_data = '0;
     endcase
   end
 
-  assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != 4'hF)));
-
-  // Response registered ahead of the access phase
-  // These flops have no reset on purpose, so that a setup phase held in
-  // reset still loads them. Outside an access the outputs are forced to 0.
-  always_ff @(posedge clk_i) begin
-    if (apb_psel_i) begin
-      prdata_q <= read_data;
-      error_q  <= access_error;
-    end
-  end
-
-  assign apb_prdata_o  = access ? prdata_q : '0;
+  assign apb_prdata_o  = (access && !error_q) ? read_data : '0;
   assign apb_pslverr_o = access && error_q;
 
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_window_q <= HOLD_W'(HOLD_RESET);
-    end else if (write_en && (apb_paddr_i == REG_CTRL)) begin
+    end else if (write_en && (addr_q == REG_CTRL)) begin
       hold_window_q <= apb_pwdata_i[HOLD_W-1:0];
     end
   end
@@ -212,7 +211,7 @@ module fl_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ftz_q <= '0;
-    end else if (HAS_FP && write_en && (apb_paddr_i == REG_FTZ)) begin
+    end else if (HAS_FP && write_en && (addr_q == REG_FTZ)) begin
       ftz_q <= apb_pwdata_i[FTZ_W-1:0];
     end
   end
@@ -220,7 +219,7 @@ module fl_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_sel_q <= '0;
-    end else if (write_en && (apb_paddr_i == REG_STICKY_SEL)) begin
+    end else if (write_en && (addr_q == REG_STICKY_SEL)) begin
       sticky_sel_q <= apb_pwdata_i[STICKY_SEL_W-1:0];
     end
   end
@@ -228,15 +227,15 @@ module fl_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= 1'b0;
-    end else if (write_en && (apb_paddr_i == REG_IRQ_ENABLE)) begin
+    end else if (write_en && (addr_q == REG_IRQ_ENABLE)) begin
       irq_enable_q <= apb_pwdata_i[0];
     end
   end
 
   // Sticky and drain flags
   // A flag raised in the cycle of its clear stays set.
-  assign sticky_clear = write_en && (apb_paddr_i == REG_STICKY);
-  assign drain_flags_clear = write_en && (apb_paddr_i == REG_DRAIN_FLAGS);
+  assign sticky_clear = write_en && (addr_q == REG_STICKY);
+  assign drain_flags_clear = write_en && (addr_q == REG_DRAIN_FLAGS);
 
   // Each requester's flags are written only in a cycle with a clear or a
   // raise for it
@@ -289,8 +288,8 @@ module fl_csr
   end
 
   // Error log clear
-  assign err_clear = write_en && (apb_paddr_i == REG_ERR_STATUS) && apb_pwdata_i[ERR_VALID_BIT];
-  assign err_overflow_clear = write_en && (apb_paddr_i == REG_ERR_STATUS)
+  assign err_clear = write_en && (addr_q == REG_ERR_STATUS) && apb_pwdata_i[ERR_VALID_BIT];
+  assign err_overflow_clear = write_en && (addr_q == REG_ERR_STATUS)
       && (apb_pwdata_i[ERR_VALID_BIT] || apb_pwdata_i[ERR_OVERFLOW_BIT]);
 
   // Error capture

@@ -10,22 +10,20 @@ module fl_ingress_credit_return #(
 );
 
   logic [CNT_W-1:0] pending_q;
-  logic credit_q;
   logic send;
 
-  // The counter leaves reset full, so the whole buffer is handed out
-  // one pulse per cycle once reset is released. The pulse is a flop to
-  // keep it low during reset.
-  assign send = (pending_q != '0) || (freed_i != 2'd0);
-  assign credit_o = credit_q;
+  // The counter leaves reset full, so the whole buffer is handed out one
+  // pulse per cycle from the first cycle after reset. The pulse is gated
+  // with the synchronized reset instead of registered, so the first credit
+  // is not a cycle late and the output still stays low in reset.
+  assign send = (pending_q != '0);
+  assign credit_o = rst_ni && send;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= CNT_W'(CREDITS);
-      credit_q  <= 1'b0;
-    end else begin
+    end else if (send || (freed_i != 2'd0)) begin
       pending_q <= pending_q + CNT_W'(freed_i) - CNT_W'(send);
-      credit_q  <= send;
     end
   end
 

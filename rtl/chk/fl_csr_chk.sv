@@ -129,6 +129,14 @@ module fl_csr_chk
   assert property (access && !apb_pwrite_i && apb_paddr_i == 12'h008
                    |-> apb_prdata_o == {28'd0, FEATURES});
 
+  // Reads return the state of their access cycle
+  a_err_status_live :
+  assert property (access && !apb_pwrite_i && apb_paddr_i == 12'h030
+                   |-> apb_prdata_o == {30'd0, err_overflow_q, err_valid_q});
+  a_err_count_live :
+  assert property (access && !apb_pwrite_i && apb_paddr_i == 12'h040
+                   |-> apb_prdata_o == err_count_q);
+
   // Configuration outputs
   a_ftz_write :
   assert property (write_done && apb_paddr_i == 12'h014 |=> csr_cfg_o.ftz == (HAS_FP ? $past(

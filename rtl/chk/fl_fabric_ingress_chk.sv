@@ -141,6 +141,12 @@ module fl_fabric_ingress_chk
                    !ing_fab_req_credit_o && !ing_fab_dat_credit_o && !ing_trk_alloc_valid_o &&
                    !ing_egr_rsp_valid_o && !ing_egr_grant_valid_o && !ing_csr_err_o.valid &&
                    !ing_csr_retry_o);
+
+  // Both credit pulses start in the first cycle after reset. Two cycles in
+  // reset are required first, for the same reason as above.
+  a_credit_first_cycle :
+  assert property (@(posedge clk_i) (!rst_ni ##1 !rst_ni ##1 rst_ni) |->
+                   ing_fab_req_credit_o && ing_fab_dat_credit_o);
   /* verilator lint_on SYNCASYNCNET */
 
   // Link credits and buffers
