@@ -22,14 +22,14 @@ module fl_arb_rr #(
   assign grant_valid_o = (req_i != '0);
 
   // Lowest set bit of the chosen request vector
+  // We take the grant from a subtract and the index from an OR per bit,
+  // because a first-match loop synthesizes to a ripple chain N cells long.
+  assign grant_o = pick_req & ~(pick_req - 1'b1);
+
   always_comb begin
-    grant_o = '0;
     grant_idx_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (pick_req[i] && (grant_o == '0)) begin
-        grant_o[i] = 1'b1;
-        grant_idx_o = IDX_W'(i);
-      end
+      grant_idx_o |= grant_o[i] ? IDX_W'(i) : '0;
     end
   end
 
