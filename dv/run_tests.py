@@ -10,7 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
-TARGET = re.compile(r"^TARGET (\S+) (\S+) (\S+) (PASS|FAIL)")
+TARGET = re.compile(r"^TARGET (\S+) (\S+) (\S+) (PASS|FAIL|INFO)")
 TIMEOUT_S = 900
 
 

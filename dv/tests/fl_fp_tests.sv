@@ -1136,6 +1136,8 @@ package fl_fp_tests_pkg;
       end
       wait_idle();
       check_sticky('{1, 2, 3, 4});
+      recall_every_line();
+      expect_drain_flags(env.model.drain_flags_expected(), "after the rotation");
       finish_test();
     endtask
 
@@ -1222,8 +1224,12 @@ package fl_fp_tests_pkg;
                                      half ? '1 : 64'h0000_0000_FFFF_FFFF, fp_image(FMT_FP32)));
         wait_done(last, 50000);
         rate = 1000.0 / real'(last.t_done - start);
-        $display("fl_tb: lane-wise %0d-byte FP32 accumulate rate %0.3f per cycle",
-                 half ? 64 : 32, rate);
+        $display("fl_tb: lane-wise %0d-byte FP32 accumulate rate %0.3f requests, %0.2f adds per cycle",
+                 half ? 64 : 32, rate, rate * (half ? 16.0 : 8.0));
+
+        // No target covers lane-wise adds, so the 64-byte rate is only reported beside the
+        // scalar one
+        if (half) $display("TARGET hot_line_acc_fp32_vec64_rate %0.3f %0.3f INFO", rate, 0.9);
         wait_idle();
       end
 
@@ -1508,6 +1514,25 @@ package fl_fp_tests_pkg;
                             env.model.reg_expected(REG_DRAIN_FLAGS)));
       if (value !== {27'd0, want})
         env.error($sformatf("%s: DRAIN_FLAGS 0x%02h, expected 0x%02h", what, value, want));
+    endtask
+
+    // Recalls every owned line, so that every drain shows as a gap in the commit indices
+    task recall_every_line();
+      longint start;
+      wait_idle();
+      env.home_quiet = 1'b1;
+      env.recall_after_grant_pct = 0;
+      env.core_rate_permille = 0;
+      env.hold_line.delete();
+      cycles(20);
+      env.recall_all_request = 1'b1;
+      cycles(4);
+      start = env.now;
+      while ((env.home_owned != 0 || env.home_busy != 0) && env.now - start < 20000) cycles(1);
+      if (env.home_owned != 0 || env.home_busy != 0)
+        env.error($sformatf("recall of every line stuck: %0d lines owned, %0d home transactions open",
+                            env.home_owned, env.home_busy));
+      cycles(20);
     endtask
 
     task expect_sticky(int unsigned rid, fp_flags_t want, string what);
@@ -2042,6 +2067,83 @@ package fl_fp_tests_pkg;
       finish_test();
     endtask
 
+    // Normal values of random sign in [0.125, 2), and one in four far smaller so that partial
+    // sums round in the wide format
+    function logic [63:0] acc_term(fp_fmt_e fmt);
+      int unsigned m = man_bits(fmt);
+      int unsigned small_drop = fmt == FMT_FP32 ? 35 : (fmt == FMT_FP16 ? 14 : 20);
+      int unsigned drop = $urandom_range(0, 3) == 0 ? small_drop : $urandom_range(0, 3);
+      logic [63:0] fraction = {$urandom(), $urandom()} & ((64'd1 << m) - 64'd1);
+      logic [63:0] exponent = 64'((1 << (exp_bits(fmt) - 1)) - 1 - drop);
+      logic [63:0] sign = $urandom_range(0, 1) ? fp_sign(fmt) : '0;
+      return ((exponent << m) | fraction | sign) & fp_keep(fmt);
+    endfunction
+
+    // DR-16: a DRAIN, READ, other op or one more add arriving 0 to 7 cycles after the last of
+    // a run of adds to one element, with the run ending in each of the four partials
+    task test_acc_dr16_drain_gaps();
+      line_addr_t line = line_at(10900);
+      int unsigned seen_gap[int];
+      start_test();
+      require_accumulate();
+      for (int kind = 0; kind < 6; kind++)
+        for (int run = 13; run <= 16; run++)
+          for (int gap = 0; gap <= 7; gap++) begin
+            fp_fmt_e fmt = fp_fmt_e'(1 + (run + kind) % 3);
+            fp_fmt_e other = fp_fmt_e'(1 + (run + kind + 1) % 3);
+            round_mode_e rm = round_mode_e'((gap + kind) % 5);
+            line_data_t image = '0;
+            int unsigned bytes = 1 << fp_size(fmt);
+            fl_req adds[$];
+            fl_req last;
+            fl_req probe;
+            fl_req close;
+            longint t = 0;
+            string what = $sformatf("kind %0d run %0d gap %0d %s rm %0d", kind, run, gap,
+                                    fmt.name(), rm);
+            for (int e = 0; e < LINE_BYTES / bytes; e++)
+              image = fl_ref_model::put_bytes(image, e * bytes, bytes, 128'(acc_term(fmt)));
+            fill_line(1, line, image);
+            wait_idle();
+
+            // The opening add is slow, so it goes first and the run follows back to back
+            void'(submit(make_acc(1, fmt, rm, line, 3, acc_term(fmt))));
+            wait_idle();
+            for (int i = 0; i < run; i++)
+              adds.push_back(submit(make_acc(1 + i % 4, fmt, rm, line, 3, acc_term(fmt))));
+            foreach (adds[i]) begin
+              longint sent;
+              wait_sent(adds[i], sent);
+              if (sent > t) t = sent;
+            end
+            wait_until(t + gap);
+
+            unique case (kind)
+              0: probe = submit(make_req(5, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+              1: probe = submit(make_req(5, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+              2: probe = submit(make_scalar(5, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h1));
+              3: probe = submit(make_fp(5, OP_FADD, 1'b1, fmt, rm, line, 3, acc_term(fmt)));
+              4: probe = submit(make_acc(5, other, rm, line, 3, acc_term(other)));
+              default: probe = submit(make_acc(5, fmt, rm, line, 3, acc_term(fmt)));
+            endcase
+            close = submit(make_req(5, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+            wait_idle();
+
+            // Four requesters feed the run, so the last add to commit need not be the last one
+            // submitted
+            last = adds[0];
+            foreach (adds[i]) if (adds[i].rsp.cidx > last.rsp.cidx) last = adds[i];
+            if (probe.sent) seen_gap[int'(probe.t_sent - t)]++;
+            expect_drains(last, probe, kind inside {0, 1, 5} ? 0 : 1, what);
+            expect_drains(probe, close, 0, what);
+          end
+      for (int gap = 1; gap <= 6; gap++)
+        if (!seen_gap.exists(gap))
+          env.error($sformatf("cover: no probe header arrived %0d cycles after the last add", gap));
+      check_sticky('{1, 2, 3, 4, 5});
+      finish_test();
+    endtask
+
     // Random accumulate traffic beside direct FP and integer ops, under recalls and backpressure
 
     function fl_req random_acc_op(int unsigned rid, line_addr_t line, fp_fmt_e fmt,
@@ -2106,10 +2208,9 @@ package fl_fp_tests_pkg;
                lines, env.rsp_credit_pct, env.core_rate_permille);
       wait_idle(400000);
 
-      // Recalls drain lines without a response, so stop them start_count reading DRAIN_FLAGS
-      env.core_rate_permille = 0;
-      cycles(20);
-      wait_home_quiet();
+      // We recall every line before comparing DRAIN_FLAGS, because a slot eviction after the
+      // last op of a line leaves a drain that no response has revealed yet
+      recall_every_line();
       expect_drain_flags(env.model.drain_flags_expected(), "after random traffic");
       finish_random(requesters);
     endtask
@@ -2191,6 +2292,7 @@ package fl_fp_tests_pkg;
         "acc_poison": test_acc_poison();
         "acc_fetch_in_flight": test_acc_fetch_in_flight();
         "acc_open_beside_release": test_acc_open_beside_release();
+        "acc_dr16_drain_gaps": test_acc_dr16_drain_gaps();
         "acc_rand_mix": test_acc_rand_mix();
         "acc_cidx_wrap": test_acc_cidx_wrap();
         default: super.run_test(name);

@@ -108,20 +108,28 @@ package fl_mix_tests_pkg;
     function void learn_generations(fl_req sent[$]);
       foreach (sent[i]) begin
         bar_info_t info = bar_info_t'(sent[i].rsp.sync_info);
-        if (sent[i].done && !sent[i].lost && sent[i].flit.arg[7:0] < BARRIERS &&
+        int barrier = int'(sent[i].flit.arg[7:0]);
+        if (sent[i].done && !sent[i].lost && sent[i].era == env.model.era && barrier < BARRIERS &&
             sent[i].rsp.status inside {ST_OK, ST_BAR_STALE})
-          believed_generation[sent[i].flit.arg[7:0]] = info.generation;
+          believed_generation[barrier] = info.generation;
       end
     endfunction
 
     // Statistics by kind of request
 
+    // A conditional between string literals of unequal length comes out space-padded in
+    // our simulator, hence the ifs
     static function string kind_of(fl_req r);
-      string family = is_fp_op(r.flit.opcode) ? (r.flit.acc ? "acc" : "fp") : "int";
+      string family = "int";
+      string shape = "scalar";
+      string form = "store";
+      if (is_fp_op(r.flit.opcode)) family = r.flit.acc ? "acc" : "fp";
       if (r.flit.opcode inside {OP_READ, OP_DRAIN}) family = "read_drain";
       if (is_sync_op(r.flit.opcode)) family = "sync";
-      return $sformatf("%s_%s_%s%s", family, r.flit.vec ? "vec" : "scalar",
-                       r.flit.fetch ? "fetch" : "store", r.flit.ordered ? "_ordered" : "");
+      if (r.flit.vec) shape = "vec";
+      if (r.flit.fetch) form = "fetch";
+      if (r.flit.ordered) form = {form, "_ordered"};
+      return $sformatf("%s_%s_%s", family, shape, form);
     endfunction
 
     function void count(string key, fl_req r);
@@ -153,27 +161,106 @@ package fl_mix_tests_pkg;
                  real'(buckets[key].wait_sum) / real'(buckets[key].count));
     endfunction
 
+    // Opcodes and forms in a mix
+
+    static function string shape_key(opcode_e op, bit vec, bit fetch, bit acc);
+      string shape = "scalar";
+      string form = "store";
+      if (vec) shape = "vec";
+      if (fetch) form = "fetch";
+      if (acc) form = {form, " acc"};
+      return $sformatf("%s %s %s", op.name(), shape, form);
+    endfunction
+
+    // Every atomic the build executes, by opcode and form, with integer sizes, FP formats
+    // and FADD rounding modes
+    function void expected_shapes(bit with_acc, ref int unsigned seen[string]);
+      seen.delete();
+      foreach (INT_OPS[o])
+        for (int vec = 0; vec <= 1; vec++)
+          for (int fetch = 0; fetch <= 1; fetch++)
+            if (!(vec == 1 && INT_OPS[o] == OP_CAS))
+              seen[shape_key(INT_OPS[o], 1'(vec), 1'(fetch), 1'b0)] = 0;
+      for (int size = 0; size <= 4; size++) seen[$sformatf("integer %0d bytes", 1 << size)] = 0;
+      if (fp_built()) begin
+        foreach (FP_OPS[o])
+          for (int vec = 0; vec <= 1; vec++)
+            for (int fetch = 0; fetch <= 1; fetch++)
+              seen[shape_key(FP_OPS[o], 1'(vec), 1'(fetch), 1'b0)] = 0;
+        for (int f = 0; f < 4; f++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          seen[$sformatf("format %s", fmt.name())] = 0;
+        end
+        for (int m = 0; m < 5; m++) begin
+          round_mode_e rm = round_mode_e'(m);
+          seen[$sformatf("FADD %s", rm.name())] = 0;
+        end
+      end
+      if (with_acc)
+        for (int vec = 0; vec <= 1; vec++) seen[shape_key(OP_FADD, 1'(vec), 1'b0, 1'b1)] = 0;
+    endfunction
+
+    // Counts the atomics that executed and fails on any shape the mix never ran
+    function void check_shapes(fl_req sent[$], string what, bit with_acc);
+      int unsigned seen[string];
+      expected_shapes(with_acc, seen);
+      foreach (sent[i]) begin
+        req_flit_t f = sent[i].flit;
+        string key = shape_key(f.opcode, f.vec, f.fetch, f.acc);
+        if (!sent[i].done || sent[i].lost || !(sent[i].rsp.status inside {ST_OK, ST_CAS_FAIL}) ||
+            !seen.exists(key))
+          continue;
+        seen[key]++;
+        if (is_fp_op(f.opcode)) begin
+          key = $sformatf("format %s", f.fmt.name());
+          seen[key]++;
+          key = $sformatf("FADD %s", f.rm.name());
+          if (f.opcode == OP_FADD) seen[key]++;
+        end else begin
+          key = $sformatf("integer %0d bytes", 1 << f.size);
+          seen[key]++;
+        end
+      end
+      foreach (seen[key]) begin
+        $display("fl_tb: %s executed %-26s %5d", what, key, seen[key]);
+        if (seen[key] == 0) env.error($sformatf("%s never executed %s", what, key));
+      end
+    endfunction
+
     // Distinct-line rate
 
     // Every request goes to a line never used before, against a home that grants in
     // exactly 100 cycles. Sixteen requesters with 32 requests in flight each can keep
-    // far more than 64 trackers busy.
+    // far more than 64 trackers busy. The rate is taken between the 10th and 90th
+    // percentile of responses, and only while every requester still has requests waiting.
+    // Accumulate adds are left out by default because accumulate mode has a hot-line
+    // target of its own. Set +acc_pct to mix them in.
     task test_mix_distinct_rate();
       localparam int unsigned REQUESTERS = 16;
       int unsigned total = 8000;
       int unsigned fp_pct;
+      int unsigned acc_pct;
       fl_req sent[$];
+      longint done_times[$];
       longint start;
       longint span;
+      longint window_start;
+      longint window_end;
+      longint saturated_until = 0;
       longint busy_cycles = 0;
+      bit watching = 1'b1;
+      int unsigned in_window = 0;
       int unsigned headers = 0;
       int unsigned operand_beats = 0;
       int unsigned fetch_beats = 0;
       int unsigned previous;
       real rate;
+      real whole_rate;
       start_test();
       fp_pct = fp_built() ? 40 : 0;
+      acc_pct = 0;
       void'($value$plusargs("requests=%d", total));
+      if (acc_built()) void'($value$plusargs("acc_pct=%d", acc_pct));
       env.home_fixed_latency = 1'b1;
       set_ftz(4'($urandom_range(0, 15)));
       for (int rid = 1; rid <= REQUESTERS; rid++) env.requester(rid).window = 32;
@@ -181,13 +268,39 @@ package fl_mix_tests_pkg;
       start = env.now;
       previous = env.cnt_rsp;
       for (int i = 0; i < total; i++) begin
-        int unsigned rid = 1 + $urandom_range(0, REQUESTERS - 1);
+        int unsigned rid = 1 + i % REQUESTERS;
         bit ordered = $urandom_range(0, 3) == 0;
-        sent.push_back(submit(random_atomic(rid, line_at(20000 + i), ordered, fp_pct, 25, 0)));
+        line_addr_t line = line_at(20000 + i);
+        if ($urandom_range(0, 99) < acc_pct) sent.push_back(submit(random_acc(rid, line, ordered)));
+        else sent.push_back(submit(random_atomic(rid, line, ordered, fp_pct, 25, 0)));
       end
+
+      // First cycle in which some requester has nothing left to send
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          if (saturated_until == 0)
+            for (int rid = 1; rid <= REQUESTERS; rid++)
+              if (env.requester(rid).pending.size() + env.requester(rid).retried.size() == 0)
+                saturated_until = env.now;
+        end
+      join_none
       wait_idle();
+      watching = 1'b0;
       span = env.last_rsp_time - start;
-      rate = real'(env.cnt_rsp - previous) / real'(span);
+      whole_rate = real'(env.cnt_rsp - previous) / real'(span);
+
+      // Steady state
+      foreach (sent[i]) if (sent[i].done) done_times.push_back(sent[i].t_done);
+      done_times.sort();
+      window_start = done_times[done_times.size() / 10];
+      window_end = done_times[done_times.size() * 9 / 10];
+      if (saturated_until != 0 && saturated_until < window_end) window_end = saturated_until;
+      foreach (done_times[i]) if (done_times[i] > window_start && done_times[i] <= window_end) in_window++;
+      if (window_end - window_start < 2000)
+        env.error($sformatf("steady-state window of %0d cycles is too short to measure",
+                            window_end - window_start));
+      rate = real'(in_window) / real'(window_end - window_start);
 
       // Port loads and tracker occupancy by Little's law
       foreach (sent[i]) begin
@@ -199,16 +312,86 @@ package fl_mix_tests_pkg;
         end
       end
       report_kinds(sent);
+      check_shapes(sent, "distinct mix", acc_pct > 0);
       $display("fl_tb: %0d requests in %0d cycles, %0d retries, %0d credit grants, %0d acquires, %0d evictions",
                total, span, env.cnt_retry, total_grants(), env.cnt_acquire, env.cnt_evict);
       $display("fl_tb: per cycle %0.3f REQ headers, %0.3f DAT in beats, %0.3f DAT out beats, %0.1f requests accepted and open",
                real'(headers) / real'(span), real'(operand_beats) / real'(span),
                real'(fetch_beats) / real'(span), real'(busy_cycles) / real'(span));
+      $display("fl_tb: %0d responses in the window from %0d to %0d (saturated until %0d), whole run %0.3f per cycle",
+               in_window, window_start - start, window_end - start,
+               saturated_until == 0 ? 0 : saturated_until - start, whole_rate);
       target("mix_distinct_lines_rate", rate, 0.55, 1'b0);
       finish_random(REQUESTERS);
     endtask
 
     // Stress mix
+
+    // Any request at all, with FP and accumulate shares set by the caller
+    task random_request(int unsigned rid, line_addr_t line, int unsigned fp_weight,
+                        int unsigned acc_weight, ref fl_req bar_sent[$], output fl_req r);
+      bit ordered = $urandom_range(0, 3) == 0;
+      int unsigned pick = $urandom_range(0, 99);
+      if (pick < 3) make_bad(rid, line, r);
+      else if (pick < 3 + fp_weight) r = random_fp_op(rid, line, ordered);
+      else if (pick < 3 + fp_weight + acc_weight) r = random_acc(rid, line, ordered);
+      else if (pick < 6 + fp_weight + acc_weight) r = drain_request(rid, line, ordered);
+      else if (pick < 12 + fp_weight + acc_weight) begin
+        int unsigned b = $urandom_range(0, BARRIERS - 1);
+        r = $urandom_range(0, 9) == 0 ? barrier_init(rid, b, ordered) :
+            barrier_arrive(rid, b, ordered);
+        bar_sent.push_back(r);
+      end else if (pick < 16 + fp_weight + acc_weight)
+        r = monitor_request(rid, OP_MON_ARM, line, ordered);
+      else if (pick < 17 + fp_weight + acc_weight)
+        r = monitor_request(rid, OP_MON_DISARM, line, ordered);
+      else r = random_int_op(rid, line, ordered, 25, 12);
+    endtask
+
+    task init_barriers(int unsigned rid, ref fl_req bar_sent[$]);
+      for (int b = 0; b < BARRIERS; b++) begin
+        believed_generation[b] = '0;
+        bar_sent.push_back(submit(barrier_init(rid, b, 1'b0)));
+      end
+    endtask
+
+    // Every opcode of the table has been answered at least once
+    function void check_opcodes(fl_req sent[$], bit with_fp);
+      int unsigned answered[opcode_e];
+      opcode_e all[$];
+      foreach (INT_OPS[o]) all.push_back(INT_OPS[o]);
+      if (with_fp) foreach (FP_OPS[o]) all.push_back(FP_OPS[o]);
+      all.push_back(OP_READ);
+      all.push_back(OP_DRAIN);
+      all.push_back(OP_BAR_INIT);
+      all.push_back(OP_BAR_ARRIVE);
+      all.push_back(OP_MON_ARM);
+      all.push_back(OP_MON_DISARM);
+      foreach (all[i]) answered[all[i]] = 0;
+      foreach (sent[i])
+        if (sent[i].done && !sent[i].lost && answered.exists(sent[i].flit.opcode))
+          answered[sent[i].flit.opcode]++;
+      foreach (answered[op])
+        if (answered[op] == 0) env.error($sformatf("mix never got an answer to %s", op.name()));
+    endfunction
+
+    // Registers that replay alone can check, read with the home quiet so that no drain is
+    // half way to a release
+    task check_flag_registers(int unsigned last_rid);
+      logic [31:0] value;
+      int unsigned rids[$];
+      env.core_rate_permille = 0;
+      env.recall_after_grant_pct = 0;
+      env.notice_flood_pct = 0;
+      wait_home_quiet();
+      cycles(20);
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
+        env.error($sformatf("DRAIN_FLAGS reads 0x%02h, model 0x%02h", value,
+                            env.model.reg_expected(REG_DRAIN_FLAGS)));
+      for (int rid = 1; rid <= last_rid; rid++) rids.push_back(rid);
+      check_sticky(rids);
+    endtask
 
     // Everything at once on a handful of lines. Recalls, slow and fast grants and
     // withheld output credits keep hazards, drains and retries coming.
@@ -221,8 +404,6 @@ package fl_mix_tests_pkg;
       line_addr_t lines[$];
       fl_req sent[$];
       fl_req bar_sent[$];
-      logic [31:0] value;
-      int unsigned rids[$];
 
       start_test();
       note_sync_features();
@@ -247,12 +428,7 @@ package fl_mix_tests_pkg;
       $display("fl_tb: %0d requesters, %0d lines, home %0d to %0d cycles, recall after grant %0d%%",
                requesters, line_count, env.home_latency_min, env.home_latency_max,
                env.recall_after_grant_pct);
-
-      for (int b = 0; b < BARRIERS; b++) begin
-        fl_req r = barrier_init(requesters + 1, b, 1'b0);
-        believed_generation[b] = '0;
-        bar_sent.push_back(submit(r));
-      end
+      init_barriers(requesters + 1, bar_sent);
 
       for (int round = 0; round < rounds; round++) begin
         learn_generations(bar_sent);
@@ -260,44 +436,157 @@ package fl_mix_tests_pkg;
         for (int i = 0; i < 120; i++) begin
           int unsigned rid = 1 + $urandom_range(0, requesters - 1);
           line_addr_t line = lines[$urandom_range(0, lines.size() - 1)];
-          bit ordered = $urandom_range(0, 3) == 0;
-          int unsigned pick = $urandom_range(0, 99);
           fl_req r;
-          if (pick < 3) make_bad(rid, line, r);
-          else if (pick < 3 + fp_weight) r = random_fp_op(rid, line, ordered);
-          else if (pick < 3 + fp_weight + acc_weight) r = random_acc(rid, line, ordered);
-          else if (pick < 6 + fp_weight + acc_weight) r = drain_request(rid, line, ordered);
-          else if (pick < 12 + fp_weight + acc_weight) begin
-            int unsigned b = $urandom_range(0, BARRIERS - 1);
-            r = $urandom_range(0, 9) == 0 ? barrier_init(rid, b, ordered) :
-                barrier_arrive(rid, b, ordered);
-            bar_sent.push_back(r);
-          end else if (pick < 16 + fp_weight + acc_weight)
-            r = monitor_request(rid, OP_MON_ARM, line, ordered);
-          else if (pick < 17 + fp_weight + acc_weight)
-            r = monitor_request(rid, OP_MON_DISARM, line, ordered);
-          else r = random_int_op(rid, line, ordered, 25, 12);
+          random_request(rid, line, fp_weight, acc_weight, bar_sent, r);
           sent.push_back(submit(r));
         end
         cycles($urandom_range(50, 400));
       end
 
-      // Quiet home, so no drain is half way to a release when the registers are read
       wait_idle(400000);
-      env.core_rate_permille = 0;
-      env.recall_after_grant_pct = 0;
-      env.notice_flood_pct = 0;
-      wait_home_quiet();
-      cycles(20);
+      check_flag_registers(requesters + 1);
       report_kinds(sent);
-      read_reg(REG_DRAIN_FLAGS, value);
-      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
-        env.error($sformatf("DRAIN_FLAGS reads 0x%02h, model 0x%02h", value,
-                            env.model.reg_expected(REG_DRAIN_FLAGS)));
-      for (int rid = 1; rid <= requesters + 1; rid++) rids.push_back(rid);
-      check_sticky(rids);
+      check_opcodes(sent, 1'b1);
+      check_shapes(sent, "stress mix", acc_built());
 
       // Barrier timeouts close within three periods of 1,024 cycles
+      env.snp_credit_pct = 100;
+      cycles(4 * 1024);
+      finish_test();
+    endtask
+
+    // Reset in mid-traffic
+
+    // Asserts reset between clock edges while the mix runs. Senders pause over the reset,
+    // so the FTZ write made in the first cycle after it lands before any request is in
+    // flight, which the model needs to know each request's FTZ. A notice and a recall of a
+    // line the unit no longer holds meet that first cycle too, and a batch of requests on
+    // lines that were accumulating goes out as soon as the first REQ credit allows.
+    task reset_in_traffic(line_addr_t lines[$], int unsigned early_rid, ref fl_req early[$]);
+      int unsigned send_pct[int];
+      logic [3:0] ftz = 4'($urandom_range(0, 15));
+      longint released;
+      longint first_credit;
+      longint apb_done;
+      bit err;
+
+      #2;
+      vif.rst_n = 1'b0;
+      $display("fl_tb: reset at %0d with %0d requests in flight", env.now, env.outstanding.size());
+      env.note_reset();
+      foreach (env.requesters[i]) begin
+        send_pct[i] = env.requesters[i].send_pct;
+        env.requesters[i].send_pct = 0;
+      end
+      believed_generation = '{default: '0};
+
+      // First requests after reset
+      early.push_back(submit(make_scalar(early_rid, OP_ADD, 1'b1, SZ_8, {lines[2], 6'd0}, 128'h1)));
+      if (fp_built()) begin
+        early.push_back(submit(random_acc(early_rid, lines[3], 1'b0)));
+        early.push_back(submit(random_fp_op(early_rid, lines[4], 1'b1)));
+      end
+      early.push_back(submit(make_req(early_rid, OP_READ, 1'b1, SZ_64, {lines[3], 6'd0})));
+      early.push_back(submit(barrier_arrive(early_rid, 0, 1'b0)));
+      early.push_back(submit(monitor_request(early_rid, OP_MON_ARM, lines[2], 1'b1)));
+      early.push_back(submit(drain_request(early_rid, lines[3], 1'b1)));
+
+      repeat ($urandom_range(1, 5)) @(negedge vif.clk);
+      env.notice_request.push_back(lines[0]);
+      env.stray_recall[lines[1]] = 1'b1;
+      #1;
+      vif.rst_n = 1'b1;
+      released = env.now;
+
+      apb.write(REG_FTZ, {28'd0, ftz}, err);
+      apb_done = env.now;
+      if (err) env.error("PSLVERR on the FTZ write in the first cycle after reset");
+      else env.model.note_reg_write(REG_FTZ, {28'd0, ftz});
+      env.requesters[early_rid].send_pct = 100;
+      cycles(2);
+      foreach (send_pct[i]) env.requesters[i].send_pct = send_pct[i];
+
+      // Released just after a falling edge, so the first cycle after reset ends at the third
+      // rising edge, where the testbench clock count has gone up by two
+      first_credit = env.req_credits_total > 0 ? env.req_first_credit - released : -1;
+      $display("fl_tb: reset released at %0d, first REQ credit after %0d cycles, FTZ write done after %0d",
+               released, first_credit, apb_done - released);
+      if (first_credit != 2)
+        env.error($sformatf("first REQ credit %0d cycles after reset release, expected in the first cycle after reset",
+                            first_credit));
+    endtask
+
+    // Adds into an accumulate line and returns a few cycles after the first is answered,
+    // so the reset finds the line open, most likely with later adds still in flight
+    task open_accumulate(int unsigned rid, line_addr_t line);
+      fl_req first = submit(make_acc(rid, FMT_FP32, RM_RNE, line, 0, fp_random(FMT_FP32)));
+      for (int i = 1; i < 12; i++)
+        void'(submit(make_acc(rid, FMT_FP32, RM_RNE, line, i % 16, fp_random(FMT_FP32))));
+      wait_done(first, 5000);
+      cycles($urandom_range(0, 4));
+    endtask
+
+    // Full mix on a few hot lines, reset one to three times while FP ops, accumulate
+    // lines, barriers and monitors are all in use
+    task test_mix_reset();
+      int unsigned requesters = $urandom_range(3, 8);
+      int unsigned resets = $urandom_range(1, 3);
+      int unsigned fp_weight;
+      int unsigned acc_weight;
+      line_addr_t lines[$];
+      fl_req sent[$];
+      fl_req bar_sent[$];
+      fl_req early[$];
+      logic [31:0] value;
+
+      start_test();
+      note_sync_features();
+      for (int i = 0; i < 6; i++) lines.push_back(line_at(23000 + 3 * i));
+      fp_weight = fp_built() ? 20 : 3;
+      acc_weight = fp_built() ? 25 : 2;
+      for (int rid = 1; rid <= requesters + 2; rid++) void'(env.requester(rid));
+      random_knobs();
+      env.home_latency_min = 20;
+      env.home_latency_max = $urandom_range(40, 150);
+      env.core_rate_permille = $urandom_range(5, 30);
+      env.notice_lines = lines;
+      env.notice_flood_pct = $urandom_range(0, 2);
+      $display("fl_tb: %0d requesters, %0d resets, home 20 to %0d cycles", requesters, resets,
+               env.home_latency_max);
+
+      for (int era = 0; era <= resets; era++) begin
+        init_barriers(requesters + 1, bar_sent);
+        for (int burst = 0; burst < 3; burst++) begin
+          learn_generations(bar_sent);
+          bar_sent = bar_sent.find(x) with (!x.done && !x.lost);
+          for (int i = 0; i < 150; i++) begin
+            int unsigned rid = 1 + $urandom_range(0, requesters - 1);
+            line_addr_t line = lines[$urandom_range(0, lines.size() - 1)];
+            fl_req r;
+            random_request(rid, line, fp_weight, acc_weight, bar_sent, r);
+            sent.push_back(submit(r));
+          end
+          cycles($urandom_range(100, 500));
+        end
+        if (era < resets) begin
+          if (acc_built()) open_accumulate(requesters + 1, lines[3]);
+          reset_in_traffic(lines, requesters + 2, early);
+        end
+      end
+
+      wait_idle(400000);
+      foreach (early[i])
+        if (!early[i].done && !early[i].lost)
+          env.error($sformatf("%s sent after reset got no answer", fl_ref_model::req_name(early[i])));
+      check_flag_registers(requesters + 2);
+      read_reg(REG_FTZ, value);
+      if (value !== (fp_built() ? {28'd0, env.model.ftz} : 32'd0))
+        env.error($sformatf("FTZ reads 0x%0h after the write in the first cycle after reset", value));
+      report_kinds(sent);
+
+      // Variant I sees too few FP refusals here to count on every opcode
+      check_opcodes(sent, fp_built());
+
       env.snp_credit_pct = 100;
       cycles(4 * 1024);
       finish_test();
@@ -307,6 +596,7 @@ package fl_mix_tests_pkg;
       case (name)
         "mix_distinct_rate": test_mix_distinct_rate();
         "mix_random_all": test_mix_random_all();
+        "mix_reset": test_mix_reset();
         default: super.run_test(name);
       endcase
     endtask

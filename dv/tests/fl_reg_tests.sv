@@ -41,7 +41,7 @@ package fl_reg_tests_pkg;
     "CNT_BROADCAST"
   };
 
-  // Monitor set of a line, from the formula of the specification
+  // Monitor set of a line
   function automatic logic [7:0] set_of(line_addr_t line);
     return line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^ {6'd0, line[41:40]};
   endfunction
@@ -97,6 +97,7 @@ package fl_reg_tests_pkg;
 
     function new(virtual fl_tb_if vif, bit has_fp, string test_name, longint max_cycles);
       super.new(vif, has_fp, test_name, max_cycles);
+      acc_built = has_fp;
       foreach (count_base[i]) count_base[i] = 0;
     endfunction
 
@@ -240,6 +241,12 @@ package fl_reg_tests_pkg;
       end
     endtask
 
+    // The barrier and monitor model judges responses and wakes only for units FEATURES names
+    function void note_sync_features();
+      env.model.sync.bar_present = features[2];
+      env.model.sync.mon_present = features[3];
+    endfunction
+
     // Register map
 
     function void register_map(output reg_desc_t regs[$], input logic [31:0] feature_bits);
@@ -277,9 +284,9 @@ package fl_reg_tests_pkg;
       return 1'b0;
     endfunction
 
-    // FEATURES as the specification fixes it, with the accumulate bit as the build behaves
+    // 0xF in variant F and 0xC in variant I
     function logic [31:0] expected_features();
-      return {28'd0, 1'b1, 1'b1, acc_built, has_fp};
+      return {28'd0, 1'b1, 1'b1, has_fp, has_fp};
     endfunction
 
     // Each unit FEATURES names must answer its own request exactly when its bit is set
@@ -289,6 +296,7 @@ package fl_reg_tests_pkg;
       fl_req init;
       fl_req arm;
       fl_req disarm;
+      bit acc_answered;
       line_addr_t line = line_at(6000);
       fp_op = make_fp32(1, OP_FADD, 1'b1, line, 0, FP32_ONE);
       acc_op = make_acc32(1, line_at(6001), 0, FP32_ONE);
@@ -302,11 +310,11 @@ package fl_reg_tests_pkg;
       run(arm);
       run(disarm);
       wait_idle();
-      acc_built = acc_op.done && acc_op.rsp.status == ST_OK;
+      acc_answered = acc_op.done && acc_op.rsp.status == ST_OK;
       if (fp_op.done && (fp_op.rsp.status == ST_OK) != features[0])
         env.error($sformatf("FEATURES[0] is %0d but an FP add was answered %s", features[0],
                             fp_op.rsp.status.name()));
-      if (acc_op.done && acc_built != features[1])
+      if (acc_op.done && acc_answered != features[1])
         env.error($sformatf("FEATURES[1] is %0d but an accumulate add was answered %s",
                             features[1], acc_op.rsp.status.name()));
       if (init.done && (init.rsp.status == ST_OK) != features[2])
@@ -315,7 +323,9 @@ package fl_reg_tests_pkg;
       if (arm.done && (arm.rsp.status == ST_OK) != features[3])
         env.error($sformatf("FEATURES[3] is %0d but MON_ARM was answered %s", features[3],
                             arm.rsp.status.name()));
-      if (!has_fp && acc_built) env.error("variant I executed an accumulate add");
+      if (acc_answered != has_fp)
+        env.error($sformatf("variant %s answered an accumulate add %s", has_fp ? "F" : "I",
+                            acc_op.done ? acc_op.rsp.status.name() : "never"));
       $display("fl_tb: FEATURES 0x%08h, accumulate add %s", features,
                acc_op.done ? acc_op.rsp.status.name() : "unanswered");
     endtask
@@ -327,7 +337,7 @@ package fl_reg_tests_pkg;
       logic [31:0] value;
       bit err;
       start_test();
-      acc_built = features[1];
+      note_sync_features();
       register_map(regs, expected_features());
       if (fl_reg_id_value() != ID_VALUE || fl_reg_version_value() != VERSION_VALUE ||
           fl_reg_ctrl_reset() != HOLD_RESET)
@@ -357,7 +367,7 @@ package fl_reg_tests_pkg;
       logic [31:0] patterns[$];
       logic [3:0] partial[6] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8};
       start_test();
-      acc_built = features[1];
+      note_sync_features();
       register_map(regs, expected_features());
 
       // Some traffic, a recall and a notice, so the counters are not zero
@@ -572,7 +582,7 @@ package fl_reg_tests_pkg;
         env.error($sformatf("ID read across the first reset: 0x%08h PSLVERR %0d", value, err));
       cycles(30);
       read_features();
-      acc_built = features[1];
+      note_sync_features();
       note_counter_base();
 
       // Reset in mid-traffic with a read of a changed register waiting
@@ -630,7 +640,7 @@ package fl_reg_tests_pkg;
       logic [31:0] value;
       bit err;
       start_test();
-      acc_built = features[1];
+      note_sync_features();
       run(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, '1, '0));
       run(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {line, 6'd0}, 128'(FP32_ONE)));
       run(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {line, 6'd4}, 128'(FP32_MAX)));
@@ -706,12 +716,12 @@ package fl_reg_tests_pkg;
       line_addr_t fp16_line = line_at(6600);
       line_addr_t fp32_line = line_at(6601);
       line_addr_t recalled = line_at(6602);
+      line_addr_t poisoned = line_at(6603);
       fl_req drain;
       fl_req snapshot;
       fl_req refused[$];
       start_test();
-      acc_built = features[1];
-      if (has_fp && !acc_built) env.error("variant F reports no accumulate mode");
+      note_sync_features();
       run(make_scalar(1, OP_SWAP, 1'b0, SZ_2, {fp16_line, 6'd0}, 128'(FP16_60000)));
       run(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {fp32_line, 6'd0}, 128'(FP32_ONE)));
       run(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {recalled, 6'd0}, 128'(FP32_ONE)));
@@ -754,6 +764,25 @@ package fl_reg_tests_pkg;
       expect_drain_flags(FLAG_NX, "drain at a recall");
       write_reg(REG_DRAIN_FLAGS, 32'hFFFF_FFFF);
       expect_drain_flags(5'd0, "after clearing");
+
+      // A READ refused for a poisoned chunk still combines, and no response carries its flags
+      env.force_poison[poisoned] = 8'h80;
+      run(make_scalar(1, OP_SWAP, 1'b0, SZ_4, {poisoned, 6'd0}, 128'(FP32_ONE)));
+      wait_idle();
+      refused.push_back(submit(make_acc32(2, poisoned, 0, FP32_TINY)));
+      wait_idle();
+      snapshot = submit(make_req(2, OP_READ, 1'b1, SZ_8, {poisoned, 6'd56}));
+      wait_idle();
+      expect_status(snapshot, ST_ERR_POISON);
+      expect_drain_flags(FLAG_NX, "READ refused for poison");
+      write_reg(REG_DRAIN_FLAGS, 32'h1F);
+      refused.push_back(submit(make_req(2, OP_DRAIN, 1'b0, SZ_1, {poisoned, 6'd0})));
+      wait_idle();
+      if (acc_built) drains_caused++;
+      if (acc_built && refused[$].rsp.flags !== FLAG_NX)
+        env.error($sformatf("DRAIN beside a poisoned chunk has flags 0x%02h, expected inexact",
+                            refused[$].rsp.flags));
+      expect_drain_flags(5'd0, "after DRAIN beside a poisoned chunk");
 
       if (!acc_built) begin
         refused.push_back(drain);
@@ -816,20 +845,23 @@ package fl_reg_tests_pkg;
         fl_req r;
         longint base;
         logic [31:0] value;
+        bit pass_seen[int];
         race_request(kind, r);
         race_send(r, base);
         for (longint at = base + phase; at <= base + RACE_WINDOW; at += 2) begin
           bit err;
           apb_exact(1'b0, race_reg(kind), 32'h0, value, err, at);
           seen[int'(at - base)] = value[0];
+          pass_seen[int'(at - base)] = value[0];
         end
-        if (kind == RACE_ERROR) begin
-          foreach (seen[k])
-            if (seen[k] && (!irq_log.exists(base + k + 1) || !irq_log[base + k + 1] ||
-                            (seen.exists(k - 1) && !seen[k - 1] && irq_log[base + k])))
-              env.error($sformatf("irq_o does not follow ERR_STATUS.valid by one cycle at offset %0d",
-                                  k));
-        end
+
+        // The irq log must reach one cycle past the last read before it is checked
+        cycles(3);
+        if (kind == RACE_ERROR)
+          foreach (pass_seen[k])
+            if (irq_log[base + k + 1] !== pass_seen[k])
+              env.error($sformatf("irq_o is %0d one cycle after ERR_STATUS.valid read %0d at offset %0d",
+                                  irq_log[base + k + 1], pass_seen[k], k));
         race_restore(kind, r, base);
       end
       foreach (seen[k]) begin
@@ -886,6 +918,7 @@ package fl_reg_tests_pkg;
 
     task test_reg_sticky_race();
       start_test();
+      note_sync_features();
       race_line = line_at(6700);
       if (!(has_fp && features[0])) env.error("sticky flag race needs the FP datapath");
       run(make_scalar(5, OP_SWAP, 1'b0, SZ_4, {race_line, 6'd0}, 128'(FP32_ONE)));
@@ -897,6 +930,7 @@ package fl_reg_tests_pkg;
 
     task test_reg_drain_race();
       start_test();
+      note_sync_features();
       race_line = line_at(6710);
       if (!features[1]) env.error("drain flag race needs accumulate mode");
       run(make_scalar(5, OP_SWAP, 1'b0, SZ_4, {race_line, 6'd0}, 128'(FP32_ONE)));
@@ -907,6 +941,7 @@ package fl_reg_tests_pkg;
 
     task test_reg_err_race();
       start_test();
+      note_sync_features();
       start_irq_sampler();
       race_line = line_at(6720);
       write_reg(REG_IRQ_ENABLE, 1);
@@ -960,8 +995,8 @@ package fl_reg_tests_pkg;
       logic [31:0] value;
       longint when;
       start_test();
+      note_sync_features();
       start_irq_sampler();
-      acc_built = features[1];
 
       // irq_o follows IRQ_ENABLE and ERR_STATUS.valid one cycle late
       r = make_scalar(7, OP_ADD, 1'b1, SZ_8, {line_at(6800), 6'd4}, 128'h1);
@@ -1059,6 +1094,22 @@ package fl_reg_tests_pkg;
       run(r);
       expect_status(r, ST_ERR_HOME);
       expect_logged("grant error", ERRC_HOME_GRANT, 21, r.flit.txn, line);
+
+      // Two requesters wait on one grant error, which is logged once for the acquiring one
+      line = line_at(6818);
+      run(make_req(28, OP_READ, 1'b1, SZ_8, {line_at(6819), 6'd0}));
+      env.force_error[line] = 1;
+      env.latency_of_line[line] = 150;
+      first = submit(make_scalar(28, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h1));
+      wait_sent(first, when);
+      r = submit(make_scalar(29, OP_XOR, 1'b0, SZ_4, {line, 6'd16}, 128'h1));
+      wait_done(first);
+      wait_done(r);
+      expect_status(first, ST_ERR_HOME);
+      expect_status(r, ST_ERR_HOME);
+      if (first.flit.txn == 0) env.error("the acquiring request of the grant error case has txn 0");
+      expect_logged("grant error with two waiting", ERRC_HOME_GRANT, 28, first.flit.txn, line);
+      env.latency_of_line.delete(line);
       if (has_fp && features[0]) begin
         line = line_at(6813);
         env.force_poison[line] = 8'h01;
@@ -1139,7 +1190,7 @@ package fl_reg_tests_pkg;
       int unsigned broadcasts_wanted = 0;
       int unsigned bar_wakes_wanted = 0;
       start_test();
-      acc_built = features[1];
+      note_sync_features();
       note_counter_base();
       foreach (last[i]) last[i] = 0;
 
@@ -1237,6 +1288,117 @@ package fl_reg_tests_pkg;
       finish_test();
     endtask
 
+    // Register accesses while random traffic runs, with the error log counting every refusal
+
+    task test_reg_busy();
+      reg_desc_t regs[$];
+      fl_req sent[$];
+      logic [31:0] last[NUM_COUNTERS];
+      logic [31:0] value;
+      logic [31:0] info;
+      logic [31:0] status;
+      bit err;
+      bit found;
+      int unsigned refused = 0;
+      int unsigned round = 0;
+      start_test();
+      note_sync_features();
+      start_irq_sampler();
+      register_map(regs, expected_features());
+      note_counter_base();
+      foreach (last[i]) last[i] = 0;
+      write_reg(REG_IRQ_ENABLE, 32'h1);
+
+      // Integer traffic only, so FTZ can change under it without changing any result
+      env.core_rate_permille = 30;
+      env.rsp_credit_pct = 60;
+      for (int i = 0; i < 1200; i++) begin
+        int unsigned rid = 1 + $urandom_range(0, 5);
+        line_addr_t line = line_at(7500 + $urandom_range(0, 23));
+        fl_req r;
+        if ($urandom_range(0, 99) < 6) make_bad(rid, line, r);
+        else r = random_int_op(rid, line, $urandom_range(0, 99) < 25, 15, 10);
+        sent.push_back(submit(r));
+      end
+
+      while (env.busy() > 0 && round < 400) begin
+        int pick = $urandom_range(0, regs.size() - 1);
+        logic [31:0] pattern = $urandom();
+        round++;
+
+        // A long hold window would stall the traffic for thousands of cycles
+        if (regs[pick].addr == REG_CTRL) pattern[15:8] = '0;
+        sample_counters(last, $sformatf("busy access %0d", round));
+        unique case (regs[pick].access)
+          ACC_RW: begin
+            write_reg(regs[pick].addr, pattern);
+            read_exact(regs[pick].addr, value);
+            if (value !== (pattern & regs[pick].writable))
+              env.error($sformatf("busy: %s reads 0x%08h after writing 0x%08h", regs[pick].name,
+                                  value, pattern));
+          end
+          ACC_RO: begin
+            if (regs[pick].addr inside {REG_ID, REG_VERSION, REG_FEATURES}) begin
+              read_exact(regs[pick].addr, value);
+              if (value !== regs[pick].reset_value)
+                env.error($sformatf("busy: %s reads 0x%08h", regs[pick].name, value));
+            end
+            apb_exact(1'b1, regs[pick].addr, pattern, value, err);
+            if (!err) env.error($sformatf("busy: write to read-only %s without PSLVERR",
+                                          regs[pick].name));
+          end
+          default: begin
+            // Writing 0 to a clear-on-one register leaves it alone
+            read_exact(regs[pick].addr, value);
+            write_reg(regs[pick].addr, 32'h0);
+            read_exact(regs[pick].addr, status);
+            if ((status & value) !== value)
+              env.error($sformatf("busy: %s went from 0x%08h to 0x%08h after writing 0",
+                                  regs[pick].name, value, status));
+          end
+        endcase
+        apb_exact(1'b0, 12'h0FC + 12'(4 * (round % 8)), 32'h0, value, err);
+        if (!err || value !== 32'h0)
+          env.error($sformatf("busy: unmapped read PSLVERR %0d data 0x%08h", err, value));
+        cycles($urandom_range(0, 12));
+      end
+      write_reg(REG_FTZ, 32'h0);
+      write_reg(REG_CTRL, 32'(HOLD_RESET));
+      write_reg(REG_IRQ_ENABLE, 32'h1);
+      wait_idle();
+      env.core_rate_permille = 0;
+      env.rsp_credit_pct = 100;
+      cycles(200);
+
+      // Every refusal counted, and the captured one is one of them
+      read_exact(REG_ERR_STATUS, status);
+      read_exact(REG_ERR_INFO, info);
+      read_exact(REG_ERR_COUNT, value);
+      foreach (sent[i]) begin
+        if (!sent[i].done || !(sent[i].rsp.status inside {ST_ERR_UNSUPPORTED, ST_ERR_POISON}))
+          continue;
+        refused++;
+        if (info[3:0] inside {ERRC_UNSUPPORTED, ERRC_POISON_OPERAND, ERRC_POISON_LINE} &&
+            info[15:8] == sent[i].flit.rid && info[25:16] == sent[i].flit.txn)
+          found = 1'b1;
+      end
+      $display("fl_tb: %0d requests refused under traffic, ERR_COUNT %0d, ERR_STATUS 0x%0h", refused,
+               value, status);
+      if (refused < 2) env.error("cover: fewer than two refusals under traffic");
+      if (value != refused)
+        env.error($sformatf("ERR_COUNT %0d after %0d refused requests", value, refused));
+      if (status !== {30'd0, refused > 1, refused > 0})
+        env.error($sformatf("ERR_STATUS 0x%0h after %0d refused requests", status, refused));
+      if (refused > 0 && !found)
+        env.error($sformatf("ERR_INFO 0x%08h matches none of the refused requests", info));
+      if (vif.irq !== (refused > 0))
+        env.error($sformatf("irq_o %0d with IRQ_ENABLE set and ERR_STATUS 0x%0h", vif.irq, status));
+      write_reg(REG_ERR_STATUS, 32'h1);
+      write_reg(REG_IRQ_ENABLE, 32'h0);
+      check_counters("after the busy phase");
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "reg_reset_values": test_reg_reset_values();
@@ -1249,6 +1411,7 @@ package fl_reg_tests_pkg;
         "reg_err_codes": test_reg_err_codes();
         "reg_err_race": test_reg_err_race();
         "reg_counters": test_reg_counters();
+        "reg_busy": test_reg_busy();
         default: super.run_test(name);
       endcase
     endtask

@@ -32,6 +32,7 @@ module fl_int_alu_tb;
   int unsigned checks;
   int unsigned errors;
   int unsigned test_errors;
+  bit failed;
 
   fl_int_alu u_dut (
       .alu_opcode_i  (opcode),
@@ -155,11 +156,13 @@ module fl_int_alu_tb;
   endtask
 
   task automatic finish_test(string name);
-    if (test_errors == 0) begin
-      $display("TEST %s PASS", name);
+    failed = test_errors != 0;
+    if (!failed) begin
+      $display("TEST %s PASS %0d vectors", name, checks);
     end else begin
-      $display("TEST %s FAIL %0d mismatches", name, test_errors);
+      $display("TEST %s FAIL %0d mismatches in %0d vectors", name, test_errors, checks);
     end
+    checks = 0;
     test_errors = 0;
   endtask
 
@@ -344,29 +347,30 @@ module fl_int_alu_tb;
     finish_test("random");
   endtask
 
-  initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+  task automatic run_test(string name);
     checks = 0;
-    errors = 0;
     test_errors = 0;
+    case (name)
+      "lane_ops": test_lane_ops();
+      "byte_masks": test_byte_masks();
+      "scalars": test_scalars();
+      "carry_chains": test_carry_chains();
+      "cas": test_cas();
+      "pass_through": test_pass_through();
+      "random": test_random();
+      default: $fatal(1, "no test %s", name);
+    endcase
+  endtask
 
-    test_lane_ops();
-    test_byte_masks();
-    test_scalars();
-    test_carry_chains();
-    test_cas();
-    test_pass_through();
-    test_random();
+  // Test selection
+  `include "dv/unit/common/fl_unit_run.svh"
 
-    $display("int_alu: %0d vectors checked, %0d mismatches (seed %0d)", checks, errors, seed);
-    if (errors != 0) begin
-      $fatal(1, "int_alu: %0d mismatches", errors);
-    end
-    $finish;
+  initial begin
+    string tests[$];
+
+    tests = '{"lane_ops", "byte_masks", "scalars", "carry_chains", "cas", "pass_through", "random"};
+    errors = 0;
+    run_selected(tests);
   end
 
 endmodule
