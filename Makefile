@@ -111,7 +111,7 @@ elab:
 # Planted faults of the units whose tests pass, each run against its test
 MUTANT_JOBS ?= 4
 mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Murphi models of the home protocol and the execute pipeline (outside CI)
 model:

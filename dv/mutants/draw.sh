@@ -36,6 +36,7 @@ declare -A share=(
 
 case $unit in
   fl_fabric_ingress) files=(rtl/fl_fabric_ingress.sv rtl/fl_ingress_*.sv) ;;
+  fl_tracker) files=(rtl/fl_tracker.sv rtl/fl_trk_*.sv) ;;
   fl_home_if) files=(rtl/fl_home_*.sv) ;;
   fl_fp_datapath) files=(rtl/fl_fp_*.sv) ;;
   fl_line_buffer) files=(rtl/fl_line_buffer.sv rtl/fl_lb_*.sv) ;;
@@ -164,13 +165,15 @@ datapath=$(grep -P '^[^\t]*\t[^\t]*\tdatapath\t' <<<"$candidates" |
   shuf --random-source=<(random_source "$unit/datapath") || true)
 
 if [[ -n $replace ]]; then
-  # A replacement takes the first line of its pool that no row of the unit
-  # already has, so a rerun on the same RTL draws the same line
+  # A replacement takes the first line of its pool whose text no row of the
+  # unit already has, so a rerun on the same RTL draws the same line. Text
+  # alone counts because a split can move a row's line to another file.
   pool=$control
   [[ $replace == control ]] || pool=$datapath
   picked=$(awk -F'\t' -v u="$unit" '
-    FNR == NR { if ($2 == u) taken[$3 "\t" $6] = 1; next }
-    !(($1 "\t" $4) in taken) { print; exit }' "$table" - <<<"$pool")
+    function key(text) { gsub(/[ \t]+/, " ", text); return text }
+    FNR == NR { if ($2 == u) taken[key($6)] = 1; next }
+    !(key($4) in taken) { print; exit }' "$table" - <<<"$pool")
   [[ -n $picked ]] || { echo "$unit has no $replace line left" >&2; exit 1; }
 else
   # Half from each pool, the odd one to control. A unit with too few lines in

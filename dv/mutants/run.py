@@ -3,17 +3,30 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
 MAX_WAIVERS = 2
+MAX_JOBS = 4
+
+# Files of a unit beyond rtl/<unit>.sv and rtl/<unit>_*.sv, as in draw.sh
+UNIT_FILES = {
+    "fl_fabric_ingress": "fl_ingress_*.sv",
+    "fl_tracker": "fl_trk_*.sv",
+    "fl_home_if": "fl_home_*.sv",
+    "fl_line_buffer": "fl_lb_*.sv",
+    "fl_fp_datapath": "fl_fp_*.sv",
+    "fl_acc_manager": "fl_acc_*.sv",
+}
 
 
 def read_table():
@@ -90,25 +103,40 @@ def test_plan(test, file=""):
     return f"build/top_{variant}/Vfl_tb", runs
 
 
+def unit_files(copy, unit):
+    rtl = copy / "rtl"
+    files = {rtl / f"{unit}.sv", *rtl.glob(f"{unit}_*.sv")}
+    if unit in UNIT_FILES:
+        files.update(rtl.glob(UNIT_FILES[unit]))
+    return sorted(path for path in files if path.exists())
+
+
 def plant(row, copy):
     """Replaces the old text by the new one, or says why it cannot."""
-    path = copy / row["file"]
-    if not path.exists():
-        return "file gone"
-    lines = path.read_text().split("\n")
-    number = int(row["line"])
-    where = ""
     # Spacing is compared loosely so that a reformatted line still counts
     old = " ".join(row["old"].split())
-    if not (0 < number <= len(lines) and " ".join(lines[number - 1].split()) == old):
-        # A line that only moved is still the same fault, as long as its text is unique
-        matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
-        where = f"moved to line {number}"
+    path = copy / row["file"]
+    number = int(row["line"])
+    if path.exists():
+        lines = path.read_text().split("\n")
+        if 0 < number <= len(lines) and " ".join(lines[number - 1].split()) == old:
+            return put(path, lines, number, row["new"], "")
+
+    # A line that only moved, within its file or to another file of its unit
+    # after a split, is still the same fault as long as its text is unique
+    matches = [(candidate, lines, number + 1)
+               for candidate in unit_files(copy, row["unit"])
+               for lines in [candidate.read_text().split("\n")]
+               for number, text in enumerate(lines) if " ".join(text.split()) == old]
+    if len(matches) != 1:
+        return "line gone"
+    path, lines, number = matches[0]
+    return put(path, lines, number, row["new"], f"moved to {path.relative_to(copy)}:{number}")
+
+
+def put(path, lines, number, new, where):
     text = lines[number - 1]
-    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
     path.write_text("\n".join(lines))
     return where or None
 
@@ -129,7 +157,8 @@ def build(copy, binary, args, runs=()):
     vectors = [arg.split("=", 1)[1] for run in runs for arg in run if arg.startswith("+vectors=")]
     command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary] + vectors
     try:
-        proc = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout)
+        proc = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout,
+                              env=args.env)
     except subprocess.TimeoutExpired:
         return f"build ran past {args.build_timeout} s"
     (copy / "build.log").write_text(proc.stdout + proc.stderr)
@@ -181,8 +210,8 @@ def run_baseline(binary, plans, args):
 def run_mutant(row, args):
     copy = make_copy(row["id"], args)
     problem = plant(row, copy)
-    if problem in ("file gone", "line gone"):
-        return "line gone", problem
+    if problem == "line gone":
+        return "line gone", "old text not found in the unit's files"
     note = f"{problem}, " if problem else ""
     binary, runs = test_plan(row["test"], row["file"])
     problem = build(copy, binary, args, runs)
@@ -196,15 +225,27 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", default="", help="only this unit's rows")
     parser.add_argument("--id", action="append", default=[], help="only these rows")
-    parser.add_argument("--jobs", type=int, default=4, help="mutants built at once")
-    parser.add_argument("--make-jobs", type=int, default=1, help="threads per build")
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants built at once")
+    parser.add_argument("--make-jobs", type=int, default=2, help="threads per build")
     parser.add_argument("--timeout", type=int, default=300, help="wall clock per run, s")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
-    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build/mutants",
-                        help="folder for the copies")
+    # make passes BUILD=... from its command line through the environment
+    parser.add_argument("--build", type=pathlib.Path, default=os.environ.get("BUILD", "build"),
+                        help="build folder, the copies go in its mutants folder")
     args = parser.parse_args()
-    args.work = args.work.resolve()
+    args.work = (ROOT / args.build / "mutants").resolve()
+    # A mutant changes one line, so ccache serves most of each C++ build from
+    # the baseline, the Verilator runtime included
+    args.env = {name: value for name, value in os.environ.items()
+                if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    if shutil.which("ccache") and "OBJCACHE" not in args.env:
+        args.env["OBJCACHE"] = "ccache"
+        args.env.setdefault("CCACHE_DIR", str(args.work / "ccache"))
+    if args.jobs > MAX_JOBS:
+        print(f"note: {args.jobs} jobs asked, running {MAX_JOBS} at once", flush=True)
+        args.jobs = MAX_JOBS
+    start = time.monotonic()
 
     rows = read_table()
     waivers = read_waivers()
@@ -264,7 +305,7 @@ def main():
             base = "base." + pathlib.Path(binary).parent.name
             shutil.rmtree(args.work / base / "build", ignore_errors=True)
     print(f"waived: {waived}")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed in {(time.monotonic() - start) / 60:.1f} min")
     return 1 if failed else 0
 
 
