@@ -267,7 +267,11 @@ the home interface to acquire the line, and the grant notice names the slot
 when the line arrives. When a head issues, its line-chain successor becomes
 head and inherits the slot from the next cycle, so a hot line can issue every
 cycle. When the home interface says a slot is lost (recall or eviction), the
-head holding it drops it and will acquire again.
+head holding it drops it and will acquire again. The head drops the slot one
+cycle after the notice, when the slot already reads as not owned, so nothing
+can issue to it in between. Its waiting bit may stay set for that cycle,
+which the home interface ignores for a stopped slot. The delay keeps the home
+interface's stop choice out of the trackers' next-state logic.
 
 The pick is oldest ready tracker first, with trackers on urgent slots ahead
 of the rest. A slot is urgent while a recall or eviction waits for the first
@@ -389,6 +393,17 @@ puts it on the next COMP or RETRY flit to the same requester, or sends a
 CREDIT flit when none comes. The grant check runs every cycle rather than on
 a tracker freeing, so a free tracker is never left idle while credits are
 owed.
+
+The unsent counts and the owed queue sit in ``fl_ram_1r1w`` wrappers and are
+read one cycle ahead: the unsent row when a header enters the decide stage,
+and the oldest entry of each queue bank in every cycle. The owed counts stay
+in flops because the decide stage and the grant candidate read and write the
+counts of two requesters in one cycle, and a grant can change the count of a
+waiting header. The beat FIFO stays in flops because the checks need its two
+oldest beats in the cycle the header is decoded. Each of these arrays is under
+the 4,096 bits at which the wrapper places a macro, so today the wrapper still
+builds them from flops, and a register-file macro can replace them later
+without a change to ingress.
 
 Egress
 ======
@@ -687,6 +702,16 @@ widened line the touched bytes of the line RAM are not read again before the
 next drain rewrites them. A snapshot therefore marks the line dirty early,
 which changes nothing, because the final drain writes the same bytes.
 
+An opening takes eight cycles from the tracker's request to the first add
+when a slot is free and no other frame waits: the decision cycle, two cycles
+of lead, two open passes, and a four-cycle gap so that the first add picks
+up P0 by forwarding. Longer waits come from frame spacing, from recall and
+eviction frames, which go first, or from a drain before the opening. A ninth
+line first drains one victim at a time, about 27 cycles each, so with more
+than eight lines accumulating the openings queue behind each other. We tried
+giving each waiting opening its own victim, but lines then kept their slots
+for fewer adds and a 12-line rotation ran 50% longer.
+
 Interfaces
 ----------
 
@@ -981,5 +1006,150 @@ cycle, so the hold window has to keep *f* below about 0.4. Lane-wise fetches
 need two DAT out beats each, so a hot line of them runs at 0.5 per cycle at
 most.
 
-The EX path is the tightest, estimated at 2.1 to 2.4 ns against 2.5 ns, so
-the integer ALU with its forwarding mux is synthesized on its own early.
+The EX path was estimated at 2.1 to 2.4 ns against 2.5 ns, so the integer
+ALU with its forwarding mux was synthesized on its own early and met the
+clock with more than 1 ns to spare.
+
+Area and timing
+===============
+
+``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
+at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
+boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
+because ABC takes far longer on one large module than on its pieces. The
+table comes from the last run of each variant, before the requester was
+added to the grant error log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 10 8 12 10 8
+
+   * - Unit
+     - F cells
+     - F flops
+     - F macros
+     - I cells
+     - I flops
+     - I macros
+   * - Ingress
+     - 81,020
+     - 12,967
+     - 0
+     - 79,823
+     - 12,967
+     - 0
+   * - Tracker
+     - 191,735
+     - 13,638
+     - 9
+     - 153,047
+     - 13,510
+     - 9
+   * - of which the pick
+     - 96,421
+     - 4,144
+     - 0
+     - 58,478
+     - 4,144
+     - 0
+   * - of which the search
+     - 25,973
+     - 0
+     - 0
+     - 26,278
+     - 0
+     - 0
+   * - Home interface
+     - 55,031
+     - 8,490
+     - 0
+     - 55,433
+     - 8,490
+     - 0
+   * - Line buffer
+     - 215,505
+     - 15,159
+     - 16
+     - 65,985
+     - 6,995
+     - 16
+   * - of which the integer ALU
+     - 21,147
+     - 0
+     - 0
+     - 21,768
+     - 0
+     - 0
+   * - of which the FP datapath
+     - 140,541
+     - 7,564
+     - 0
+     - --
+     - --
+     - --
+   * - Accumulate manager
+     - 49,521
+     - 4,758
+     - 32
+     - --
+     - --
+     - --
+   * - Barriers
+     - 8,435
+     - 1,723
+     - 3
+     - 8,435
+     - 1,723
+     - 3
+   * - Monitors
+     - 32,726
+     - 4,120
+     - 1
+     - 32,837
+     - 4,120
+     - 1
+   * - Egress
+     - 12,782
+     - 2,579
+     - 9
+     - 12,383
+     - 2,494
+     - 9
+   * - Registers
+     - 10,772
+     - 1,745
+     - 0
+     - 2,859
+     - 424
+     - 0
+   * - Total
+     - 657,539
+     - 65,181
+     - 70
+     - 410,816
+     - 50,725
+     - 38
+
+The worst setup slack is -7,443 ps in variant F and -190 ps in variant I.
+Every failing path starts at the APB inputs and ends in the register flops
+or at ``apb_prdata_o``, except for three in variant F: the accumulate
+manager's frame injection through the line buffer and the tracker pick to
+its own pass select (-896 ps), the accumulate manager through the pick to the
+monitor queue (-170 ps), and the home interface's slot state to the
+accumulate manager's slot hold (-114 ps). The APB fix is to register the
+inputs and the read data and answer with one wait state. The cross-unit
+paths need a register at the pick's accumulate issue and at the monitor
+input.
+
+The two reset synchronizer flops drive every flop of the block through one
+unbuffered net before placement, so the synthesis timing script leaves
+their paths out and prints the worst of them on a line of its own. The SDC
+keeps them, so placement times them with the buffered reset tree.
+
+Most of the area sits in flops that a search or a same-cycle read of many
+entries needs: the tracker descriptors, the pick's age matrix, the acquire
+table and the monitor's valid bits. Arrays read at one index per cycle can
+move into RAMs. These are the beat buffer of ingress (4,160 bits), the
+tracker's issue-only descriptor fields and arguments, the sticky flags, the
+owed counts, the C queue of the home interface and the barrier wake queue.
+

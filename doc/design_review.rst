@@ -31,7 +31,8 @@ test or run that covers it. Tests marked planned do not exist yet.
        0 to 7), ``rand_hot_lines``, ``fp_dr15_gaps`` (FP and integer pairs
        at gaps 0 to 7), ``fp_rand_hot``. Pipeline model counterexamples P1
        and P2 in ``dr01_same_line_gaps``, P3 in ``fp_p3_fp_gap``.
-       Accumulate pairs, planned.
+       ``acc_dr16_drain_gaps`` and ``acc_fetch_in_flight`` for accumulate
+       adds followed by other ops.
    * - DR-2
      - An FP op issued at *c* and an integer op to another line issued at
        *c* + 3 both reach WB at *c* + 6, and one write, commit or response
@@ -60,16 +61,15 @@ test or run that covers it. Tests marked planned do not exist yet.
      - P0 is the widened line, P1 to P3 start empty and are passed through,
        and only touched elements are written
      - ``acc_dr04_foreign_bytes`` in every rounding mode and
-       ``acc_dr04_signed_zero``, written but not run because accumulate
-       mode is not wired into the top yet
+       ``acc_dr04_signed_zero``
    * - DR-5
      - Nine lines take turns in eight accumulate slots. Each slot eviction
        rounds a line with no trace in the commit numbers, so a replay cannot
        tell which partial later adds used.
      - High
      - Every drain takes a commit index, so a gap marks it
-     - ``acc_dr05_slot_rotation`` with per-line replay, written but not run
-       because accumulate mode is not wired into the top yet
+     - ``acc_dr05_slot_rotation`` and ``acc_nine_lines`` with per-line
+       replay
    * - DR-6
      - At 0.55 offered load on distinct lines the trackers fill in bursts.
        After the first RETRY every newcomer is retried, each accepted op
@@ -223,9 +223,11 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - Valid and touched bits are set when the add passes RD, before any
        later add reads them
-     - ``unit.acc_manager``. The hot accumulate line at the top
-       (``acc_target_hot_line``) is written but not run because accumulate
-       mode is not wired into the top yet.
+     - ``unit.acc_manager``, ``acc_target_hot_line`` (scalar FP32 adds to
+       one element every cycle with exact replay of every drain) and
+       ``acc_recall_sweep`` (recalls landing 0 to 7 cycles after the last
+       adds) and ``acc_dr16_drain_gaps`` (DRAIN, READ and other ops 0 to 7
+       cycles after the last adds)
    * - DR-17
      - A hot accumulate line issues FP ops every cycle. An integer op wants
        WB cycle *t* + 3, which the FP op issued three cycles earlier always
@@ -243,8 +245,9 @@ test or run that covers it. Tests marked planned do not exist yet.
      - High
      - The recall bound is restated as 80 cycles with a step-by-step budget
        in the architecture, and drain passes go ahead of new ops at IS
-     - Recall of eight accumulate lines back to back, planned with the
-       accumulate wiring
+     - ``acc_recall_eight`` recalls eight accumulate lines back to back
+       in FP32, FP16 and BF16. The worst recall takes 57 cycles against 80,
+       and the testbench checks the bound on every recall of every test.
    * - DR-19
      - Set S is empty, and the grant of L and ARM(L) arrive in one cycle.
        The grant reads occupancy 0, the ARM misses the owned-line check,
@@ -263,5 +266,5 @@ test or run that covers it. Tests marked planned do not exist yet.
      - Medium
      - The FTZ bit of the storage format is latched at opening with the
        rounding mode
-     - ``acc_mode_changes`` (FTZ written while a line is open), written but
-       not run because accumulate mode is not wired into the top yet
+     - ``acc_mode_changes`` (FTZ written while a line is open) and
+       ``acc_ftz`` (FTZ at widening and at the final rounding)

@@ -300,8 +300,12 @@ RAM ports                                   A release read and an RD never read 
 Integer op wait (DR-17)                     A counter in the state counts the cycles in a row in which an
                                             integer op is held only for its WB slot. An invariant keeps it
                                             at three or less (``WAIT_BOUND``).
-Deadlock freedom                            From every state, a state with no waiting or in-flight op is
-                                            reachable.
+Deadlock freedom                            A counter in the state counts the cycles in a row in which work
+                                            waits and no op issues, no slot is released and no slot moves
+                                            on. An invariant keeps it at 12 or less (``STALL_BOUND``). The
+                                            rules hold work for six cycles at most, so only a deadlock
+                                            reaches the bound. rumur's liveness check ran far too slowly at
+                                            this size.
 =========================================== ===============================================================
 
 The bound of three comes from the FP ops issued in the three cycles before
@@ -321,9 +325,13 @@ Left out of the pipeline model
 * Byte masks beyond two groups. Ordered ops always touch group 0, because
   the ordered rule does not look at bytes and the extra choice made the run
   too long.
-* Accumulate mode, its partials and the F4 to F1 forwarding between
-  partials, READ, DRAIN, and err_home pass-through ops. READ follows the
-  same rules as an integer op that leaves the line alone.
+* Accumulate adds other than on line 0, and accumulate adds together with
+  ordered or direct FP ops in the pipeline. Line 0 takes accumulate adds on
+  four partials, with up to five ops in flight, and the model checks each
+  partial against its replay.
+* Openings, drains and combine frames, READ, DRAIN and err_home
+  pass-through ops. READ follows the same rules as an integer op that leaves
+  the line alone.
 * Light FP traffic on other lines. Other-line FP ops come only in bursts
   that fill every free issue cycle. A burst starts only while an integer op
   waits, both slots are open and the previous burst is out of reach of the
@@ -444,7 +452,7 @@ times vary by up to a factor of four.
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 ``messages.m``    4,156,150    17,964,412     60 to 262 s  300 MB   pass
-``pipeline.m``    192,754      1,030,092      87 to 92 s   14 MB    pass
+``pipeline.m``    412,643      2,538,245      44 s         --       pass
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is

@@ -91,7 +91,8 @@ checkers of the units that take part in the rule, by file.
      - ``err_cases``, ``fp_unsupported``
      - ``fl_fabric_ingress_chk.sv``
    * - Poison on operands and lines
-     - ``poison_operand``, ``poison_grant``, ``unit.line_buffer``: poison
+     - ``poison_operand``, ``poison_grant``, ``acc_poison``,
+       ``unit.line_buffer``: poison (DRAIN on poisoned lines included)
      - ``fl_line_buffer_chk.sv``
    * - Grant error
      - ``grant_error``, ``err_log``, ``unit.tracker``: grant_error,
@@ -135,7 +136,7 @@ checkers of the units that take part in the rule, by file.
        ``unit.line_buffer``: release_interleave
      - ``fl_home_if_chk.sv``, ``fl_line_buffer_chk.sv``
    * - Reset
-     - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``,
+     - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``, ``mix_reset``,
        ``unit.tracker``: reset, ``unit.line_buffer``: reset_mid
      - All
    * - Registers and error log
@@ -162,8 +163,13 @@ checkers of the units that take part in the rule, by file.
      - All
    * - Accumulate mode, combine order and drains
      - ``unit.acc_manager`` (the manager with the FP lanes and the C
-       reference). Top-level tests are written but not run, because
-       accumulate mode is not wired into the top yet.
+       reference), ``acc_example``, ``acc_end_events`` (every row of the
+       table of events that end accumulate mode), ``acc_mode_changes``,
+       ``acc_ftz``, ``acc_flags``, ``acc_poison``, ``acc_nine_lines``,
+       ``acc_fetch_in_flight``, ``acc_open_beside_release``,
+       ``acc_recall_sweep``, ``acc_recall_eight``, ``acc_cidx_wrap``,
+       ``acc_dr16_drain_gaps``, ``acc_rand_mix``,
+       ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
@@ -177,6 +183,15 @@ checkers of the units that take part in the rule, by file.
        ``mon_arm_queued_grant``, ``mon_arm_commit_same_cycle``,
        ``mon_snp_credit_return``, ``sync_rand``, ``unit.monitor``
      - ``fl_monitor_chk.sv``
+   * - Registers in both variants, busy and first-cycle accesses
+     - ``reg_reset_values``, ``reg_access``, ``reg_first_cycle``,
+       ``reg_sticky``, ``reg_sticky_race``, ``reg_drain_flags``,
+       ``reg_drain_race``, ``reg_err_codes``, ``reg_err_race``,
+       ``reg_counters``, ``reg_busy``
+     - ``fl_csr_chk.sv``
+   * - Every opcode and form at random
+     - ``mix_random_all``, ``mix_distinct_rate``, ``mix_reset``
+     - All
    * - Sync reference model self-check
      - ``sync_model_selftest`` (scripted histories, bad ones must be
        flagged)
@@ -206,10 +221,14 @@ Targets
      - ``fp_target_latency`` (scalar and lane-wise)
    * - Hot-line accumulate-mode FP32 adds
      - 0.9 per cycle
-     - planned
+     - ``acc_target_hot_line``
    * - BF16 accuracy of accumulate mode against exact sums
      - 4 times lower median error
-     - planned
+     - ``make accuracy`` (10,000 reductions), and 512 reductions in
+       ``make test``
+   * - Distinct-line rate with every opcode and form
+     - 0.55 per cycle
+     - ``mix_distinct_rate``
 
 Design review cases
 ===================
@@ -222,8 +241,9 @@ Design review cases
      - Tests
    * - DR-1
      - ``dr01_same_line_gaps`` covers integer and READ pairs and triples at
-       gaps 0 to 7, and ``fp_dr15_gaps`` FP and integer pairs. The
-       accumulate pairs are planned.
+       gaps 0 to 7, ``fp_dr15_gaps`` FP and integer pairs, and
+       ``acc_dr16_drain_gaps`` and ``acc_fetch_in_flight`` accumulate adds
+       followed by other ops at gaps 0 to 7.
    * - DR-2
      - ``dr02_wb_slots`` for integer streams, ``fp_p4_wb_slots`` for
        integer and FP ops meeting in WB
@@ -231,8 +251,7 @@ Design review cases
      - ``dr03_grant_order``, ``unit.tracker``: reverse_grants
    * - DR-4, DR-5
      - ``acc_dr04_foreign_bytes``, ``acc_dr04_signed_zero``,
-       ``acc_dr05_slot_rotation``, written but not run (accumulate mode is
-       not wired into the top)
+       ``acc_dr05_slot_rotation``, ``acc_nine_lines``
    * - DR-6
      - ``dr06_distinct_rate``
    * - DR-7
@@ -263,9 +282,13 @@ Design review cases
      - ``r2_5_retry_no_lock``, ``pinned_hot_line``
    * - DR-15
      - ``fp_dr15_gaps``
-   * - DR-16, DR-18, DR-20
-     - ``unit.acc_manager`` for DR-16. The top-level tests wait for the
-       accumulate wiring.
+   * - DR-16
+     - ``unit.acc_manager``, ``acc_target_hot_line``, ``acc_recall_sweep``,
+       ``acc_dr16_drain_gaps``
+   * - DR-18
+     - ``acc_recall_eight``
+   * - DR-20
+     - ``acc_ftz``, ``acc_mode_changes``
    * - DR-17
      - ``fp_dr17_int_beside_fp``, ``unit.tracker``: fp_hot
    * - DR-19
@@ -417,7 +440,11 @@ Limits of the current tests
 ===========================
 
 The tests see only the ports, so some cases are reached without being
-identified. ``m5_recall_sweep`` cannot tell a queued eviction turned into
+identified. A drain whose touched bytes a store overwrites before any
+fetch, READ or release shows nowhere at the ports, so the model cannot check
+it. Which error the log keeps when several units report in one cycle is not
+tested, and neither are the saturation of ERR_COUNT and the wrap of the
+counters. ``m5_recall_sweep`` cannot tell a queued eviction turned into
 the recall ack from a recall that came before the eviction started, because
 both give one RACK_DATA. ``p7_release_same_bank`` does not know which bank a
 line sits in and relies on eight lines covering both. ``m2_ack_reuse``
@@ -441,10 +468,13 @@ or in the unit's ``seeds.txt``.
      - Passed
      - Failed
    * - Unit tests, 7 testbenches with their seeds and test groups
-     - 147
+     - 153
      - 0
-   * - Top-level tests, every line of the three lists in its variants
-     - 205
+   * - Top-level tests, every line of the five lists in its variants
+     - 281
+     - 0
+   * - ``make accuracy`` with 10,000 BF16 reductions (600 s)
+     - 1
      - 0
 
 .. list-table:: Measured targets
@@ -475,3 +505,15 @@ or in the unit's ``seeds.txt``.
    * - ``hot_line_ordered_rate``
      - 0.9
      - 0.997
+   * - ``hot_line_acc_fp32_rate``
+     - 0.9
+     - 0.991
+   * - ``hot_line_acc_fp32_vec64_rate`` (lane-wise requests, no target)
+     - none
+     - 0.497
+   * - ``mix_distinct_lines_rate``
+     - 0.55
+     - 0.575 (F), 0.584 (I)
+   * - ``bf16_acc_error_ratio``, 10,000 reductions
+     - 4
+     - 82.5

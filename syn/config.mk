@@ -6,14 +6,55 @@ FL_SYN_DIR := $(FL_ROOT)/syn
 export PLATFORM = asap7
 export DESIGN_NAME ?= fl_amo
 
+# Variant
+# Variant I is the same source with HAS_FP cleared, which drops the FP lanes
+# and the accumulate-line manager.
+SYN_VARIANT ?= F
+ifeq ($(SYN_VARIANT),I)
+FL_FILE_LIST = $(FL_ROOT)/rtl/fl_amo_i.f
+export VERILOG_TOP_PARAMS = HAS_FP 0
+else
+FL_FILE_LIST = $(FL_ROOT)/rtl/fl_amo_f.f
+endif
+
 # Sources
 # Only the source files of the list are taken, so the list may also carry
 # simulator options.
-export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter %.sv %.v,$(shell cat $(FL_ROOT)/rtl/fl_amo_f.f)))
+export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter %.sv %.v,$(shell cat $(FL_FILE_LIST))))
 export VERILOG_DEFINES = -D FL_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
+
+# Unit boundaries
+# The units under the top keep their boundaries, so the size of each can be
+# read from the netlist. The tracker parts and the 32 FP slices are kept as
+# well, because ABC takes far longer on one large module than on its pieces.
+# slang names every module after its instance path, and make needs the dollar
+# doubled. Constants still cross the boundaries (SYNTH_OPT_HIER), which
+# matters for variant I.
+FL_FP_SLICES = $(foreach lane,0 1 2 3 4 5 6 7,$(foreach slice,0 1 2 3,g_lane[$(lane)].g_slice[$(slice)]))
+FL_KEEP = fl_fabric_ingress$$fl_amo.u_ingress \
+          fl_tracker$$fl_amo.u_tracker \
+          fl_trk_search$$fl_amo.u_tracker.u_search \
+          fl_trk_pick$$fl_amo.u_tracker.u_pick \
+          fl_trk_acquire$$fl_amo.u_tracker.u_acquire \
+          fl_home_if$$fl_amo.u_home_if \
+          fl_line_buffer$$fl_amo.u_line_buffer \
+          fl_int_alu$$fl_amo.u_line_buffer.u_int_alu \
+          fl_barrier$$fl_amo.u_barrier \
+          fl_monitor$$fl_amo.u_monitor \
+          fl_egress$$fl_amo.u_egress \
+          fl_csr$$fl_amo.u_csr
+ifneq ($(SYN_VARIANT),I)
+FL_KEEP += fl_fp_datapath$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath \
+           $(foreach slice,$(FL_FP_SLICES),fl_fp_unit$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath.$(slice).u_slice) \
+           fl_acc_manager$$fl_amo.g_acc.u_acc_manager
+endif
+ifeq ($(DESIGN_NAME),fl_amo)
+export SYNTH_KEEP_MODULES = $(FL_KEEP)
+export SYNTH_OPT_HIER = 1
+endif
 
 # Macros
 # This is every macro the RAM wrappers can pick. A listed macro that the

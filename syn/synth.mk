@@ -2,7 +2,8 @@
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_DESIGN ?= fl_amo
-SYN_WORK ?= $(abspath $(or $(BUILD),build))/syn
+SYN_VARIANT ?= F
+SYN_WORK ?= $(abspath $(or $(BUILD),build))/syn_$(SYN_VARIANT)
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
 SYN_CORES ?= 2
 
@@ -14,6 +15,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_NAME=$(SYN_DESIGN) \
            WORK_HOME=$(SYN_WORK) \
            NUM_CORES=$(SYN_CORES) \
+           SYN_VARIANT=$(SYN_VARIANT) \
            ABC_AREA=1
 
 .PHONY: synth
@@ -25,4 +27,4 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
 	@test -s $(SYN_REPORTS)/synth_timing.rpt || { echo "synth: timing report missing"; exit 1; }
-	@grep -E '^(design|cells|macros|worst)' $(SYN_REPORTS)/synth_timing.rpt
+	@sed '/^Startpoint/,$$d' $(SYN_REPORTS)/synth_timing.rpt

@@ -94,6 +94,11 @@ the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
   exact flags, on eight FP64 lanes that split into FP32, FP16 and BF16
   elements. Fetch forms return the flags, store forms set the requester's
   sticky flags.
+- Accumulate mode in variant F: eight accumulate lines holding FP16 and BF16
+  as FP32 and FP32 as FP64 in four interleaved partials, combined in a fixed
+  tree and rounded once on READ, DRAIN, recall, eviction or a change of mode.
+  Every drain takes a commit sequence number, and combine flags go to the
+  response or to DRAIN_FLAGS.
 - 256 barriers with generations, up to 1,024 participants, timeouts swept in
   the background and barrier wakes multicast on SNP.
 - 1,024 address monitors in 256 sets of four in a RAM, with watched bits per
@@ -101,53 +106,65 @@ the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
   set overflow or a full queue.
 - Egress with reserved response entries, credit grants that only reach their
   own requester, and wakes on SNP.
-- APB4 registers with FTZ, sticky flags, the error log, its interrupt and
-  status counters.
+- APB4 registers with modes, per-format FTZ, sticky flags per requester,
+  DRAIN_FLAGS, the error log with its interrupt, FEATURES and status
+  counters. Reads return the state of their access cycle.
 
 ## Measured results
 
-All figures come from `make test` (top-level tests `target_int_latency`,
-`target_hot_line`, `dr08_ordered_hot`, `dr06_distinct_rate` and
-`fp_target_latency`), in both variants where the feature exists.
+The figures come from `make test`, in both variants where the feature
+exists. The test that measured each one is named in its row, and the BF16
+accuracy figure comes from `make accuracy`.
 
-| target | requirement | measured |
-|---|---|---|
-| buffer-hit integer fetch latency, request flit to response flit | at most 8 cycles | 7 cycles |
-| integer adds per cycle on one hot line, unordered stream | at least 0.9 | 0.997 |
-| integer adds per cycle on one hot line, ordered stream | at least 0.9 | 0.997 |
-| random atomics per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.579 (no retries at that load) |
-| buffer-hit FP fetch latency, scalar | at most 12 cycles | 10 cycles |
-| buffer-hit FP fetch latency, lane-wise (last of two data beats) | at most 12 cycles | 12 cycles |
-| accumulate-mode FP32 adds per cycle on one hot line | at least 0.9 | not measured, no accumulate mode yet |
-| BF16 accumulate accuracy against direct atomics | 4 times lower median error | not measured, no accumulate mode yet |
+| target | requirement | measured | test |
+|---|---|---|---|
+| buffer-hit integer fetch latency, request flit to response flit | at most 8 cycles | 7 cycles | `target_int_latency`, `dr08_ordered_hot` |
+| integer adds per cycle on one hot line, unordered stream | at least 0.9 | 0.997 | `target_hot_line` |
+| integer adds per cycle on one hot line, ordered stream | at least 0.9 | 0.997 | `dr08_ordered_hot` |
+| 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.579 (no retries at that load) | `dr06_distinct_rate` |
+| random atomics of every opcode and form per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.575 (F), 0.584 (I) | `mix_distinct_rate` |
+| buffer-hit FP fetch latency, scalar | at most 12 cycles | 10 cycles | `fp_target_latency` |
+| buffer-hit FP fetch latency, lane-wise (last of two data beats) | at most 12 cycles | 12 cycles | `fp_target_latency` |
+| accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991 | `acc_target_hot_line` |
+| lane-wise 64-byte accumulate requests per cycle on one hot line | none | 0.497 (7.96 FP32 adds per cycle) | `acc_target_hot_line` |
+| median BF16 error, direct adds over accumulate mode, 10,000 reductions of 64 to 4,096 terms | at least 4 | 82.5 (20.6 and 0.25 ulp) | `make accuracy` |
+| the same on 512 reductions | at least 4 | 89.0 | `make test` |
 
-Synthesis (`make synth`, ORFS on ASAP7 with the area script of ABC, before
-placement, ideal clocks) gave about 304,000 cells, 34 register-file macros
-and +49 ps of setup slack at the slow corner for the 2.5 ns clock. That run
-came before the home interface's release read was registered and before the
-FP lanes, barriers and monitors, and has not been repeated. Units synthesized
-alone at the slow corner: the line buffer's EX stage has +1,111 ps
-(`make synth SYN_DESIGN=fl_line_buffer`), the FP datapath 128,424 cells with
-more than +1 ns in every stage (`make synth SYN_DESIGN=fl_fp_datapath`), and
-the barrier unit 8,465 cells with +1,471 ps (`make synth SYN_DESIGN=fl_barrier`).
-No placement or routing has been run.
+Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
+the area script of ABC, slow corner, ideal clocks, before placement) of the
+whole block gave these figures. The run used a snapshot taken before the
+last RTL change, which adds the requester to the grant error log.
+The table by unit is in the architecture document.
+
+| variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
+|---|---|---|---|---|---|---|
+| F | 657,539 | 65,181 | 70 | 102,008 µm² | -7,443 ps | 42 min |
+| I | 410,816 | 50,725 | 38 | 67,439 µm² | -190 ps | 27 min |
+
+The block does not meet its clock yet. The failing paths are listed under
+known issues. No placement or routing has been run.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Requests with the accumulate bit and DRAIN are answered ST_ERR_UNSUPPORTED, and DRAIN_FLAGS and CNT_DRAIN read 0 | The accumulate manager exists with its unit testbench, but it is not wired into the pipeline yet |
-| The accumulate rate and BF16 accuracy targets are not measured, and the accumulate top-level tests are written but not in the test lists | Accumulate mode is not wired into the top |
 | The lane-wise FP fetch meets the 12-cycle target with no cycle to spare, and a lane-wise integer fetch takes 10 cycles to its last data beat against the 8-cycle integer budget | Two operand beats in and two data beats out. The requirement's latency figures are read here as the scalar case, which takes 7 (integer) and 10 (FP) cycles |
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Mutant rows M06 (line buffer) and M11 (ingress) left the table because their lines were removed, and the accumulate share is not drawn | The table holds 26 rows. Replacement rows for the two units, and the accumulate share once accumulate mode runs at the top, are still to be drawn |
-| `make synth` does not meet the requirement's 20-minute guide (about 23 minutes) and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on about 300,000 cells |
-| Setup slack before placement was only +49 ps, on the path from the home interface's release choice to the data RAM read address. That request now leaves a register, but the full design has not been synthesized again, and a synthesis of the home interface alone shows -13 ps on the path from the tracker's waiting bits to the slot-lost output | Placement and wires are not yet included, and the tracker's pick (+77 ps alone) and the home interface's stop choice form one path through both units |
-| `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | They come after every unit runs at the top level |
+| The APB paths miss the 2.5 ns clock before placement: -7,443 ps in F and -190 ps in I, from `apb_penable_i` through the register block to the error log, sticky flags and `apb_prdata_o` (`make synth`) | Register reads and writes now act in the access cycle and go straight from the APB inputs into the register flops. The APB inputs and the read data must be registered, with a wait state |
+| Inside the accumulate manager a path from the frame injection through the line buffer and the tracker pick to the pass select misses by 896 ps, the accumulate manager to the monitor queue by 170 ps, and the home interface's slot state to the accumulate manager's slot hold by 114 ps (variant F, `make synth`) | These paths cross three units in one cycle and need a register at the pick's accumulate issue and at the monitor input |
+| The tracker pick to the monitor queue has only +76 ps in variant I against the 250 ps kept for wires | Same path as above |
+| `make synth` takes 42 minutes for variant F and 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells) and the FP datapath |
+| The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
+| Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
+| Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
+| Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
+| With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
+| Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
+| The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
+| `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
-| The recall bound is now 80 cycles. The worst case it budgets, eight accumulate lines recalled back to back, cannot be run until accumulate mode is wired in | The drains of eight lines share one FP pipeline |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | The message model lets the other agent work on one line only, and the pipeline model has two byte groups per line but no READ or error ops | Larger models ran past five minutes |
