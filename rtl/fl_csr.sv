@@ -60,6 +60,8 @@ module fl_csr
   logic access;
   logic write_en;
   word_t read_data;
+  (* keep *) word_t read_result;
+  (* keep *) logic error_result;
   logic addr_mapped;
   logic addr_writable;
   logic access_error;
@@ -121,7 +123,14 @@ module fl_csr
   // PREADY follows the synchronized reset directly, so a transfer waiting
   // in reset completes in the first cycle after it.
   assign apb_pready_o = rst_ni;
-  assign access = apb_psel_i && apb_penable_i && apb_pready_o;
+
+  // We leave the reset out of the write decode and gate PRDATA and PSLVERR
+  // with it only at their last gate (the keep attributes stop synthesis from
+  // pulling it further in). Until placement the reset is one unbuffered net
+  // to every flop, and its slew would otherwise reach the register enables.
+  // A write seen in reset is harmless, because every register is held by
+  // its asynchronous reset.
+  assign access = apb_psel_i && apb_penable_i;
   assign write_en = access && apb_pwrite_i && !error_q;
 
   // Setup phase
@@ -136,7 +145,7 @@ module fl_csr
 
   // Address check
   always_comb begin
-    addr_mapped = 1'b0;
+    addr_mapped   = 1'b0;
     addr_writable = 1'b0;
     unique case (apb_paddr_i)
       REG_CTRL, REG_FTZ, REG_DRAIN_FLAGS, REG_STICKY_SEL, REG_STICKY, REG_ERR_STATUS,
@@ -195,8 +204,11 @@ module fl_csr
     endcase
   end
 
-  assign apb_prdata_o  = (access && !error_q) ? read_data : '0;
-  assign apb_pslverr_o = access && error_q;
+  assign read_result   = (access && !error_q) ? read_data : '0;
+  assign error_result  = access && error_q;
+
+  assign apb_prdata_o  = read_result & {DATA_W{rst_ni}};
+  assign apb_pslverr_o = error_result && rst_ni;
 
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

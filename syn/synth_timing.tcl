@@ -12,11 +12,13 @@ set report $::env(REPORTS_DIR)/synth_timing.rpt
 # leave them to the placed design, where the net is buffered.
 set reset_flops [get_cells -quiet {u_reset_sync.*}]
 set reset_worst {}
-foreach path [find_timing_paths -path_delay max -from $reset_flops -group_path_count 1 -scenes WC] {
-  set reset_worst [format "unbuffered reset to %s %.1f ps" \
-    [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+if {[llength $reset_flops] > 0} {
+  foreach path [find_timing_paths -path_delay max -from $reset_flops -group_path_count 1 -scenes WC] {
+    set reset_worst [format "unbuffered reset to %s %.1f ps" \
+      [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+  }
+  set_false_path -from $reset_flops
 }
-set_false_path -from $reset_flops
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
