@@ -58,16 +58,20 @@ module fl_monitor
 
   // Set occupancy
   // An ARM entering the queue in this cycle already counts, so a fill or a
-  // notice in the same cycle sees its set occupied.
+  // notice in the same cycle sees its set occupied. The tracker request comes
+  // late in the cycle, so we look up the fill and notice sets without it and
+  // then add the ARM by comparing its set with theirs.
   mon_arm_cnt_t arm_count_q[MON_SETS];
   logic [MON_SETS-1:0] set_stored;
   logic [MON_SETS-1:0] set_occupied;
+  logic arm_fill_set;
+  logic arm_notice_set;
+  logic notice_occupied;
   logic arm_done;
   mon_set_t arm_done_set;
   mon_set_t fill_set;
   mon_set_t notice_set;
   logic fill_watch;
-  logic notice_lookup;
 
   for (genvar s = 0; s < MON_SETS; s++) begin : g_set
     logic inc;
@@ -75,7 +79,7 @@ module fl_monitor
 
     assign inc = arm_in && (arm_set == mon_set_t'(s));
     assign dec = arm_done && (arm_done_set == mon_set_t'(s));
-    assign set_occupied[s] = set_stored[s] || (arm_count_q[s] != '0) || inc;
+    assign set_occupied[s] = set_stored[s] || (arm_count_q[s] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -88,8 +92,10 @@ module fl_monitor
 
   assign fill_set = monitor_set(hif_mon_fill_line_i);
   assign notice_set = monitor_set(hif_mon_notice_line_i);
-  assign fill_watch = set_occupied[fill_set];
-  assign notice_lookup = hif_mon_notice_valid_i && set_occupied[notice_set];
+  assign arm_fill_set = arm_in && (arm_set == fill_set);
+  assign arm_notice_set = arm_in && (arm_set == notice_set);
+  assign fill_watch = set_occupied[fill_set] || arm_fill_set;
+  assign notice_occupied = hif_mon_notice_valid_i && set_occupied[notice_set];
 
   // Watched bits of the line slots
   // An ARM setting the bit wins over a commit clearing it in the same cycle.
@@ -122,44 +128,78 @@ module fl_monitor
   // A lookup that finds no room sets the pending broadcast, and we drop
   // lookups while it is pending because the broadcast covers them. Ready
   // holds one entry for the ARM or DISARM and one for the pending broadcast.
+  // We plan the cycle for no request, for a request, and for an ARM in the
+  // notice set, and let the late tracker request pick one of the three.
+  typedef struct packed {
+    logic commit_push;
+    logic notice_push;
+    logic broadcast_push;
+    logic broadcast_pending;
+    logic ready;
+  } enqueue_plan_t;
+
+  function automatic enqueue_plan_t enqueue_plan(input mon_queue_cnt_t count, input logic pending,
+                                                 input logic commit_found, input logic notice_found,
+                                                 input logic pop, input logic request);
+    enqueue_plan_t plan;
+    mon_queue_cnt_t room;
+    mon_queue_cnt_t count_next;
+    plan = '0;
+    room = mon_queue_cnt_t'(MON_QUEUE_DEPTH) - count - mon_queue_cnt_t'(request);
+
+    if (pending) begin
+      plan.broadcast_push = (room != '0);
+      plan.broadcast_pending = !plan.broadcast_push;
+    end else begin
+      plan.commit_push = commit_found && (room != '0);
+      plan.notice_push = notice_found && (room > mon_queue_cnt_t'(plan.commit_push));
+      plan.broadcast_pending = (commit_found && !plan.commit_push) ||
+          (notice_found && !plan.notice_push);
+    end
+
+    count_next = count - mon_queue_cnt_t'(pop) + mon_queue_cnt_t'(request) +
+        mon_queue_cnt_t'(plan.commit_push) +
+        mon_queue_cnt_t'(plan.notice_push || plan.broadcast_push);
+    plan.ready = (count_next + mon_queue_cnt_t'(plan.broadcast_pending)) <
+        mon_queue_cnt_t'(MON_QUEUE_DEPTH);
+    return plan;
+  endfunction
+
   mon_queue_cnt_t queue_count;
-  mon_queue_cnt_t queue_room;
   logic [MON_QUEUE_PUSHES-1:0] queue_push;
   mon_op_t [MON_QUEUE_PUSHES-1:0] queue_push_op;
   logic queue_pop;
   logic head_valid;
   mon_op_t head;
   logic broadcast_pending_q;
-  logic broadcast_pending_d;
-  logic broadcast_push;
-  logic commit_push;
-  logic notice_push;
-  mon_queue_cnt_t queue_count_next;
   logic ready_q;
+  enqueue_plan_t plan_idle;
+  enqueue_plan_t plan_request;
+  enqueue_plan_t plan_notice_arm;
+  enqueue_plan_t plan;
 
-  assign queue_room = mon_queue_cnt_t'(MON_QUEUE_DEPTH) - queue_count
-      - mon_queue_cnt_t'(request_in);
+  assign plan_idle = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup, notice_occupied,
+                                  queue_pop, 1'b0);
+  assign plan_request = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup,
+                                     notice_occupied, queue_pop, 1'b1);
+  assign plan_notice_arm = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup,
+                                        hif_mon_notice_valid_i, queue_pop, 1'b1);
 
   always_comb begin
-    broadcast_push = 1'b0;
-    commit_push = 1'b0;
-    notice_push = 1'b0;
-    broadcast_pending_d = broadcast_pending_q;
-    if (broadcast_pending_q) begin
-      broadcast_push = (queue_room != '0);
-      broadcast_pending_d = !broadcast_push;
+    if (!request_in) begin
+      plan = plan_idle;
+    end else if (arm_notice_set) begin
+      plan = plan_notice_arm;
     end else begin
-      commit_push = commit_lookup && (queue_room != '0);
-      notice_push = notice_lookup && (queue_room > mon_queue_cnt_t'(commit_push));
-      broadcast_pending_d = (commit_lookup && !commit_push) || (notice_lookup && !notice_push);
+      plan = plan_request;
     end
   end
 
   always_comb begin
     queue_push = '0;
     queue_push[PUSH_REQUEST] = request_in;
-    queue_push[PUSH_COMMIT] = commit_push;
-    queue_push[PUSH_NOTICE] = notice_push || broadcast_push;
+    queue_push[PUSH_COMMIT] = plan.commit_push;
+    queue_push[PUSH_NOTICE] = plan.notice_push || plan.broadcast_push;
 
     queue_push_op[PUSH_REQUEST].kind = arm_in ? MON_ARM : MON_DISARM;
     queue_push_op[PUSH_REQUEST].line = trk_mon_line_i;
@@ -167,7 +207,7 @@ module fl_monitor
     queue_push_op[PUSH_COMMIT].kind = MON_LOOKUP;
     queue_push_op[PUSH_COMMIT].line = lb_mon_commit_line_i;
     queue_push_op[PUSH_COMMIT].rid = '0;
-    queue_push_op[PUSH_NOTICE].kind = broadcast_push ? MON_BROADCAST : MON_LOOKUP;
+    queue_push_op[PUSH_NOTICE].kind = plan.broadcast_push ? MON_BROADCAST : MON_LOOKUP;
     queue_push_op[PUSH_NOTICE].line = hif_mon_notice_line_i;
     queue_push_op[PUSH_NOTICE].rid = '0;
   end
@@ -184,21 +224,13 @@ module fl_monitor
   );
 
   // Ready for the next cycle
-  always_comb begin
-    queue_count_next = queue_count - mon_queue_cnt_t'(queue_pop);
-    for (int unsigned k = 0; k < MON_QUEUE_PUSHES; k++) begin
-      queue_count_next = queue_count_next + mon_queue_cnt_t'(queue_push[k]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       broadcast_pending_q <= 1'b0;
       ready_q <= 1'b0;
     end else begin
-      broadcast_pending_q <= broadcast_pending_d;
-      ready_q <= (queue_count_next + mon_queue_cnt_t'(broadcast_pending_d))
-          < mon_queue_cnt_t'(MON_QUEUE_DEPTH);
+      broadcast_pending_q <= plan.broadcast_pending;
+      ready_q <= plan.ready;
     end
   end
 

@@ -23,7 +23,6 @@ module fl_monitor_queue
   ptr_t wr_ptr_q;
   ptr_t rd_ptr_q;
   mon_queue_cnt_t count_q;
-  ptr_t push_ptr[MON_QUEUE_PUSHES];
   mon_queue_cnt_t push_count;
   logic pop_en;
 
@@ -32,12 +31,11 @@ module fl_monitor_queue
   assign count_o = count_q;
   assign pop_en = pop_i && head_valid_o;
 
-  // Positions of this cycle's pushes
+  // Pushes of this cycle
   always_comb begin
     push_count = '0;
     for (int unsigned k = 0; k < MON_QUEUE_PUSHES; k++) begin
-      push_ptr[k] = wr_ptr_q + ptr_t'(push_count);
-      push_count  = push_count + mon_queue_cnt_t'(push_i[k]);
+      push_count = push_count + mon_queue_cnt_t'(push_i[k]);
     end
   end
 
@@ -61,18 +59,27 @@ module fl_monitor_queue
   end
 
   // Storage
+  // The push bits come late, so each entry takes its distance from the write
+  // pointer from flops and compares it with the number of pushes ahead of
+  // each push, which depends on the push bits alone.
   for (genvar e = 0; e < MON_QUEUE_DEPTH; e++) begin : g_entry
+    ptr_t offset;
     logic write;
     mon_op_t write_op;
 
+    assign offset = ptr_t'(e) - wr_ptr_q;
+
     always_comb begin
+      mon_queue_cnt_t ahead;
+      ahead = '0;
       write = 1'b0;
       write_op = push_op_i[0];
       for (int unsigned k = 0; k < MON_QUEUE_PUSHES; k++) begin
-        if (push_i[k] && (push_ptr[k] == ptr_t'(e))) begin
+        if (push_i[k] && (ahead == mon_queue_cnt_t'(offset))) begin
           write = 1'b1;
           write_op = push_op_i[k];
         end
+        ahead = ahead + mon_queue_cnt_t'(push_i[k]);
       end
     end
 
