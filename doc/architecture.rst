@@ -1017,8 +1017,8 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-table comes from the last run of each variant, before the requester was
-added to the grant error log.
+variant F run came before the last change to the monitor enqueue, and the
+variant I run includes it.
 
 .. list-table::
    :header-rows: 1
@@ -1032,52 +1032,52 @@ added to the grant error log.
      - I flops
      - I macros
    * - Ingress
-     - 81,020
+     - 80,679
      - 12,967
      - 0
-     - 79,823
+     - 80,044
      - 12,967
      - 0
    * - Tracker
-     - 191,735
+     - 191,601
      - 13,638
      - 9
-     - 153,047
+     - 147,021
      - 13,510
      - 9
    * - of which the pick
-     - 96,421
+     - 95,986
      - 4,144
      - 0
-     - 58,478
+     - 51,191
      - 4,144
      - 0
    * - of which the search
-     - 25,973
+     - 26,198
      - 0
      - 0
-     - 26,278
+     - 25,919
      - 0
      - 0
    * - Home interface
-     - 55,031
-     - 8,490
+     - 54,589
+     - 8,508
      - 0
-     - 55,433
-     - 8,490
+     - 54,825
+     - 8,508
      - 0
    * - Line buffer
-     - 215,505
+     - 216,535
      - 15,159
      - 16
-     - 65,985
+     - 65,755
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,147
+     - 22,177
      - 0
      - 0
-     - 21,768
+     - 21,538
      - 0
      - 0
    * - of which the FP datapath
@@ -1102,10 +1102,10 @@ added to the grant error log.
      - 1,723
      - 3
    * - Monitors
-     - 32,726
+     - 32,588
      - 4,120
      - 1
-     - 32,837
+     - 33,454
      - 4,120
      - 1
    * - Egress
@@ -1116,35 +1116,38 @@ added to the grant error log.
      - 2,494
      - 9
    * - Registers
-     - 10,772
+     - 10,966
      - 1,745
      - 0
-     - 2,859
+     - 2,959
      - 424
      - 0
    * - Total
-     - 657,539
-     - 65,181
+     - 657,708
+     - 65,199
      - 70
-     - 410,816
-     - 50,725
+     - 404,890
+     - 50,743
      - 38
 
-The worst setup slack is -7,443 ps in variant F and -190 ps in variant I.
-Every failing path starts at the APB inputs and ends in the register flops
-or at ``apb_prdata_o``, except for three in variant F: the accumulate
-manager's frame injection through the line buffer and the tracker pick to
-its own pass select (-896 ps), the accumulate manager through the pick to the
-monitor queue (-170 ps), and the home interface's slot state to the
-accumulate manager's slot hold (-114 ps). The APB fix is to register the
-inputs and the read data and answer with one wait state. The cross-unit
-paths need a register at the pick's accumulate issue and at the monitor
-input.
+The worst setup slack is -916 ps in variant F and +258 ps in variant I.
+In variant F every failing path starts at the accumulate manager's frame
+injection flop and runs through the line buffer and the tracker pick, into
+the accumulate manager's pass select and partial RAM address (-916 ps), the
+monitor queue (-212 ps) and the slot holds (-160 ps). The fix is to register
+the pick's accumulate issue ahead of the pass select, which moves the
+accumulate pipeline by one cycle against the line buffer's reads and the
+frame injection. In variant I the worst path runs from the line buffer's
+port ready through the tracker pick into the monitor queue.
 
-The two reset synchronizer flops drive every flop of the block through one
-unbuffered net before placement, so the synthesis timing script leaves
-their paths out and prints the worst of them on a line of its own. The SDC
-keeps them, so placement times them with the buffered reset tree.
+The register block used to gate its write decode and read data with the
+synchronized reset. Before placement that reset is one unbuffered net to
+every flop, and its slew made the APB paths fail by up to 7.4 ns. The reset
+now reaches only the last gate of PRDATA and PSLVERR. The two reset
+synchronizer flops still drive every flop of the block through that net, so
+the synthesis timing script leaves their own paths out and prints the worst
+of them on a line of its own. The SDC keeps them, so placement times them
+with the buffered reset tree.
 
 Most of the area sits in flops that a search or a same-cycle read of many
 entries needs: the tracker descriptors, the pick's age matrix, the acquire

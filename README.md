@@ -132,17 +132,18 @@ accuracy figure comes from `make accuracy`.
 
 Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
 the area script of ABC, slow corner, ideal clocks, before placement) of the
-whole block gave these figures. The run used a snapshot taken before the
-last RTL change, which adds the requester to the grant error log.
-The table by unit is in the architecture document.
+whole block gave these figures. The variant F run used the design before the
+last change to the monitor enqueue, and the variant I run included it. The
+table by unit is in the architecture document.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
-| F | 657,539 | 65,181 | 70 | 102,008 µm² | -7,443 ps | 42 min |
-| I | 410,816 | 50,725 | 38 | 67,439 µm² | -190 ps | 27 min |
+| F | 657,708 | 65,199 | 70 | 102,099 µm² | -916 ps | 36 min |
+| I | 404,890 | 50,743 | 38 | 66,831 µm² | +258 ps | 21 min |
 
-The block does not meet its clock yet. The failing paths are listed under
-known issues. No placement or routing has been run.
+Variant F does not meet its clock yet. Variant I meets it with the 250 ps
+kept for wires, by 8 ps. The failing paths are listed under known issues. No
+placement or routing has been run.
 
 ## Known issues
 
@@ -152,10 +153,8 @@ known issues. No placement or routing has been run.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| The APB paths miss the 2.5 ns clock before placement: -7,443 ps in F and -190 ps in I, from `apb_penable_i` through the register block to the error log, sticky flags and `apb_prdata_o` (`make synth`) | Register reads and writes now act in the access cycle and go straight from the APB inputs into the register flops. The APB inputs and the read data must be registered, with a wait state |
-| Inside the accumulate manager a path from the frame injection through the line buffer and the tracker pick to the pass select misses by 896 ps, the accumulate manager to the monitor queue by 170 ps, and the home interface's slot state to the accumulate manager's slot hold by 114 ps (variant F, `make synth`) | These paths cross three units in one cycle and need a register at the pick's accumulate issue and at the monitor input |
-| The tracker pick to the monitor queue has only +76 ps in variant I against the 250 ps kept for wires | Same path as above |
-| `make synth` takes 42 minutes for variant F and 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells) and the FP datapath |
+| Variant F misses the 2.5 ns clock before placement by 916 ps (`make synth SYN_VARIANT=F`). Every failing path starts at the accumulate manager's frame injection flop and runs through the line buffer and the tracker pick into the accumulate manager's pass select and partial RAM address (-916 ps), the monitor queue (-212 ps) and the slot holds (-160 ps) | The pick's accumulate issue has to be registered before the pass select, which shifts the accumulate pipeline by a cycle against the line buffer's reads and the frame injection. Two rounds of fixes removed the APB failures (-7,443 ps, caused by the unbuffered reset used as data) and shortened the monitor enqueue, but this path is not yet fixed |
+| `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
