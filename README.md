@@ -66,7 +66,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
-| `make synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
+| `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
 the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
