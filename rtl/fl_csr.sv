@@ -183,7 +183,7 @@ module fl_csr
       end
       REG_ERR_INFO: begin
         read_data[3:0]   = err_code_q;
-        read_data[15:8]  = err_rid_q;
+        read_data[15:8]  = 8'(err_rid_q);
         read_data[25:16] = err_txn_q;
       end
       REG_ERR_LINE_LO: read_data = err_line_q[LINE_LO_W-1:0];

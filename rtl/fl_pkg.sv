@@ -2,18 +2,30 @@
 package fl_pkg;
 
   // Sizes
+  // FL_REDUCED_SIZES shrinks the tables for formal proofs and layout runs.
+  // The product is always built at full size.
+`ifdef FL_REDUCED_SIZES
+  localparam int unsigned NUM_TRK = 8;
+  localparam int unsigned NUM_SLOT = 4;
+  localparam int unsigned NUM_ACC = 2;
+  localparam int unsigned NUM_BAR = 16;
+  localparam int unsigned NUM_MON = 64;
+  localparam int unsigned NUM_REQ = 16;
+`else
   localparam int unsigned NUM_TRK = 64;
-  localparam int unsigned TRK_W = $clog2(NUM_TRK);
   localparam int unsigned NUM_SLOT = 32;
-  localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
-  localparam int unsigned NUM_BANK = 2;
   localparam int unsigned NUM_ACC = 8;
   localparam int unsigned NUM_BAR = 256;
-  localparam int unsigned BAR_W = $clog2(NUM_BAR);
   localparam int unsigned NUM_MON = 1024;
+  localparam int unsigned NUM_REQ = 256;
+`endif
+  localparam int unsigned TRK_W = $clog2(NUM_TRK);
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
+  localparam int unsigned NUM_BANK = 2;
+  localparam int unsigned BAR_W = $clog2(NUM_BAR);
   localparam int unsigned MON_WAYS = 4;
   localparam int unsigned MON_SETS = NUM_MON / MON_WAYS;
-  localparam int unsigned NUM_REQ = 256;
+  localparam int unsigned MON_SET_BITS = $clog2(MON_SETS);
   localparam int unsigned REQ_W = $clog2(NUM_REQ);
   localparam int unsigned MAX_PARTICIPANTS = 1024;
 
@@ -464,9 +476,10 @@ package fl_pkg;
   endfunction
 
   // Monitor set of a line: the 8-bit groups of the line address folded by XOR
-  function automatic logic [7:0] monitor_set(line_addr_t line);
-    return line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^
-           {6'b0, line[41:40]};
+  function automatic logic [MON_SET_BITS-1:0] monitor_set(line_addr_t line);
+    logic [7:0] fold;
+    fold = line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^ {6'b0, line[41:40]};
+    return fold[MON_SET_BITS-1:0];
   endfunction
 
   function automatic logic is_fp_op(opcode_e opcode);
