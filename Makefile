@@ -128,3 +128,6 @@ clean:
 
 # ASAP7 synthesis and timing (outside CI)
 include syn/synth.mk
+
+# Coverage, formal proofs, layout and the long regression live beside their own files
+-include dv/coverage/coverage.mk formal/formal.mk syn/pnr.mk dv/regress/regress.mk
