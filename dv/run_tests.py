@@ -56,8 +56,9 @@ def jobs(build):
     for name, seed, variants, *extra in rows:
         for variant in variants:
             binary = build / f"top_{variant.lower()}" / "Vfl_tb"
-            args = [f"+test={name}", f"+seed={seed}"] + extra
-            runs.append((f"{name}.{variant}.s{seed}", binary, args))
+            label = f"{name}.{variant}.s{seed}"
+            args = [f"+test={name}", f"+seed={seed}", f"+fplog={build}/fplog/{label}.txt"] + extra
+            runs.append((label, binary, args))
     return runs
 
 
@@ -99,6 +100,7 @@ def main():
     todo = [j for j in jobs(build) if args.only in j[0]]
     log_dir = build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
+    (build / "fplog").mkdir(exist_ok=True)
 
     passed = failed = known_failed = 0
     all_targets = []

@@ -13,6 +13,59 @@ package fl_ref_pkg;
                                                                 longint unsigned b, int b_valid,
                                                                 output int flags);
 
+  // FP result log of the final replay, read by dv/fpref/check_log.py
+  int fp_log_fd = 0;
+  int unsigned fp_log_lines = 0;
+
+  function automatic string fp_fmt_name(int fmt);
+    fp_fmt_e code = fp_fmt_e'(fmt[1:0]);
+    return code.name();
+  endfunction
+
+  function automatic string fp_rm_name(int rm);
+    round_mode_e code = round_mode_e'(rm[2:0]);
+    return code.name();
+  endfunction
+
+  // Direct ops, partial adds and the inner adds of the tree
+  function automatic longint unsigned ref_fp_op(string kind, int op, int fmt, int rm, int ftz,
+                                                longint unsigned a, longint unsigned b,
+                                                output int flags);
+    longint unsigned result = fl_fp_ref_op(op, fmt, rm, ftz, a, b, flags);
+    opcode_e code = opcode_e'(op[4:0]);
+    if (fp_log_fd != 0) begin
+      $fdisplay(fp_log_fd, "%s %s %s %s %0d %0h %0h %0h %0h", kind, code.name(), fp_fmt_name(fmt),
+                fp_rm_name(rm), ftz, a, b, result, flags);
+      fp_log_lines++;
+    end
+    return result;
+  endfunction
+
+  function automatic longint unsigned ref_fp_widen(int fmt, int ftz, longint unsigned x);
+    longint unsigned result = fl_fp_ref_widen(fmt, ftz, x);
+    if (fp_log_fd != 0) begin
+      $fdisplay(fp_log_fd, "widen %s %0d %0h %0h", fp_fmt_name(fmt), ftz, x, result);
+      fp_log_lines++;
+    end
+    return result;
+  endfunction
+
+  // Outer add of the tree, wide inputs rounded once to the storage format
+  function automatic longint unsigned ref_fp_narrow_add(int wide_fmt, int narrow_fmt, int rm,
+                                                        int ftz, longint unsigned a, int a_valid,
+                                                        longint unsigned b, int b_valid,
+                                                        output int flags);
+    longint unsigned result = fl_fp_ref_narrow_add(wide_fmt, narrow_fmt, rm, ftz, a, a_valid, b,
+                                                   b_valid, flags);
+    if (fp_log_fd != 0) begin
+      $fdisplay(fp_log_fd, "narrow %s %s %s %0d %0h %0d %0h %0d %0h %0h", fp_fmt_name(wide_fmt),
+                fp_fmt_name(narrow_fmt), fp_rm_name(rm), ftz, a, a_valid, b, b_valid, result,
+                flags);
+      fp_log_lines++;
+    end
+    return result;
+  endfunction
+
   // Class members get explicit initial values, because under +verilator+rand+reset+2 an
   // uninitialized member starts with a random value.
 
@@ -416,8 +469,8 @@ package fl_ref_pkg;
       int raised = 0;
       int unsigned width = 8 << fmt_size(f.fmt);
       logic [63:0] keep = width == 64 ? '1 : (64'd1 << width) - 64'd1;
-      logic [63:0] result = fl_fp_ref_op(int'(f.opcode), int'(f.fmt), int'(f.rm),
-                                         int'(ftz[f.fmt]), old & keep, operand & keep, raised);
+      logic [63:0] result = ref_fp_op("op", int'(f.opcode), int'(f.fmt), int'(f.rm),
+                                      int'(ftz[f.fmt]), old & keep, operand & keep, raised);
       flags |= fp_flags_t'(raised[4:0]);
       return result & keep;
     endfunction
@@ -609,7 +662,8 @@ package fl_ref_pkg;
       st.ftz = ftz;
       st.n = 0;
       for (int e = 0; e < LINE_BYTES / bytes; e++) begin
-        st.part[0][e] = fl_fp_ref_widen(int'(fmt), int'(ftz), 64'(get_bytes(line, e * bytes, bytes)));
+        st.part[0][e] = ref_fp_widen(int'(fmt), int'(ftz),
+                                     64'(get_bytes(line, e * bytes, bytes)));
         st.valid[0][e] = 1'b1;
         for (int p = 1; p < 4; p++) st.valid[p][e] = 1'b0;
         st.touched[e] = 1'b0;
@@ -626,12 +680,12 @@ package fl_ref_pkg;
       for (int e = 0; e < LINE_BYTES / bytes; e++) begin
         logic [63:0] x;
         if (f.vec ? !f.mask[e*bytes] : (e * bytes != int'(f.addr[5:0]))) continue;
-        x = fl_fp_ref_widen(int'(st.fmt), int'(st.ftz),
-                            64'(get_bytes(operand, f.vec ? e * bytes : 0, bytes)));
+        x = ref_fp_widen(int'(st.fmt), int'(st.ftz),
+                         64'(get_bytes(operand, f.vec ? e * bytes : 0, bytes)));
         if (st.valid[p][e]) begin
           int raised = 0;
-          st.part[p][e] = fl_fp_ref_op(int'(OP_FADD), int'(wide_fmt(st.fmt)), int'(RM_RNE), 0,
-                                       st.part[p][e], x, raised);
+          st.part[p][e] = ref_fp_op("part", int'(OP_FADD), int'(wide_fmt(st.fmt)), int'(RM_RNE),
+                                    0, st.part[p][e], x, raised);
           flags |= fp_flags_t'(raised[4:0]);
         end else begin
           st.part[p][e] = x;
@@ -658,20 +712,21 @@ package fl_ref_pkg;
         int raised = 0;
         if (!st.touched[e]) continue;
         if (st.valid[1][e]) begin
-          low = fl_fp_ref_op(int'(OP_FADD), wide, int'(RM_RNE), 0, low, st.part[1][e], raised);
+          low = ref_fp_op("tree", int'(OP_FADD), wide, int'(RM_RNE), 0, low, st.part[1][e],
+                          raised);
           flags |= fp_flags_t'(raised[4:0]);
         end
         if (st.valid[2][e] && st.valid[3][e]) begin
-          high = fl_fp_ref_op(int'(OP_FADD), wide, int'(RM_RNE), 0, st.part[2][e], st.part[3][e],
-                              raised);
+          high = ref_fp_op("tree", int'(OP_FADD), wide, int'(RM_RNE), 0, st.part[2][e],
+                           st.part[3][e], raised);
           flags |= fp_flags_t'(raised[4:0]);
           high_valid = 1'b1;
         end else if (st.valid[2][e] || st.valid[3][e]) begin
           high = st.valid[2][e] ? st.part[2][e] : st.part[3][e];
           high_valid = 1'b1;
         end
-        result = fl_fp_ref_narrow_add(wide, int'(st.fmt), int'(st.rm), int'(st.ftz), low, 1,
-                                      high, int'(high_valid), raised);
+        result = ref_fp_narrow_add(wide, int'(st.fmt), int'(st.rm), int'(st.ftz), low, 1, high,
+                                   int'(high_valid), raised);
         flags |= fp_flags_t'(raised[4:0]);
         image = put_bytes(image, e * bytes, bytes, 128'(result));
       end
@@ -834,6 +889,19 @@ package fl_ref_pkg;
     function void check_all();
       int unsigned last_seq[line_addr_t];
       int unsigned current_era = '1;
+      string log_path;
+      string test_name = "";
+      int unsigned seed = 0;
+
+      if ($value$plusargs("fplog=%s", log_path)) begin
+        void'($value$plusargs("test=%s", test_name));
+        void'($value$plusargs("seed=%d", seed));
+        fp_log_fd = $fopen(log_path, "w");
+        fp_log_lines = 0;
+        if (fp_log_fd == 0) error($sformatf("cannot open FP log %s", log_path));
+        else $fdisplay(fp_log_fd, "fplog %s %s %0d", test_name, has_fp ? "F" : "I", seed);
+      end
+
       foreach (epochs[key]) begin
         fl_epoch e = epochs[key];
         line_data_t line;
@@ -864,6 +932,12 @@ package fl_ref_pkg;
         end else if (flushed && e.era == era && !era_cut.exists(e.era)) begin
           error($sformatf("%s: never released after the final recall sweep", where));
         end
+      end
+
+      if (fp_log_fd != 0) begin
+        $fdisplay(fp_log_fd, "end %0d", fp_log_lines);
+        $fclose(fp_log_fd);
+        fp_log_fd = 0;
       end
     endfunction
 
