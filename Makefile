@@ -51,7 +51,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 # FP reference as a shared library for the Python checks and vector generators
 FPREF_LIB := $(BUILD)/fpref/libfl_fp_ref.so
-FPREF_PYTHON ?= python3
+FPREF_PYTHON ?= $(firstword $(wildcard $(BUILD)/fpref_venv/bin/python) python3)
 
 $(FPREF_LIB): dv/model/fl_fp_ref.c dv/model/fl_fp_ref.h
 	mkdir -p $(@D)
@@ -74,12 +74,15 @@ fpref: $(FPREF_LIB)
 	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB))
 	@echo "fpref: clean"
 
-# Unit and top-level tests, measured targets, and a short draw of the BF16 accuracy target
+# Unit and top-level tests, their FP results against softfloatpy, measured targets, and a
+# short draw of the BF16 accuracy target
 bins: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 
 test: bins
 	status=0; \
+	rm -rf $(BUILD)/fplog; \
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
+	$(FPREF_PYTHON) dv/fpref/check_log.py --processes $(JOBS) $(BUILD)/fplog || status=1; \
 	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy || status=1; \
 	exit $$status
 

@@ -63,6 +63,19 @@ adds its own checks and cover points on top of them.
      - No output is active while ``rst_ni`` is low, control outputs are never
        X out of reset, and a watchdog ends a hung run.
 
+The model's FP arithmetic is checked on the operands the tests really
+produced. When the testbench gets ``+fplog=<file>``, the model writes one line
+for every FP result of its final replay: direct operations, accumulate
+partial adds, the inner adds of each combine, widening, and the outer add
+that rounds a combine to the storage format. ``dv/run_tests.py`` gives every
+top-level run its own log (``build/fplog/<run>.txt``), and ``make test`` then
+runs ``dv/fpref/check_log.py`` on the folder. It compares FP16, FP32 and FP64
+results and flags with softfloatpy bit for bit, and BF16 results, widening
+and every narrowing with exact rationals, in every rounding mode and with FTZ
+applied as the Interface Specification says. A mismatch, a line that does not
+parse, a log cut short or an empty set of logs fails the step.
+``dv/fpref/README.rst`` lists the line kinds and how softfloatpy was probed.
+
 Coverage of the specification
 =============================
 

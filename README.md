@@ -62,15 +62,16 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 |---|---|
 | `make fpref` | Builds the C FP reference and checks it against softfloatpy (FP16, FP32, FP64 add, one million random pairs per format in five modes), exact rationals (BF16, narrowing, FTZ, min and max) and the written cases in `dv/tests/cases` |
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
-| `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed` |
+| `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
+| `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI) |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
-the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
-`make model`.
+the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
+and rumur for `make model`.
 
 ## Features in this build
 
