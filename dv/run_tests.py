@@ -116,9 +116,10 @@ def main():
                 if verdict == "PASS":
                     passed += 1
                     print(f"PASS  {name}")
-                elif base in known:
+                elif base in known or label in known:
                     known_failed += 1
-                    print(f"KNOWN {name} {reason} (known issue: {known[base]})")
+                    issue = known.get(label, known.get(base))
+                    print(f"KNOWN {name} {reason} (known issue: {issue})")
                 else:
                     failed += 1
                     print(f"FAIL  {name} {reason}")

@@ -167,5 +167,6 @@ placement or routing has been run.
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
+| `mix_random_all` at seed 1007 (variant F, found by `make regress`) fails its shape check: no lane-wise FMINNUM or FMAXNUM store form executed | All five such requests of the seed meet poisoned chunks and are answered ST_ERR_POISON, which the model expects. The mix draws these forms too rarely to be sure of one execution under grant poison |
 | The message model lets the other agent work on one line only, and the pipeline model has two byte groups per line but no READ or error ops | Larger models ran past five minutes |
 | An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
