@@ -51,7 +51,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 # FP reference as a shared library for the Python checks and vector generators
 FPREF_LIB := $(BUILD)/fpref/libfl_fp_ref.so
-FPREF_PYTHON ?= $(firstword $(wildcard $(BUILD)/fpref_venv/bin/python) python3)
+FPREF_PYTHON ?= $(firstword $(wildcard $(BUILD)/fpref_venv/bin/python build/fpref_venv/bin/python) python3)
 
 $(FPREF_LIB): dv/model/fl_fp_ref.c dv/model/fl_fp_ref.h
 	mkdir -p $(@D)

@@ -530,3 +530,76 @@ or in the unit's ``seeds.txt``.
    * - ``bf16_acc_error_ratio``, 10,000 reductions
      - 4
      - 82.5
+
+FP results against softfloatpy
+------------------------------
+
+``make test`` checks the FP log of every top-level run with
+``dv/fpref/check_log.py``. The table gives the checks of one run of
+``make test`` and of one run of ``make regress``, in which no result or flag
+differed. In that run of ``make test``, 434 unit and top-level runs passed and
+the one listed known failure failed. ``sync_model_selftest`` writes no FP log
+because it replays no atomic, and the BF16 reductions of ``make accuracy``
+are not logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Results
+     - ``make test``
+     - ``make regress``
+   * - FP16 add in the five modes, against softfloatpy
+     - 16,543
+     - 38,614
+   * - FP32 add in the five modes, against softfloatpy
+     - 13,586
+     - 22,842
+   * - FP64 add in the five modes, against softfloatpy
+     - 6,659
+     - 15,312
+   * - FP16, FP32 and FP64 min and max, against softfloatpy's compares
+     - 21,363
+     - 38,660
+   * - Accumulate partial adds (FP32 and FP64), against softfloatpy
+     - 70,098
+     - 56,049
+   * - Inner adds of the combine tree (FP32 and FP64), against softfloatpy
+     - 11,146
+     - 13,662
+   * - Narrowing to FP32 and FP16 in the five modes, against softfloatpy and exact rationals
+     - 14,590
+     - 26,067
+   * - BF16 add in the five modes, against exact rationals
+     - 17,681
+     - 37,505
+   * - BF16 min and max, against exact rationals
+     - 11,282
+     - 19,098
+   * - Narrowing to BF16 in the five modes, against exact rationals
+     - 17,827
+     - 23,217
+   * - Widening of FP16, BF16 and FP32 elements, against exact rationals
+     - 310,130
+     - 461,165
+   * - All results (of which with FTZ set)
+     - 540,085 (124,943)
+     - 804,325 (270,111)
+
+Regression
+----------
+
+``make regress`` (in ``dv/regress/regress.mk``, outside CI) runs the 15
+random top-level tests of ``dv/regress/random_tests.txt`` in both variants
+over seeds 1001 to 1010, three runs at a time, and then checks their FP logs
+as ``make test`` does. Between them these tests draw home latencies from 20
+to 200 cycles, recall lines on behalf of cores, retry requesters through the
+hold window, starve the output credits and the home C channel, and reset the
+unit in mid-traffic.
+
+The run of ``make regress`` took 24 minutes on a loaded machine. Of its 300
+runs, 299 passed. ``mix_random_all`` at seed 1007 in variant F failed its
+shape check, because every lane-wise FMINNUM and FMAXNUM store of the seed
+met a poisoned chunk and was answered ST_ERR_POISON, as the model expects.
+The seed is now a line of ``dv/tests/mix_tests.txt`` and a listed known
+issue.
