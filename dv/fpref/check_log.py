@@ -42,8 +42,7 @@ COMPARE = {
     FP32: (sf.f32_is_nan, sf.f32_is_signaling_nan, sf.f32_lt_quiet, sf.f32_eq),
     FP64: (sf.f64_is_nan, sf.f64_is_signaling_nan, sf.f64_lt_quiet, sf.f64_eq),
 }
-CONVERT = {(FP64, FP32): sf.f64_to_f32, (FP32, FP16): sf.f32_to_f16,
-           (FP32, BF16): sf.f32_to_bf16}
+CONVERT = {(FP64, FP32): sf.f64_to_f32, (FP32, FP16): sf.f32_to_f16}
 
 
 def is_subnormal(fmt, bits):

@@ -17,25 +17,17 @@ package fl_ref_pkg;
   int fp_log_fd = 0;
   int unsigned fp_log_lines = 0;
 
-  function automatic string fp_fmt_name(int fmt);
-    fp_fmt_e code = fp_fmt_e'(fmt[1:0]);
-    return code.name();
-  endfunction
-
-  function automatic string fp_rm_name(int rm);
-    round_mode_e code = round_mode_e'(rm[2:0]);
-    return code.name();
-  endfunction
-
   // Direct ops, partial adds and the inner adds of the tree
   function automatic longint unsigned ref_fp_op(string kind, int op, int fmt, int rm, int ftz,
                                                 longint unsigned a, longint unsigned b,
                                                 output int flags);
     longint unsigned result = fl_fp_ref_op(op, fmt, rm, ftz, a, b, flags);
     opcode_e code = opcode_e'(op[4:0]);
+    fp_fmt_e format = fp_fmt_e'(fmt[1:0]);
+    round_mode_e mode = round_mode_e'(rm[2:0]);
     if (fp_log_fd != 0) begin
-      $fdisplay(fp_log_fd, "%s %s %s %s %0d %0h %0h %0h %0h", kind, code.name(), fp_fmt_name(fmt),
-                fp_rm_name(rm), ftz, a, b, result, flags);
+      $fdisplay(fp_log_fd, "%s %s %s %s %0d %0h %0h %0h %0h", kind, code.name(), format.name(),
+                mode.name(), ftz, a, b, result, flags);
       fp_log_lines++;
     end
     return result;
@@ -43,8 +35,9 @@ package fl_ref_pkg;
 
   function automatic longint unsigned ref_fp_widen(int fmt, int ftz, longint unsigned x);
     longint unsigned result = fl_fp_ref_widen(fmt, ftz, x);
+    fp_fmt_e format = fp_fmt_e'(fmt[1:0]);
     if (fp_log_fd != 0) begin
-      $fdisplay(fp_log_fd, "widen %s %0d %0h %0h", fp_fmt_name(fmt), ftz, x, result);
+      $fdisplay(fp_log_fd, "widen %s %0d %0h %0h", format.name(), ftz, x, result);
       fp_log_lines++;
     end
     return result;
@@ -57,10 +50,12 @@ package fl_ref_pkg;
                                                         output int flags);
     longint unsigned result = fl_fp_ref_narrow_add(wide_fmt, narrow_fmt, rm, ftz, a, a_valid, b,
                                                    b_valid, flags);
+    fp_fmt_e wide = fp_fmt_e'(wide_fmt[1:0]);
+    fp_fmt_e narrow = fp_fmt_e'(narrow_fmt[1:0]);
+    round_mode_e mode = round_mode_e'(rm[2:0]);
     if (fp_log_fd != 0) begin
-      $fdisplay(fp_log_fd, "narrow %s %s %s %0d %0h %0d %0h %0d %0h %0h", fp_fmt_name(wide_fmt),
-                fp_fmt_name(narrow_fmt), fp_rm_name(rm), ftz, a, a_valid, b, b_valid, result,
-                flags);
+      $fdisplay(fp_log_fd, "narrow %s %s %s %0d %0h %0d %0h %0d %0h %0h", wide.name(),
+                narrow.name(), mode.name(), ftz, a, a_valid, b, b_valid, result, flags);
       fp_log_lines++;
     end
     return result;
