@@ -446,8 +446,218 @@ was reached.
      - Evictions, and recalls next to them
      - 1
 
-Coverage of lines and branches, the cover points of a coverage build and
-formal proofs are planned.
+Coverage of lines and branches and the cover points of a coverage build are
+planned.
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``. Each proof has a
+harness that wraps one unit, drives its inputs under the assumptions listed
+below and keeps its own model of the unit's bookkeeping (owed counts, credits
+with the fabric, tracker ages, lines the home counts as granted). The target
+prints one line per proof with its result, engine, depth and run time, and
+fails on anything but a pass, including a proof stopped at the 600-second
+time-out. The harnesses are built with ``FL_FORMAL_SIZES``, which sets 4
+trackers, 2 line slots, 2 accumulate slots, 2 barriers, 8 monitors, 4
+requesters and an 8-bit physical address, so four line addresses. Only the
+proved units elaborate at these sizes. The line buffer takes its RAM row
+from the slot bits above bit 0, which two slots do not have, and the
+registers read 32 bits of a line address, so the whole block needs
+``FL_REDUCED_SIZES`` (8 trackers, 4 slots), where it elaborates in slang.
+
+Every property is also written as a concurrent assertion in a checker bound
+to the unit (``rtl/chk/*_proof_chk.sv``). These twins run at full size in
+every simulation build, where the model is rebuilt from the same events.
+With them in, the tracker testbench passed its 36 runs, and 28 top-level
+runs of variant F passed (the recall, eviction, retry, ordered, random,
+mixed, accumulate recall and barrier tests) on a build made before
+``a_home_recall_clear`` was added. With that twin as well, the 18 runs of
+the recall, eviction, random and mixed tests among them passed again.
+Variant I and the rest of the list were not run with the twins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 12 10 20
+
+   * - Property
+     - Unit
+     - Engine
+     - Depth
+     - Time
+     - Twin
+   * - A grant goes only to a requester that is owed a credit, so no owed
+       credit is lost or granted twice
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - 108 s
+     - ``a_retry_grant_owed``
+   * - Credits are owed to some requester exactly when the unit says so
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - (same run)
+     - ``a_retry_owed_any``
+   * - Trackers reserved for granted credits equal grants less resends
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - (same run)
+     - ``a_retry_reserved``
+   * - An owed credit is granted in every cycle with a tracker free beyond
+       those reserved and room for the grant
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - (same run)
+     - ``a_retry_grant_now``
+   * - While a requester is owed a credit, at most NUM_REQ - 1 grants go to
+       other requesters before its own
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - (same run)
+     - ``a_retry_grant_fair``
+   * - REQ and DAT credits with the fabric, in the buffers and waiting to be
+       returned always add up to 8 and 16
+     - ``fl_fabric_ingress``
+     - smtbmc yices
+     - unbounded (k-induction, k = 4)
+     - 16 s
+     - ``a_ingress_req_credits``, ``a_ingress_dat_credits``,
+       ``a_ingress_req_held``, ``a_ingress_dat_held``
+   * - Every accepted header leaves once, as an allocation or a response
+     - ``fl_fabric_ingress``
+     - smtbmc yices
+     - unbounded (k-induction, k = 4)
+     - (same run)
+     - ``a_ingress_headers``, ``a_ingress_one_outcome``
+   * - A tracker issues once per allocation
+     - ``fl_tracker``
+     - abc bmc3
+     - depth 9
+     - 36 s
+     - ``a_tracker_issue_once``
+   * - No tracker issues while an older tracker of its line has not issued
+     - ``fl_tracker``
+     - abc bmc3
+     - depth 9
+     - (same run)
+     - ``a_tracker_line_order``
+   * - An ordered request issues after every older one of its stream, and
+       after their commit when either has no line
+     - ``fl_tracker``
+     - abc bmc3
+     - depth 9
+     - (same run)
+     - ``a_tracker_stream_order``
+   * - An op issues only to an owned slot that holds its line, with its own
+       line address
+     - ``fl_tracker``
+     - abc bmc3
+     - depth 9
+     - (same run)
+     - ``a_tracker_issue_owned``, ``a_tracker_issue_line``
+   * - The free tracker count matches the trackers in use
+     - ``fl_tracker``
+     - abc bmc3
+     - depth 9
+     - (same run)
+     - ``a_tracker_free_count``
+   * - No two slots hold one line, from grant until the release leaves on C
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - 47 s
+     - ``a_home_one_holder``
+   * - A slot holds a line only while the home counts it granted
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_home_held_granted``
+   * - A recall is acknowledged within 24 cycles when C is ready and
+       nothing holds a slot
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 32
+     - 15 s
+     - ``a_home_recall_clear``
+   * - Every RACK answers an open recall
+     - ``fl_home_if``
+     - simulation only
+     - none
+     - none
+     - ``a_home_rack_for_recall``
+
+The times come from one ``make formal FORMAL_JOBS=2`` run on the shared
+8-core machine at a load average of about 20, which took 2 minutes 20
+seconds and 2 minutes 25 seconds of CPU time. At a load of 40 the same
+proofs took 4 minutes 12 seconds with ``FORMAL_JOBS=3``, and at a load of
+44 a run with ``FORMAL_JOBS=2`` stopped ``ingress_retry`` and ``tracker`` at
+the 600-second time-out, so the target failed as it should.
+
+A bounded proof at depth *k* shows that no trace of *k* cycles from reset
+breaks the property. The tracker and home interface proofs are bounded
+because abc pdr ran 10 to 15 minutes on each without an answer, and
+k-induction, tried on the home interface, fails without invariants on its
+queues. Their depths
+are what fits in the run time of CI, and they reach less than we would
+like. A deliberately failing check showed how far each one gets. At depth 9 the
+tracker proof reaches a tracker that is freed at WB and allocated again, in
+its last cycle. At depth 12 the home interface proof reaches a release on C,
+also in its last cycle, so the RACK rule is left to its twin in simulation.
+At depth 32 the recall bound covers recalls taken up to cycle 6, right
+after the first grants, with room in the trace for the 8-cycle wait for a
+first op.
+
+The 24-cycle limit of the recall proof covers the home interface alone. It
+was chosen above the interface's own waits and is not shown to be tight.
+RECALL_BOUND (80 cycles) also has to cover ops in flight and accumulate
+drains. The twin ``a_home_recall_clear`` applies the 24 cycles to
+every recall whose wait saw C and the release read ready and no slot busy
+or held, and the full bound is checked by the home model and
+``a_recall_bound``.
+
+The harnesses assume the following of their environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harness
+     - Assumptions
+   * - ``fl_ingress_retry_fv``
+     - A header is either retried or consumes a granted credit, never both.
+       A resend consumes only a credit that was granted. The model's owed
+       count of a requester stays at most 3 (the design's counters are 8
+       bits wide and move the same way at any value). The free tracker count
+       is at most the number of trackers.
+   * - ``fl_fabric_ingress_fv``
+     - The fabric sends a header or a beat only with a credit it holds.
+       Everything else is free, including operand data, poison, the hold
+       window and egress backpressure.
+   * - ``fl_tracker_fv``
+     - A grant note names a tracker with an acquire out and fills a free
+       slot with that line, and no other slot holds the line. A slot is lost
+       only while owned and is freed some cycles later. Urgent slots are
+       owned. WB cycles are reserved as the line buffer does, and every
+       issued tracker is freed at its WB cycle, three cycles after IS for a
+       short op and six for a long one. Requests are integer adds, FP adds
+       and barrier inits, and accumulate mode is left out.
+   * - ``fl_home_if_fv``
+     - Trackers send one acquire per id and per line and none for an owned
+       line. Line buffer issues touch owned slots only, and release read
+       data returns two cycles after the read. The home grants only acquires
+       it received on A and recalls only a line it granted and has not seen
+       released, once until the ack. For the recall bound (``FL_RECALL_BOUND``)
+       C and the release read are always ready, no op is in flight and no
+       accumulate drain holds a slot.
+
+The assumptions on the tracker's WB frees and the home's recall rules are
+checked in simulation by ``a_tracker_free_once``, by the home model of the
+testbench and by ``a_one_recall_per_line``.
 
 Limits of the current tests
 ===========================

@@ -2,9 +2,17 @@
 package fl_pkg;
 
   // Sizes
-  // FL_REDUCED_SIZES shrinks the tables for formal proofs and layout runs.
+  // FL_REDUCED_SIZES shrinks the tables for formal proofs and layout runs,
+  // and FL_FORMAL_SIZES shrinks them further for the proofs that need it.
   // The product is always built at full size.
-`ifdef FL_REDUCED_SIZES
+`ifdef FL_FORMAL_SIZES
+  localparam int unsigned NUM_TRK = 4;
+  localparam int unsigned NUM_SLOT = 2;
+  localparam int unsigned NUM_ACC = 2;
+  localparam int unsigned NUM_BAR = 2;
+  localparam int unsigned NUM_MON = 8;
+  localparam int unsigned NUM_REQ = 4;
+`elsif FL_REDUCED_SIZES
   localparam int unsigned NUM_TRK = 8;
   localparam int unsigned NUM_SLOT = 4;
   localparam int unsigned NUM_ACC = 2;
@@ -30,7 +38,13 @@ package fl_pkg;
   localparam int unsigned MAX_PARTICIPANTS = 1024;
 
   // Addresses and data
+  // The formal sizes keep four line addresses, which is enough for every
+  // collision and keeps the tags of the proofs short.
+`ifdef FL_FORMAL_SIZES
+  localparam int unsigned PADDR_W = 8;
+`else
   localparam int unsigned PADDR_W = 48;
+`endif
   localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned OFFSET_W = $clog2(LINE_BYTES);
   localparam int unsigned LINE_ADDR_W = PADDR_W - OFFSET_W;
@@ -477,8 +491,10 @@ package fl_pkg;
 
   // Monitor set of a line: the 8-bit groups of the line address folded by XOR
   function automatic logic [MON_SET_BITS-1:0] monitor_set(line_addr_t line);
+    logic [47:0] wide;
     logic [7:0] fold;
-    fold = line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^ {6'b0, line[41:40]};
+    wide = 48'(line);
+    fold = wide[7:0] ^ wide[15:8] ^ wide[23:16] ^ wide[31:24] ^ wide[39:32] ^ wide[47:40];
     return fold[MON_SET_BITS-1:0];
   endfunction
 

@@ -20,3 +20,11 @@ rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
 rtl/chk/fl_acc_manager_chk.sv
 rtl/chk/fl_acc_manager_bind.sv
+rtl/chk/fl_ingress_retry_proof_chk.sv
+rtl/chk/fl_ingress_retry_proof_bind.sv
+rtl/chk/fl_fabric_ingress_proof_chk.sv
+rtl/chk/fl_fabric_ingress_proof_bind.sv
+rtl/chk/fl_tracker_proof_chk.sv
+rtl/chk/fl_tracker_proof_bind.sv
+rtl/chk/fl_home_if_proof_chk.sv
+rtl/chk/fl_home_if_proof_bind.sv

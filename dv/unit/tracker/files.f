@@ -8,4 +8,6 @@ rtl/fl_trk_acquire.sv
 rtl/fl_tracker.sv
 rtl/chk/fl_tracker_chk.sv
 rtl/chk/fl_tracker_bind.sv
+rtl/chk/fl_tracker_proof_chk.sv
+rtl/chk/fl_tracker_proof_bind.sv
 dv/unit/tracker/fl_tracker_tb.sv

@@ -1,0 +1,132 @@
+// Concurrent twins of the home interface ownership proofs
+module fl_home_if_proof_chk
+  import fl_pkg::*;
+(
+    // Whole structs are taken and only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+    input logic home_hif_b_valid_i,
+    input home_b_t home_hif_b_i,
+    input logic hif_home_b_ready_o,
+    input logic hif_home_c_valid_o,
+    input home_c_t hif_home_c_o,
+    input logic home_hif_c_ready_i,
+    input logic home_hif_d_valid_i,
+    input home_d_t home_hif_d_i,
+    input logic hif_home_d_ready_o,
+    input logic trk_hif_acq_valid_i,
+    input home_a_t trk_hif_acq_i,
+    input line_addr_t [NUM_SLOT-1:0] slot_line_q,
+    input logic [NUM_SLOT-1:0] is_free,
+    input logic lb_hif_rd_ready_i,
+    input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
+    input logic [NUM_SLOT-1:0] acc_hif_slot_hold_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The recall bound proved for a home interface whose C and release read
+  // are always ready and whose slots nothing holds
+  localparam int unsigned RECALL_CLEAR_LIMIT = 24;
+
+  // Lines the home has granted and not yet seen released, and open recalls
+  // with their age and whether any cycle of their wait was held up
+  line_addr_t acq_line_q[NUM_TRK];
+  bit granted_q[line_addr_t];
+  bit recall_q[line_addr_t];
+  int recall_age_q[line_addr_t];
+  bit recall_held_q[line_addr_t];
+
+  logic d_fire;
+  logic b_recall;
+  logic c_fire;
+  logic c_release;
+  logic c_rack;
+  logic two_holders;
+  logic stray_holder;
+  logic clear;
+  logic recall_late;
+
+  assign clear = home_hif_c_ready_i && lb_hif_rd_ready_i && (lb_hif_slot_busy_i == '0) &&
+      (acc_hif_slot_hold_i == '0);
+
+  assign d_fire = home_hif_d_valid_i && hif_home_d_ready_o;
+  assign b_recall = home_hif_b_valid_i && hif_home_b_ready_o && (home_hif_b_i.kind == HB_RECALL);
+  assign c_fire = hif_home_c_valid_o && home_hif_c_ready_i;
+  assign c_release = c_fire && (hif_home_c_o.kind != HC_RACK_NOTHELD);
+  assign c_rack = c_fire &&
+      (hif_home_c_o.kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD});
+
+  // The sets are associative arrays, which take no nonblocking write
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q.delete();
+      recall_q.delete();
+      recall_age_q.delete();
+      recall_held_q.delete();
+      recall_late = 1'b0;
+    end else begin
+      recall_late = 1'b0;
+      foreach (recall_age_q[line]) begin
+        recall_held_q[line] = recall_held_q[line] || !clear;
+        if (!recall_held_q[line] && (recall_age_q[line] > RECALL_CLEAR_LIMIT)) begin
+          recall_late = 1'b1;
+        end
+        recall_age_q[line] = recall_age_q[line] + 1;
+      end
+      if (trk_hif_acq_valid_i) begin
+        acq_line_q[trk_hif_acq_i.id] <= trk_hif_acq_i.line;
+      end
+      if (c_release) begin
+        granted_q.delete(hif_home_c_o.line);
+      end
+      if (d_fire && !home_hif_d_i.err) begin
+        granted_q[acq_line_q[home_hif_d_i.id]] = 1'b1;
+      end
+      if (c_rack) begin
+        recall_q.delete(hif_home_c_o.line);
+        recall_age_q.delete(hif_home_c_o.line);
+        recall_held_q.delete(hif_home_c_o.line);
+      end
+      if (b_recall) begin
+        recall_q[home_hif_b_i.line] = 1'b1;
+        recall_age_q[home_hif_b_i.line] = 0;
+        recall_held_q[home_hif_b_i.line] = !clear;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    two_holders  = 1'b0;
+    stray_holder = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (!is_free[s] && !granted_q.exists(slot_line_q[s])) begin
+        stray_holder = 1'b1;
+      end
+      for (int unsigned t = s + 1; t < NUM_SLOT; t++) begin
+        if (!is_free[s] && !is_free[t] && (slot_line_q[s] == slot_line_q[t])) begin
+          two_holders = 1'b1;
+        end
+      end
+    end
+  end
+
+  // One slot per line, and only while the home counts it granted
+  a_home_one_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !two_holders);
+
+  a_home_held_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !stray_holder);
+
+  // Recall bound while nothing holds the interface up
+  a_home_recall_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !recall_late);
+
+  // Every recall ack answers an open recall
+  a_home_rack_for_recall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c_rack |-> recall_q.exists(hif_home_c_o.line));
+
+endmodule

@@ -56,7 +56,7 @@ target on ASAP7) and one active-low reset.
 
 The test command is `make test`. CI runs `.ci/run`, which installs
 softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab` and `make mutants`.
+`make elab`, `make formal` and `make mutants`.
 
 | target | what it does |
 |---|---|
@@ -64,6 +64,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes, one result line per proof with its engine and depth. The test plan lists the properties |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI) |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
@@ -163,7 +164,8 @@ placement or routing has been run.
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
-| `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
+| `make pnr`, the gate-level reset check and coverage have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
+| The tracker order, home ownership and recall bound proofs are bounded (depths 9, 12 and 32), the recall acknowledge rule is checked in simulation only, and no proof covers one response per issued op in egress | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs without an answer, k-induction needs invariants on the chains and queues, and the home interface run reaches a release on C only in its last cycle |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
