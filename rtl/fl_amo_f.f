@@ -19,6 +19,7 @@ rtl/fl_tracker.sv
 rtl/fl_home_acq.sv
 rtl/fl_home_lru.sv
 rtl/fl_home_rack_order.sv
+rtl/fl_home_release.sv
 rtl/fl_home_if.sv
 rtl/fl_fp_pkg.sv
 rtl/fl_fp_unpack.sv

@@ -2,7 +2,8 @@
 // run the five home channels: acquires wait in a table until no release of
 // their line is pending and leave on A, grants are written into a free slot
 // and acknowledged on E in the cycle D is taken, and recalls and evictions
-// stop a slot, let its ops commit and leave through one ordered C queue.
+// stop a slot, let its ops commit and leave through one ordered C queue
+// (fl_home_release).
 module fl_home_if
   import fl_pkg::*;
 (
@@ -48,11 +49,11 @@ module fl_home_if
     output slot_idx_t hif_lb_rd_slot_o,
     input logic lb_hif_rd_ready_i,
     // The read data returns a fixed two cycles after the read, so its valid
-    // and slot are only checked in the bound checker.
+    // is only checked in the bound checker.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic lb_hif_rd_data_valid_i,
-    input drain_data_t lb_hif_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input drain_data_t lb_hif_rd_data_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,
     input logic lb_hif_touch_valid_i,
@@ -86,11 +87,6 @@ module fl_home_if
   localparam int unsigned FIRST_OP_WAIT = 8;
   localparam int unsigned WAIT_W = $clog2(FIRST_OP_WAIT + 1);
 
-  // Entries of the C queue, counted from the pick to the home handshake
-  localparam int unsigned C_DEPTH = 4;
-  localparam int unsigned C_CNT_W = $clog2(C_DEPTH + 1);
-  localparam int unsigned NOTHELD_DEPTH = 4;
-
   localparam int unsigned COUNT_W = $clog2(NUM_SLOT + 1);
 
   typedef enum logic [2:0] {
@@ -100,28 +96,6 @@ module fl_home_if
     SLOT_DRAIN = 3'd3,
     SLOT_SEND  = 3'd4
   } slot_state_e;
-
-  typedef struct packed {
-    logic      notheld;
-    slot_idx_t slot;
-  } rack_ref_t;
-
-  typedef struct packed {
-    logic       valid;
-    logic       from_slot;
-    slot_idx_t  slot;
-    line_addr_t line;
-    logic       with_data;
-  } c_stage_t;
-
-  typedef struct packed {
-    logic         from_slot;
-    slot_idx_t    slot;
-    line_addr_t   line;
-    logic         with_data;
-    line_data_t   data;
-    line_poison_t poison;
-  } c_entry_t;
 
   slot_state_e slot_state_q[NUM_SLOT];
   slot_state_e slot_state_d[NUM_SLOT];
@@ -252,55 +226,51 @@ module fl_home_if
     end
   end
 
-  // Recalls and notices
+  // Recalls and releases
 
-  logic notheld_full;
-  logic notheld_empty;
-  line_addr_t notheld_line;
-  logic notheld_pop;
-  logic b_fire;
   logic recall_fire;
   logic notice_fire;
   logic [NUM_SLOT-1:0] recall_take;
-  logic recall_notheld;
-  logic select_fire;
-  logic select_from_slot;
-  slot_idx_t select_slot;
-  logic c_head_release;
-  slot_idx_t c_head_slot;
+  logic send_valid;
+  slot_idx_t send_slot;
+  logic evict_sent;
+  logic [NUM_SLOT-1:0] stop_onehot;
+  logic stop_fire;
+  slot_idx_t stop_slot;
 
-  assign hif_home_b_ready_o = active_q && ((home_hif_b_i.kind == HB_NOTICE) || !notheld_full);
-  assign b_fire = home_hif_b_valid_i && hif_home_b_ready_o;
-  assign recall_fire = b_fire && (home_hif_b_i.kind == HB_RECALL);
-  assign notice_fire = b_fire && (home_hif_b_i.kind == HB_NOTICE);
-
-  // A recall turns a release that is not yet valid on C into its ack, even
-  // from inside the C queue, because the kind is applied as the message
-  // leaves. A release already valid on C stays as it is and the recall gets
-  // a not-held ack behind it.
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      recall_take[s] = recall_fire && !is_free[s] && !slot_recall_q[s] &&
-          (slot_line_q[s] == home_hif_b_i.line) && !(c_head_release && (c_head_slot == SLOT_W'(s)));
-    end
-    recall_notheld = recall_fire && (recall_take == '0);
-  end
-
-  fl_fifo #(
-      .WIDTH($bits(line_addr_t)),
-      .DEPTH(NOTHELD_DEPTH)
-  ) u_notheld (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (recall_notheld),
-      .push_data_i(home_hif_b_i.line),
-      .pop_i      (notheld_pop),
-      .head_o     (notheld_line),
-      .empty_o    (notheld_empty),
-      .full_o     (notheld_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  fl_home_release u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active_q),
+      .b_valid_i      (home_hif_b_valid_i),
+      .b_i            (home_hif_b_i),
+      .b_ready_o      (hif_home_b_ready_o),
+      .recall_fire_o  (recall_fire),
+      .notice_fire_o  (notice_fire),
+      .c_valid_o      (hif_home_c_valid_o),
+      .c_o            (hif_home_c_o),
+      .c_ready_i      (home_hif_c_ready_i),
+      .evict_sent_o   (evict_sent),
+      .slot_free_i    (is_free),
+      .slot_stop_i    (is_stop),
+      .slot_drain_i   (is_drain),
+      .slot_recall_i  (slot_recall_q),
+      .slot_line_i    (slot_line_q),
+      .stop_onehot_i  (stop_onehot),
+      .stop_valid_i   (stop_fire),
+      .stop_slot_i    (stop_slot),
+      .recall_take_o  (recall_take),
+      .send_valid_o   (send_valid),
+      .send_slot_o    (send_slot),
+      .release_valid_o(c_release),
+      .release_slot_o (c_release_slot),
+      .slot_busy_i    (lb_hif_slot_busy_i),
+      .slot_dirty_i   (lb_hif_slot_dirty_i),
+      .slot_hold_i    (acc_hif_slot_hold_i),
+      .rd_valid_o     (hif_lb_rd_valid_o),
+      .rd_slot_o      (hif_lb_rd_slot_o),
+      .rd_ready_i     (lb_hif_rd_ready_i),
+      .rd_data_i      (lb_hif_rd_data_i)
   );
 
   // Evictions
@@ -376,9 +346,6 @@ module fl_home_if
   logic [NUM_SLOT-1:0] wait_expired;
   logic [NUM_SLOT-1:0] stop_ready;
   logic [NUM_SLOT-1:0] stop_request;
-  logic [NUM_SLOT-1:0] stop_onehot;
-  logic stop_fire;
-  slot_idx_t stop_slot;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
@@ -405,190 +372,6 @@ module fl_home_if
   assign hif_trk_slot_lost_valid_o = stop_fire;
   assign hif_trk_slot_lost_o = stop_slot;
 
-  // C queue
-
-  logic [NUM_SLOT-1:0] send_ready;
-  logic [NUM_SLOT-1:0] evict_ready;
-  logic take_stopped;
-  slot_idx_t take_slot;
-  rack_ref_t rack_stop;
-  rack_ref_t rack_arrive;
-  rack_ref_t rack_head;
-  logic rack_head_valid;
-  logic rack_due;
-  slot_idx_t evict_pick;
-  logic evict_valid;
-  logic select_valid;
-  logic select_dirty;
-  logic c_credit;
-  logic [C_CNT_W-1:0] c_count;
-  logic select_room;
-  logic select_advance;
-  c_stage_t select_head;
-  c_stage_t c_select_q;
-  c_stage_t c_stage1_q;
-  c_stage_t c_stage2_q;
-  c_entry_t c_push_entry;
-  c_entry_t c_head_entry;
-  logic c_empty;
-  logic c_pop;
-
-  // Recall acks, not-held acks included, leave in the order they became
-  // due and go ahead of evictions. Keeping that order means every other ack
-  // costs a recall at most one cycle. A release that enters the C queue in
-  // the cycle its recall arrives is converted there and takes no place in
-  // the order. Data is read only from a slot whose ops have all passed WB.
-  assign send_ready  = is_drain & ~lb_hif_slot_busy_i & ~acc_hif_slot_hold_i;
-  assign evict_ready = send_ready & ~slot_recall_q;
-
-  always_comb begin
-    take_stopped = 1'b0;
-    take_slot = '0;
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      if (recall_take[s] && (is_stop[s] ? stop_onehot[s] :
-          (is_drain[s] && !(select_fire && select_from_slot && (select_slot == SLOT_W'(s)))))) begin
-        take_stopped = 1'b1;
-        take_slot = SLOT_W'(s);
-      end
-    end
-  end
-
-  assign rack_stop.notheld = 1'b0;
-  assign rack_stop.slot = stop_slot;
-  assign rack_arrive.notheld = recall_notheld;
-  assign rack_arrive.slot = take_slot;
-
-  fl_home_rack_order #(
-      .DEPTH(NUM_SLOT + NOTHELD_DEPTH)
-  ) u_rack_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .first_valid_i (stop_fire && slot_recall_q[stop_slot]),
-      .first_i       (rack_stop),
-      .second_valid_i(recall_notheld || take_stopped),
-      .second_i      (rack_arrive),
-      .pop_i         (select_fire && rack_due),
-      .head_valid_o  (rack_head_valid),
-      .head_o        (rack_head)
-  );
-
-  assign rack_due = rack_head_valid && (rack_head.notheld ? !notheld_empty :
-      (is_drain[rack_head.slot] && !lb_hif_slot_busy_i[rack_head.slot] &&
-       !acc_hif_slot_hold_i[rack_head.slot]));
-
-  fl_arb_rr #(
-      .N(NUM_SLOT)
-  ) u_evict_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (evict_ready),
-      .advance_i    (select_fire && !rack_due),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .grant_idx_o  (evict_pick),
-      .grant_valid_o(evict_valid)
-  );
-
-  assign select_valid = rack_due || evict_valid;
-  assign select_from_slot = !(rack_due && rack_head.notheld);
-  assign select_slot = rack_due ? rack_head.slot : evict_pick;
-  assign select_dirty = select_from_slot && lb_hif_slot_dirty_i[select_slot];
-
-  // An entry popped on C in this cycle frees its credit at once. Without it
-  // the pick register would cost a fifth entry to keep one ack per cycle.
-  assign c_credit = (C_CNT_W'(c_select_q.valid) + C_CNT_W'(c_stage1_q.valid) +
-      C_CNT_W'(c_stage2_q.valid) + c_count - C_CNT_W'(c_pop)) < C_CNT_W'(C_DEPTH);
-
-  assign select_advance = c_select_q.valid && (!c_select_q.with_data || lb_hif_rd_ready_i);
-  assign select_room = !c_select_q.valid || select_advance;
-  assign select_fire = select_valid && c_credit && select_room;
-  assign notheld_pop = select_fire && !select_from_slot;
-
-  always_comb begin
-    select_head.valid = select_fire;
-    select_head.from_slot = select_from_slot;
-    select_head.slot = select_slot;
-    select_head.with_data = select_dirty;
-    select_head.line = select_from_slot ? slot_line_q[select_slot] : notheld_line;
-  end
-
-  // We register the pick and send the release read from that register to
-  // keep the line buffer's bank block and RAM address off this logic. A
-  // picked slot is in DRAIN with busy clear, and nothing can issue to a
-  // stopped slot, which keeps busy clear until the read is presented.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_select_q <= '0;
-    end else if (select_room) begin
-      c_select_q <= select_head;
-    end
-  end
-
-  assign hif_lb_rd_valid_o = c_select_q.valid && c_select_q.with_data;
-  assign hif_lb_rd_slot_o  = c_select_q.slot;
-
-  // Two stages cover the line buffer read latency, so every message keeps
-  // its place in the queue whether or not it carries data.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_stage1_q <= '0;
-      c_stage2_q <= '0;
-    end else begin
-      c_stage1_q <= c_select_q;
-      c_stage1_q.valid <= select_advance;
-      c_stage2_q <= c_stage1_q;
-    end
-  end
-
-  always_comb begin
-    c_push_entry.from_slot = c_stage2_q.from_slot;
-    c_push_entry.slot = c_stage2_q.slot;
-    c_push_entry.line = c_stage2_q.line;
-    c_push_entry.with_data = c_stage2_q.with_data;
-    c_push_entry.data = c_stage2_q.with_data ? lb_hif_rd_data_i.data : '0;
-    c_push_entry.poison = c_stage2_q.with_data ? lb_hif_rd_data_i.poison : '0;
-  end
-
-  fl_fifo #(
-      .WIDTH($bits(c_entry_t)),
-      .DEPTH(C_DEPTH)
-  ) u_c_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (c_stage2_q.valid),
-      .push_data_i(c_push_entry),
-      .pop_i      (c_pop),
-      .head_o     (c_head_entry),
-      .empty_o    (c_empty),
-      // The credit count keeps the queue from filling
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .count_o    (c_count)
-  );
-
-  // Kind of the message at the head
-  always_comb begin
-    hif_home_c_o.line   = c_head_entry.line;
-    hif_home_c_o.data   = c_head_entry.data;
-    hif_home_c_o.poison = c_head_entry.poison;
-    if (!c_head_entry.from_slot) begin
-      hif_home_c_o.kind = HC_RACK_NOTHELD;
-    end else if (slot_recall_q[c_head_entry.slot]) begin
-      hif_home_c_o.kind = c_head_entry.with_data ? HC_RACK_DATA : HC_RACK_CLEAN;
-    end else begin
-      hif_home_c_o.kind = c_head_entry.with_data ? HC_WB_DIRTY : HC_EVICT_CLEAN;
-    end
-  end
-
-  assign hif_home_c_valid_o = !c_empty;
-  assign c_head_release = !c_empty && c_head_entry.from_slot;
-  assign c_head_slot = c_head_entry.slot;
-  assign c_pop = hif_home_c_valid_o && home_hif_c_ready_i;
-  assign c_release = c_pop && c_head_entry.from_slot;
-  assign c_release_slot = c_head_entry.slot;
-
   // Slot state
 
   always_comb begin
@@ -613,7 +396,7 @@ module fl_home_if
           end
         end
         SLOT_DRAIN: begin
-          if (select_fire && select_from_slot && (select_slot == SLOT_W'(s))) begin
+          if (send_valid && (send_slot == SLOT_W'(s))) begin
             slot_state_d[s] = SLOT_SEND;
           end
         end
@@ -710,7 +493,7 @@ module fl_home_if
       err_q.line <= grant_err ? grant_line : '0;
       acquire_q <= hif_home_a_valid_o && home_hif_a_ready_i;
       recall_q <= recall_fire;
-      eviction_q <= c_pop && (hif_home_c_o.kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN});
+      eviction_q <= evict_sent;
       notice_q <= notice_fire;
     end
   end
