@@ -1210,12 +1210,10 @@ module fl_tracker_tb;
   endtask
 
   // Test selection
+  `include "dv/unit/common/fl_unit_run.svh"
+
   initial begin
     string tests[$];
-    string selected;
-    int seed;
-    int failures;
-    int ran;
 
     tests = '{
         "smoke",
@@ -1233,34 +1231,7 @@ module fl_tracker_tb;
     };
     rst_n = 1'b0;
     drive_idle();
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    if (!$value$plusargs("test=%s", selected)) begin
-      selected = "all";
-    end
-    void'($urandom(seed));
-    $display("seed %0d, test %s", seed, selected);
-
-    failures = 0;
-    ran = 0;
-    foreach (tests[i]) begin
-      if ((selected == "all") || (selected == tests[i])) begin
-        run_test(tests[i]);
-        ran++;
-        if (failed) begin
-          failures++;
-        end
-      end
-    end
-    if (ran == 0) begin
-      $display("TEST %s FAIL unknown test", selected);
-      $fatal(1, "unknown test %s", selected);
-    end
-    if (failures > 0) begin
-      $fatal(1, "%0d of %0d tests failed", failures, ran);
-    end
-    $finish;
+    run_selected(tests);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
