@@ -1,8 +1,9 @@
-// Address monitors. ARMs, DISARMs and lookups enter one queue in order and the
-// table behind it applies them to 256 sets of four ways. We keep a watched bit
-// per line slot so that commits on lines nobody watches cost nothing, and a
-// count of queued ARMs per set so that a set stays occupied from the moment
-// an ARM enters the queue.
+// Address monitors. ARMs and DISARMs, a cycle after the tracker sends them,
+// and lookups enter one queue in order, and the table behind it applies them
+// to 256 sets of four ways. We keep a watched bit per line slot so that
+// commits on lines nobody watches cost nothing, and a count of queued ARMs
+// per set so that a set stays occupied from the moment an ARM enters the
+// queue.
 module fl_monitor
   import fl_pkg::*;
   import fl_monitor_pkg::*;
@@ -48,25 +49,50 @@ module fl_monitor
   localparam int unsigned PUSH_NOTICE = 2;
 
   // Requests from the tracker
+  // The tracker's request is the end of a long path through its pick, so we
+  // register it and enqueue it in the next cycle. Ready keeps an entry for
+  // it, and everything below sees the request from the register.
+  typedef struct packed {
+    logic       arm;
+    line_addr_t line;
+    req_id_t    rid;
+  } mon_request_t;
+
+  logic request_valid_q;
+  mon_request_t request_q;
   logic request_in;
   logic arm_in;
   mon_set_t arm_set;
 
-  assign request_in = trk_mon_valid_i;
-  assign arm_in = trk_mon_valid_i && (trk_mon_opcode_i == OP_MON_ARM);
-  assign arm_set = monitor_set(trk_mon_line_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= trk_mon_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trk_mon_valid_i) begin
+      request_q.arm  <= (trk_mon_opcode_i == OP_MON_ARM);
+      request_q.line <= trk_mon_line_i;
+      request_q.rid  <= trk_mon_rid_i;
+    end
+  end
+
+  assign request_in = request_valid_q;
+  assign arm_in = request_valid_q && request_q.arm;
+  assign arm_set = monitor_set(request_q.line);
 
   // Set occupancy
   // An ARM entering the queue in this cycle already counts, so a fill or a
-  // notice in the same cycle sees its set occupied. The tracker request comes
-  // late in the cycle, so we look up the fill and notice sets without it and
-  // then add the ARM by comparing its set with theirs.
+  // notice in the same cycle sees its set occupied.
   mon_arm_cnt_t arm_count_q[MON_SETS];
   logic [MON_SETS-1:0] set_stored;
   logic [MON_SETS-1:0] set_occupied;
   logic arm_fill_set;
   logic arm_notice_set;
-  logic notice_occupied;
+  logic notice_found;
   logic arm_done;
   mon_set_t arm_done_set;
   mon_set_t fill_set;
@@ -95,21 +121,24 @@ module fl_monitor
   assign arm_fill_set = arm_in && (arm_set == fill_set);
   assign arm_notice_set = arm_in && (arm_set == notice_set);
   assign fill_watch = set_occupied[fill_set] || arm_fill_set;
-  assign notice_occupied = hif_mon_notice_valid_i && set_occupied[notice_set];
+  assign notice_found = hif_mon_notice_valid_i && (set_occupied[notice_set] || arm_notice_set);
 
   // Watched bits of the line slots
   // An ARM setting the bit wins over a commit clearing it in the same cycle.
+  // A commit in the cycle an ARM for its line enters the queue looks up as
+  // well, because the ARM was taken a cycle before it counts.
   logic [NUM_SLOT-1:0] watched_q;
+  logic [NUM_SLOT-1:0] arm_hit;
   logic commit_lookup;
 
-  assign commit_lookup = lb_mon_commit_valid_i && watched_q[lb_mon_commit_slot_i];
+  assign commit_lookup = lb_mon_commit_valid_i &&
+      (watched_q[lb_mon_commit_slot_i] || arm_hit[lb_mon_commit_slot_i]);
 
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_slot
-    logic arm_hit;
     logic fill;
     logic clear;
 
-    assign arm_hit = arm_in && hif_mon_slot_owned_i[s] && (hif_mon_slot_line_i[s] == trk_mon_line_i);
+    assign arm_hit[s] = arm_in && hif_mon_slot_owned_i[s] && (hif_mon_slot_line_i[s] == request_q.line);
     assign fill = hif_mon_fill_valid_i && (hif_mon_fill_slot_i == slot_idx_t'(s));
     assign clear = commit_lookup && (lb_mon_commit_slot_i == slot_idx_t'(s));
 
@@ -118,18 +147,18 @@ module fl_monitor
         watched_q[s] <= 1'b0;
       end else if (fill) begin
         watched_q[s] <= fill_watch;
-      end else if (arm_hit || clear) begin
-        watched_q[s] <= arm_hit;
+      end else if (arm_hit[s] || clear) begin
+        watched_q[s] <= arm_hit[s];
       end
     end
   end
 
   // Enqueue
   // A lookup that finds no room sets the pending broadcast, and we drop
-  // lookups while it is pending because the broadcast covers them. Ready
-  // holds one entry for the ARM or DISARM and one for the pending broadcast.
-  // We plan the cycle for no request, for a request, and for an ARM in the
-  // notice set, and let the late tracker request pick one of the three.
+  // lookups while it is pending because the broadcast covers them. The
+  // registered request goes first. While ready is high, one more entry is
+  // kept for a request the tracker may send in this cycle, which enters the
+  // queue in the next. Ready also holds one entry for the pending broadcast.
   typedef struct packed {
     logic commit_push;
     logic notice_push;
@@ -138,34 +167,10 @@ module fl_monitor
     logic ready;
   } enqueue_plan_t;
 
-  function automatic enqueue_plan_t enqueue_plan(input mon_queue_cnt_t count, input logic pending,
-                                                 input logic commit_found, input logic notice_found,
-                                                 input logic pop, input logic request);
-    enqueue_plan_t plan;
-    mon_queue_cnt_t room;
-    mon_queue_cnt_t count_next;
-    plan = '0;
-    room = mon_queue_cnt_t'(MON_QUEUE_DEPTH) - count - mon_queue_cnt_t'(request);
-
-    if (pending) begin
-      plan.broadcast_push = (room != '0);
-      plan.broadcast_pending = !plan.broadcast_push;
-    end else begin
-      plan.commit_push = commit_found && (room != '0);
-      plan.notice_push = notice_found && (room > mon_queue_cnt_t'(plan.commit_push));
-      plan.broadcast_pending = (commit_found && !plan.commit_push) ||
-          (notice_found && !plan.notice_push);
-    end
-
-    count_next = count - mon_queue_cnt_t'(pop) + mon_queue_cnt_t'(request) +
-        mon_queue_cnt_t'(plan.commit_push) +
-        mon_queue_cnt_t'(plan.notice_push || plan.broadcast_push);
-    plan.ready = (count_next + mon_queue_cnt_t'(plan.broadcast_pending)) <
-        mon_queue_cnt_t'(MON_QUEUE_DEPTH);
-    return plan;
-  endfunction
-
   mon_queue_cnt_t queue_count;
+  mon_queue_cnt_t queue_kept;
+  mon_queue_cnt_t queue_room;
+  mon_queue_cnt_t queue_next;
   logic [MON_QUEUE_PUSHES-1:0] queue_push;
   mon_op_t [MON_QUEUE_PUSHES-1:0] queue_push_op;
   logic queue_pop;
@@ -173,26 +178,28 @@ module fl_monitor
   mon_op_t head;
   logic broadcast_pending_q;
   logic ready_q;
-  enqueue_plan_t plan_idle;
-  enqueue_plan_t plan_request;
-  enqueue_plan_t plan_notice_arm;
   enqueue_plan_t plan;
 
-  assign plan_idle = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup, notice_occupied,
-                                  queue_pop, 1'b0);
-  assign plan_request = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup,
-                                     notice_occupied, queue_pop, 1'b1);
-  assign plan_notice_arm = enqueue_plan(queue_count, broadcast_pending_q, commit_lookup,
-                                        hif_mon_notice_valid_i, queue_pop, 1'b1);
+  assign queue_kept = mon_queue_cnt_t'(request_in) + mon_queue_cnt_t'(ready_q);
+  assign queue_room = mon_queue_cnt_t'(MON_QUEUE_DEPTH) - queue_count - queue_kept;
 
   always_comb begin
-    if (!request_in) begin
-      plan = plan_idle;
-    end else if (arm_notice_set) begin
-      plan = plan_notice_arm;
+    plan = '0;
+    if (broadcast_pending_q) begin
+      plan.broadcast_push = (queue_room != '0);
+      plan.broadcast_pending = !plan.broadcast_push;
     end else begin
-      plan = plan_request;
+      plan.commit_push = commit_lookup && (queue_room != '0);
+      plan.notice_push = notice_found && (queue_room > mon_queue_cnt_t'(plan.commit_push));
+      plan.broadcast_pending = (commit_lookup && !plan.commit_push) ||
+          (notice_found && !plan.notice_push);
     end
+
+    queue_next = queue_count - mon_queue_cnt_t'(queue_pop) + mon_queue_cnt_t'(request_in) +
+        mon_queue_cnt_t'(plan.commit_push) +
+        mon_queue_cnt_t'(plan.notice_push || plan.broadcast_push);
+    plan.ready = (queue_next + mon_queue_cnt_t'(ready_q) +
+        mon_queue_cnt_t'(plan.broadcast_pending)) < mon_queue_cnt_t'(MON_QUEUE_DEPTH);
   end
 
   always_comb begin
@@ -201,9 +208,9 @@ module fl_monitor
     queue_push[PUSH_COMMIT] = plan.commit_push;
     queue_push[PUSH_NOTICE] = plan.notice_push || plan.broadcast_push;
 
-    queue_push_op[PUSH_REQUEST].kind = arm_in ? MON_ARM : MON_DISARM;
-    queue_push_op[PUSH_REQUEST].line = trk_mon_line_i;
-    queue_push_op[PUSH_REQUEST].rid = trk_mon_rid_i;
+    queue_push_op[PUSH_REQUEST].kind = request_q.arm ? MON_ARM : MON_DISARM;
+    queue_push_op[PUSH_REQUEST].line = request_q.line;
+    queue_push_op[PUSH_REQUEST].rid = request_q.rid;
     queue_push_op[PUSH_COMMIT].kind = MON_LOOKUP;
     queue_push_op[PUSH_COMMIT].line = lb_mon_commit_line_i;
     queue_push_op[PUSH_COMMIT].rid = '0;

@@ -11,6 +11,7 @@ bind fl_monitor fl_monitor_chk u_monitor_chk (
     .mon_csr_wake_o      (mon_csr_wake_o),
     .mon_csr_broadcast_o (mon_csr_broadcast_o),
     .queue_count         (queue_count),
+    .queue_kept          (queue_kept),
     .queue_push          (queue_push),
     .queue_pop           (queue_pop),
     .head_valid          (head_valid),

@@ -18,6 +18,7 @@ module fl_monitor_chk
 
     // Internal state
     input mon_queue_cnt_t queue_count,
+    input mon_queue_cnt_t queue_kept,
     input logic [MON_QUEUE_PUSHES-1:0] queue_push,
     input logic queue_pop,
     input logic head_valid,
@@ -72,6 +73,9 @@ module fl_monitor_chk
   // Monitor queue
   a_queue_count_range :
   assert property (queue_count <= mon_queue_cnt_t'(MON_QUEUE_DEPTH));
+  a_queue_kept_fits :
+  assert property ((MON_QUEUE_CNT_W + 1)'(queue_count) + (MON_QUEUE_CNT_W + 1)'(queue_kept)
+      <= (MON_QUEUE_CNT_W + 1)'(MON_QUEUE_DEPTH));
   a_queue_push_fits :
   assert property ((MON_QUEUE_CNT_W + 2)'(queue_count) + (MON_QUEUE_CNT_W + 2)'($countones(
       queue_push
@@ -83,9 +87,9 @@ module fl_monitor_chk
       broadcast_pending_q
   ) |-> $past(
       queue_count
-  ) + mon_queue_cnt_t'($past(
-      trk_mon_valid_i
-  )) >= mon_queue_cnt_t'(MON_QUEUE_DEPTH - 1));
+  ) + $past(
+      queue_kept
+  ) >= mon_queue_cnt_t'(MON_QUEUE_DEPTH - 1));
 
   // Queued ARM counts
   a_arm_count_underflow :
