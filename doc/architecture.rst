@@ -52,7 +52,8 @@ Units
      - 64 trackers with their line and ordered chains, issue pick
      - Tracker flops, operand RAM
    * - ``fl_home_if``
-     - Acquires, grants, evictions, recalls, C queue, epoch counter
+     - Acquires, grants, evictions, recalls, C queue, epoch counter. Recalls
+       and the C queue are in ``fl_home_release``.
      - Acquire table (64), slot table (32), C queue, not-held queue
    * - ``fl_line_buffer``
      - 32 owned lines, the IS to WB pipeline, forwarding, commit indices
@@ -283,7 +284,10 @@ Ownership
 =========
 
 The home interface keeps an acquire table indexed by tracker id, a table of
-the 32 line slots, a queue of C messages and a queue of not-held acks.
+the 32 line slots, a queue of C messages and a queue of not-held acks. The
+slot table, grants, evictions and stops are in ``fl_home_if``, the acquire
+table and A in ``fl_home_acq``, and recalls, the release pick and the C queue
+in ``fl_home_release``.
 
 An acquire leaves on A once no release of its line is waiting in the C
 queue. When D brings a grant, the home interface writes the line into a free
@@ -886,10 +890,21 @@ The count rises when an ARM enters the queue and falls when the ARM is
 applied, so a grant that lands while the ARM waits still sets the watched
 bit.
 
+The tracker's request comes at the end of a long path through its pick, so
+the monitor registers it and enqueues it in the next cycle, ahead of that
+cycle's lookups. Ready comes from a flop. While it is high the enqueue
+keeps one entry free for a request the tracker may send in that cycle, and
+lookups cannot take it. When no request comes, the entry is given back a
+cycle later. An ARM's response leaves RSP from WB, several cycles after IS,
+so every atomic or notice that the wake guarantee covers still finds the
+ARM counted.
+
 A fill sets the slot's watched bit from its set's occupancy, an ARM for an
-owned line sets it, and a commit that queues a lookup clears it. An ARM in
-the same cycle counts for the fill and wins over the clear (DR-19). Commits on
-unwatched slots cost no RAM access.
+owned line sets it, and a commit that queues a lookup clears it. An ARM
+entering the queue in the same cycle counts for the fill and wins over the
+clear (DR-19). A commit in that cycle on the ARM's line also queues a lookup,
+behind the ARM, even if the watched bit is still clear. Commits on unwatched
+slots cost no RAM access.
 
 The table is a three-stage pipeline. The head reads its set, the next cycle
 compares the four ways under the valid bits, and the third cycle writes the
