@@ -1032,8 +1032,9 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run came before the last change to the monitor enqueue, and the
-variant I run includes it.
+variant F run came before the last two changes to the monitor enqueue, and
+the variant I run came before the last one, which registers the tracker's
+request (see Monitors).
 
 .. list-table::
    :header-rows: 1
