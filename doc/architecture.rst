@@ -1033,8 +1033,8 @@ at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
 variant F run came before the last two changes to the monitor enqueue, and
-the variant I run came before the last one, which registers the tracker's
-request (see Monitors).
+the variant I run includes them both, the registered tracker request among
+them (see Monitors).
 
 .. list-table::
    :header-rows: 1
@@ -1051,49 +1051,49 @@ request (see Monitors).
      - 80,679
      - 12,967
      - 0
-     - 80,044
+     - 80,198
      - 12,967
      - 0
    * - Tracker
      - 191,601
      - 13,638
      - 9
-     - 147,021
+     - 149,197
      - 13,510
      - 9
    * - of which the pick
      - 95,986
      - 4,144
      - 0
-     - 51,191
+     - 52,967
      - 4,144
      - 0
    * - of which the search
      - 26,198
      - 0
      - 0
-     - 25,919
+     - 26,393
      - 0
      - 0
    * - Home interface
      - 54,589
      - 8,508
      - 0
-     - 54,825
+     - 54,630
      - 8,508
      - 0
    * - Line buffer
      - 216,535
      - 15,159
      - 16
-     - 65,755
+     - 65,512
      - 6,995
      - 16
    * - of which the integer ALU
      - 22,177
      - 0
      - 0
-     - 21,538
+     - 21,295
      - 0
      - 0
    * - of which the FP datapath
@@ -1121,8 +1121,8 @@ request (see Monitors).
      - 32,588
      - 4,120
      - 1
-     - 33,454
-     - 4,120
+     - 33,080
+     - 4,172
      - 1
    * - Egress
      - 12,782
@@ -1135,26 +1135,30 @@ request (see Monitors).
      - 10,966
      - 1,745
      - 0
-     - 2,959
+     - 2,996
      - 424
      - 0
    * - Total
      - 657,708
      - 65,199
      - 70
-     - 404,890
-     - 50,743
+     - 406,445
+     - 50,795
      - 38
 
-The worst setup slack is -916 ps in variant F and +258 ps in variant I.
+The worst setup slack is -916 ps in variant F and +286 ps in variant I.
 In variant F every failing path starts at the accumulate manager's frame
 injection flop and runs through the line buffer and the tracker pick, into
 the accumulate manager's pass select and partial RAM address (-916 ps), the
 monitor queue (-212 ps) and the slot holds (-160 ps). The fix is to register
 the pick's accumulate issue ahead of the pass select, which moves the
 accumulate pipeline by one cycle against the line buffer's reads and the
-frame injection. In variant I the worst path runs from the line buffer's
-port ready through the tracker pick into the monitor queue.
+frame injection. In variant I the worst paths start at the release pick
+register of the home interface and run through the line buffer's bank block
+and the tracker pick into the slot LRU, the line RAM read enable and the
+tracker's slot state. The monitor no longer shows among them. Hold at the
+fast corner is -2 ps on flops that drive a RAM macro pin directly. It is
+left to hold repair in layout, because the clocks are still ideal here.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to
