@@ -133,16 +133,18 @@ accuracy figure comes from `make accuracy`.
 Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
 the area script of ABC, slow corner, ideal clocks, before placement) of the
 whole block gave these figures. The variant F run used the design before the
-last change to the monitor enqueue, and the variant I run included it. The
-table by unit is in the architecture document.
+last two changes to the monitor enqueue, and the variant I run includes them.
+The variant I run shared the machine with other builds (load average 30 to
+46), which explains its run time. The table by unit is in the architecture
+document.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
 | F | 657,708 | 65,199 | 70 | 102,099 µm² | -916 ps | 36 min |
-| I | 404,890 | 50,743 | 38 | 66,831 µm² | +258 ps | 21 min |
+| I | 406,445 | 50,795 | 38 | 66,940 µm² | +286 ps | 87 min |
 
 Variant F does not meet its clock yet. Variant I meets it with the 250 ps
-kept for wires, by 8 ps. The failing paths are listed under known issues. No
+kept for wires, by 36 ps. The failing paths are listed under known issues. No
 placement or routing has been run.
 
 ## Known issues
