@@ -52,7 +52,8 @@ Units
      - 64 trackers with their line and ordered chains, issue pick
      - Tracker flops, operand RAM
    * - ``fl_home_if``
-     - Acquires, grants, evictions, recalls, C queue, epoch counter
+     - Acquires, grants, evictions, recalls, C queue, epoch counter. Recalls
+       and the C queue are in ``fl_home_release``.
      - Acquire table (64), slot table (32), C queue, not-held queue
    * - ``fl_line_buffer``
      - 32 owned lines, the IS to WB pipeline, forwarding, commit indices
@@ -283,7 +284,10 @@ Ownership
 =========
 
 The home interface keeps an acquire table indexed by tracker id, a table of
-the 32 line slots, a queue of C messages and a queue of not-held acks.
+the 32 line slots, a queue of C messages and a queue of not-held acks. The
+slot table, grants, evictions and stops are in ``fl_home_if``, the acquire
+table and A in ``fl_home_acq``, and recalls, the release pick and the C queue
+in ``fl_home_release``.
 
 An acquire leaves on A once no release of its line is waiting in the C
 queue. When D brings a grant, the home interface writes the line into a free
@@ -886,10 +890,21 @@ The count rises when an ARM enters the queue and falls when the ARM is
 applied, so a grant that lands while the ARM waits still sets the watched
 bit.
 
+The tracker's request comes at the end of a long path through its pick, so
+the monitor registers it and enqueues it in the next cycle, ahead of that
+cycle's lookups. Ready comes from a flop. While it is high the enqueue
+keeps one entry free for a request the tracker may send in that cycle, and
+lookups cannot take it. When no request comes, the entry is given back a
+cycle later. An ARM's response leaves RSP from WB, several cycles after IS,
+so every atomic or notice that the wake guarantee covers still finds the
+ARM counted.
+
 A fill sets the slot's watched bit from its set's occupancy, an ARM for an
-owned line sets it, and a commit that queues a lookup clears it. An ARM in
-the same cycle counts for the fill and wins over the clear (DR-19). Commits on
-unwatched slots cost no RAM access.
+owned line sets it, and a commit that queues a lookup clears it. An ARM
+entering the queue in the same cycle counts for the fill and wins over the
+clear (DR-19). A commit in that cycle on the ARM's line also queues a lookup,
+behind the ARM, even if the watched bit is still clear. Commits on unwatched
+slots cost no RAM access.
 
 The table is a three-stage pipeline. The head reads its set, the next cycle
 compares the four ways under the valid bits, and the third cycle writes the
@@ -1017,8 +1032,9 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run came before the last change to the monitor enqueue, and the
-variant I run includes it.
+variant F run came before the last two changes to the monitor enqueue, and
+the variant I run includes them both, the registered tracker request among
+them (see Monitors).
 
 .. list-table::
    :header-rows: 1
@@ -1035,49 +1051,49 @@ variant I run includes it.
      - 80,679
      - 12,967
      - 0
-     - 80,044
+     - 80,198
      - 12,967
      - 0
    * - Tracker
      - 191,601
      - 13,638
      - 9
-     - 147,021
+     - 149,197
      - 13,510
      - 9
    * - of which the pick
      - 95,986
      - 4,144
      - 0
-     - 51,191
+     - 52,967
      - 4,144
      - 0
    * - of which the search
      - 26,198
      - 0
      - 0
-     - 25,919
+     - 26,393
      - 0
      - 0
    * - Home interface
      - 54,589
      - 8,508
      - 0
-     - 54,825
+     - 54,630
      - 8,508
      - 0
    * - Line buffer
      - 216,535
      - 15,159
      - 16
-     - 65,755
+     - 65,512
      - 6,995
      - 16
    * - of which the integer ALU
      - 22,177
      - 0
      - 0
-     - 21,538
+     - 21,295
      - 0
      - 0
    * - of which the FP datapath
@@ -1105,8 +1121,8 @@ variant I run includes it.
      - 32,588
      - 4,120
      - 1
-     - 33,454
-     - 4,120
+     - 33,080
+     - 4,172
      - 1
    * - Egress
      - 12,782
@@ -1119,26 +1135,30 @@ variant I run includes it.
      - 10,966
      - 1,745
      - 0
-     - 2,959
+     - 2,996
      - 424
      - 0
    * - Total
      - 657,708
      - 65,199
      - 70
-     - 404,890
-     - 50,743
+     - 406,445
+     - 50,795
      - 38
 
-The worst setup slack is -916 ps in variant F and +258 ps in variant I.
+The worst setup slack is -916 ps in variant F and +286 ps in variant I.
 In variant F every failing path starts at the accumulate manager's frame
 injection flop and runs through the line buffer and the tracker pick, into
 the accumulate manager's pass select and partial RAM address (-916 ps), the
 monitor queue (-212 ps) and the slot holds (-160 ps). The fix is to register
 the pick's accumulate issue ahead of the pass select, which moves the
 accumulate pipeline by one cycle against the line buffer's reads and the
-frame injection. In variant I the worst path runs from the line buffer's
-port ready through the tracker pick into the monitor queue.
+frame injection. In variant I the worst paths start at the release pick
+register of the home interface and run through the line buffer's bank block
+and the tracker pick into the slot LRU, the line RAM read enable and the
+tracker's slot state. The monitor no longer shows among them. Hold at the
+fast corner is -2 ps on flops that drive a RAM macro pin directly. It is
+left to hold repair in layout, because the clocks are still ideal here.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to
