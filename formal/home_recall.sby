@@ -6,7 +6,7 @@ depth 32
 abc bmc3
 
 [script]
-read_slang -D FL_FORMAL_SIZES -D FL_RECALL_BOUND fl_pkg.sv fl_fifo.sv fl_arb_rr.sv fl_home_acq.sv fl_home_lru.sv fl_home_rack_order.sv fl_home_if.sv fl_home_if_fv.sv --top fl_home_if_fv
+read_slang -D FL_FORMAL_SIZES -D FL_RECALL_BOUND fl_pkg.sv fl_fifo.sv fl_arb_rr.sv fl_home_acq.sv fl_home_lru.sv fl_home_rack_order.sv fl_home_release.sv fl_home_if.sv fl_home_if_fv.sv --top fl_home_if_fv
 prep -top fl_home_if_fv
 async2sync
 
@@ -17,5 +17,6 @@ rtl/prim/fl_arb_rr.sv
 rtl/fl_home_acq.sv
 rtl/fl_home_lru.sv
 rtl/fl_home_rack_order.sv
+rtl/fl_home_release.sv
 rtl/fl_home_if.sv
 formal/fl_home_if_fv.sv
