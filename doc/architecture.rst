@@ -306,6 +306,13 @@ The release read goes like this. The home interface asks for slot *s* at
 cycle *t*. The line buffer blocks issue to that bank at *t*, so the read port
 is free at *t* + 1, and the data comes back at *t* + 2.
 
+The block reaches the trackers late in the cycle, because it depends on the
+release pick and on the opening pass at IS. The pick therefore runs without
+it, and the block only stops the final issue. When the tracker picked in
+that cycle needs the blocked bank, no tracker issues, even if a younger one
+on the other bank is ready. This costs one issue cycle per release read at
+most, and it keeps the block off the age search.
+
 A recall looks up its line in the slot table and the C queue. If the line is
 owned, it is stopped like an eviction, drained if it is in accumulate mode,
 read and acknowledged. If an eviction of the line is still queued and not yet
@@ -493,26 +500,31 @@ opening passes write the RAM, at WB, and WB takes one pass per cycle, so the
 write ports never clash. Inner results are never written. The outer pass
 picks them up from the WB register, as shown below.
 
-The RAM is read at IS and returns data in RD. A pass that needs a row
-written by an earlier pass finds it at one of three places, just as in the
-line buffer. Producer and consumer are at least four issue slots apart.
+The manager reads the RAM one stage later than the line buffer reads its
+line. The address is formed in RD and the row comes out of the RAM in F1,
+where it goes straight into the FP lanes. A pass that needs a row written by
+an earlier pass finds it at one of three places. Producer and consumer are
+at least four issue slots apart, and the tags are compared in RD, so F1 sees
+flops on its mux selects.
 
 .. list-table:: Partial forwarding, consumer issued *d* cycles after the producer
    :header-rows: 1
    :widths: 12 88
 
    * - *d*
-     - Source
+     - Source at F1
    * - 4
-     - F1 takes the accumulate WB register. The tag compare is made in RD
-       against the pass in F4, so F1 sees a flop on its mux select.
+     - The accumulate WB register. The producer is in F4 when the consumer
+       is in RD.
    * - 5
-     - RD takes the WB register in place of the RAM data
-   * - 6
-     - RD takes the landed register, because the RAM returned the old row
-       while it was being written
-   * - 7 or more
+     - The landed register, which holds the WB result of the previous cycle.
+       The consumer read the row in RD while the producer wrote it, and the
+       RAM returned the old row.
+   * - 6 or more
      - Partial RAM
+
+Note that the landed register takes every WB result of the manager, inner
+passes included, because the outer pass uses it too (see Frames).
 
 Passes
 ------
@@ -562,29 +574,63 @@ a signaling NaN or non-FP data.
 Adds
 ----
 
-The trackers issue an accumulate add like any long operation. At IS the
-manager looks up the line slot, takes partial *p* = ``n mod 4`` and reads row
-``2a + h`` of bank *p*, where *h* is the first half the request targets. It
-increments ``n`` in the same cycle. Each pass sets the valid and touched
-bits of the units it adds and the live bit in its RD, once the line buffer's
-poison check is known. Add n + 4 goes to the same partial and issues four cycles later at the
-earliest, and it reads the valid bits in its own RD, three cycles after they
-were set. That is the case of DR-16.
+The trackers issue an accumulate add like any long operation. The manager
+only registers the issue at IS, because the pick is the deepest logic of the
+unit and nothing of the manager may hang behind it in the same cycle. In RD
+the manager looks up the line slot, takes partial *p* = ``n mod 4``, reads
+row ``2a + h`` of bank *p*, where *h* is the first half the request
+targets, and increments ``n``. The line buffer's poison check is known in
+the same cycle, so a poisoned add simply leaves ``n`` alone, sets no bit and
+writes no partial. The next add of the line, issued one cycle later, takes
+its partial in its own RD and always sees the right ``n``, so lines with
+poisoned chunks also run one add per cycle.
 
-An add that turns out poisoned in RD sets no bit, writes no partial and
-takes ``n`` back. No other add to its line may issue in that cycle, so on a
-line with any poisoned chunk the manager holds the line slot for the cycle
-after every add. Lines without poison run one add per cycle.
+Each pass sets the valid and touched bits of the units it adds and the live
+bit in RD. Add n + 4 goes to the same partial and issues four cycles later at
+the earliest, and it reads the valid bits in its own RD, four cycles after
+they were set. That is the case of DR-16.
+
+.. list-table:: An add issued at *t*
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Manager
+   * - *t* (IS)
+     - The issue is registered, with its line slot, halves and opcode
+   * - *t* + 1 (RD)
+     - Line slot lookup, partial and ``n``, partial RAM read, valid and
+       touched bits, operand widened, forwarding tags compared
+   * - *t* + 2 (F1)
+     - Partial row from the RAM, the landed register or the WB register,
+       into the lanes
+   * - *t* + 5 (F4)
+     - Lane result into the accumulate WB register
+   * - *t* + 6 (WB)
+     - Partial RAM write, flags to the line buffer
 
 A lane-wise add with mask bits in both halves needs two passes into the same
-partial. The trackers know this from allocation and pass it with the issue,
-and the manager injects the half 1 pass in the next cycle. The trackers do
-not issue such an add when the next IS is already taken. The line buffer
-keeps the request's record back one cycle and sends it down with the second
-pass, so the request commits once, at *t* + 7, with the OR of both passes'
-flags. The half 1 pass sets its own bits one cycle after the first, so it
-still reads the valid bits from before the request. Two adds later the same partial comes round again at *t* + 4 or
-later, so each of its rows still has four or more cycles between uses.
+partial. The trackers know this from allocation and do not issue such an add
+when the next IS is already taken. The manager keeps a flop that is set when
+the registered issue is a two-pass add, and that flop is the half 1 pass at
+IS in the next cycle. Only the opcode, accumulate bit and halves of the
+issue go into it, never a lookup, so it stays right behind the pick. The
+half 1 pass takes its partial and its accumulate slot from the first pass
+in RD. The line buffer keeps the request's record back one cycle and sends
+it down with the second pass, so the request commits once, at *t* + 7, with
+the OR of both passes' flags. The half 1 pass sets its own bits one cycle
+after the first, so it still reads the valid bits from before the request.
+Two adds later the same partial comes round again at *t* + 4 or later, so
+each of its rows still has four or more cycles between uses.
+
+READ and DRAIN on a line slot with a snapshot or kept flags are also seen by
+the manager one cycle after IS. Their issue sets a one-hot flop per line
+slot in IS. In the next cycle the snapshot bit that the trackers see is
+masked with it, and the manager's own decision treats the snapshot and the
+kept flags as taken. The bits themselves are cleared at the end of that
+cycle. Without the mask, a second READ of the line could issue on the same
+snapshot, and a recall seen in that cycle could commit flags that the DRAIN
+has already taken.
 
 Frames
 ------
@@ -627,9 +673,10 @@ cycles after the previous one, so that no two passes ever want the same IS.
      -
      -
 
-The outer pass of half 0 issues five cycles after the first inner pass. Its
-RD meets P0 + P1 in WB and its F1 meets P2 + P3 in WB, so neither inner
-result needs storage. Half 1 keeps the same distances three cycles later.
+The outer pass of half 0 issues five cycles after the first inner pass. In
+its F1 it takes P0 + P1 from the landed register, one cycle after that sum
+was in WB, and P2 + P3 from the WB register, so neither inner result needs
+storage. Half 1 keeps the same distances three cycles later.
 Six passes occupy cycles 0, 1, 3, 4, 5 and 8, and the cycle 8 pass of one
 frame falls in the free cycle 2 of the next, so back-to-back combines use
 every IS slot. A combine leaves out the three passes of a half with no
@@ -639,7 +686,9 @@ combine flags, and the state change at its WB.
 
 A combine frame is decided only when the line slot has been held for at
 least one cycle and no add issued to its slot in the previous cycle, so its
-first inner pass is four or more cycles behind the last add. An open frame
+first inner pass is four or more cycles behind the last add. That add is in
+the manager's RD in the decision cycle, which is where the decision looks
+for it. An open frame
 is decided only when the line buffer reports the line slot not busy. Its
 passes read the line RAM at IS, so every earlier write has landed.
 
@@ -661,7 +710,7 @@ Events
    * - Event
      - What the manager does
    * - Accumulate add, same format and rounding mode
-     - IS picks the partial, RD sets the bits, WB writes the row and hands
+     - RD picks the partial and sets the bits, WB writes the row and hands
        the flags to the line buffer for STICKY.
    * - First add to a line
      - The tracker asks for an opening. The manager binds a free slot,
@@ -743,13 +792,15 @@ accumulate mode.
        mode
    * - ``acc_trk_slot_snap_o[s]``
      - flop
-     - A snapshot of *s* is ready for the READ at the head
+     - A snapshot of *s* is ready for the READ at the head. Masked in the
+       cycle after a READ of *s* issued.
    * - ``acc_trk_slot_hold_o[s]``
      - flop
      - Nothing may issue to *s*
    * - ``acc_trk_is_busy_o``
      - flop, IS
-     - An injected pass takes IS in this cycle. The trackers issue nothing.
+     - An injected pass, or the half 1 pass of a two-pass add, takes IS in
+       this cycle. The trackers issue nothing.
    * - ``acc_trk_next_busy_o``
      - flop, IS
      - The next IS is taken. The trackers issue no two-pass add.
@@ -761,7 +812,8 @@ accumulate mode.
        ``trk_acc_issue_halves_i``
      - IS
      - The issue bus, and which halves the request targets (from the mask
-       of a lane-wise request or ``offset[5]`` of a scalar one)
+       of a lane-wise request or ``offset[5]`` of a scalar one). The manager
+       registers it and looks at it only from RD.
    * - ``trk_acc_operand_i``
      - RD
      - The operand RAM output

@@ -278,7 +278,13 @@ Ordered writeback                 IS holds an ordered op until its writeback cyc
 Recall                            The slot stops taking issues from the cycle after the recall.
                                   The home interface then waits for the registered busy bit to
                                   clear, and the release read blocks issue to its bank in the
-                                  cycle it is accepted. The RAM is read one cycle later.
+                                  cycle it is accepted. The RAM is read one cycle later. The
+                                  block acts after the pick, so when the op picked needs the
+                                  bank, nothing issues in that cycle.
+Partial forwarding                An accumulate add reads its partial in RD and gets the row at
+                                  F1. F1 takes the WB result when the add of the same partial is
+                                  in WB, and the WB result of the previous cycle when that add
+                                  wrote the row during the read (``F1_TAKES_LANDED``).
 Fill                              A grant writes the line only in a cycle with no writeback to
                                   its bank.
 ================================= ===============================================================
