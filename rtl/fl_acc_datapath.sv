@@ -1,9 +1,9 @@
-// Data side of the accumulate manager. Passes read the partial RAM at IS,
-// pick forwarded rows and widen the operand or line in RD, hand the FP lanes
-// their inputs at F1 and come back at F4 into our WB register, which writes
-// the partial RAM and feeds both forwarding points. Inner results are never
-// stored: the frame schedule puts them in WB exactly when the outer pass
-// needs them.
+// Data side of the accumulate manager. Passes read the partial RAM and widen
+// the operand or line in RD, take the RAM row or a forwarded one at F1 on the
+// way into the FP lanes, and come back at F4 into our WB register, which
+// writes the partial RAM and the landed register. Inner results are never
+// stored. The frame schedule puts them in the WB and landed registers exactly
+// when the outer pass needs them.
 module fl_acc_datapath
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -11,11 +11,9 @@ module fl_acc_datapath
     input logic clk_i,
     input logic rst_ni,
 
-    // IS
-    input logic      is_valid_i,
-    input acc_pass_t is_pass_i,
-
     // RD
+    input logic       rd_valid_i,
+    input acc_pass_t  rd_pass_i,
     input operand_t   trk_acc_operand_i,
     input line_data_t lb_acc_line_i,
     input logic       lb_acc_poisoned_i,
@@ -27,8 +25,6 @@ module fl_acc_datapath
     input line_units_t [NUM_ACC-1:0]                  slot_touched_i,
 
     // RD events
-    output logic        rd_valid_o,
-    output acc_pass_t   rd_pass_o,
     output line_units_t rd_units_o,
     output logic        rd_poisoned_o,
 
@@ -67,13 +63,23 @@ module fl_acc_datapath
     half_units_t out_units;
   } pass_state_t;
 
+  // Where a lane input comes from at F1
+  typedef enum logic [1:0] {
+    SRC_HELD   = 2'd0,
+    SRC_RAM    = 2'd1,
+    SRC_WB     = 2'd2,
+    SRC_LANDED = 2'd3
+  } f1_source_e;
+
   typedef struct packed {
-    pass_state_t state;
-    fp_ctrl_t    ctrl;
-    byte_mask_t  a_valid;
-    byte_mask_t  b_valid;
-    logic        forward_a;
-    logic        forward_b;
+    pass_state_t  state;
+    fp_ctrl_t     ctrl;
+    byte_mask_t   a_valid;
+    byte_mask_t   b_valid;
+    f1_source_e   a_source;
+    f1_source_e   b_source;
+    partial_idx_t a_bank;
+    partial_idx_t b_bank;
   } f1_stage_t;
 
   function automatic logic writes_partial(acc_pass_e kind, logic poisoned);
@@ -96,20 +102,15 @@ module fl_acc_datapath
   part_row_t                     ram_wr_row;
 
   // Stages
-  logic                          rd_valid_q;
-  acc_pass_t                     rd_pass_q;
   logic                          f1_valid_q;
   f1_stage_t                     f1_q;
-  line_data_t                    f1_a_q;
-  line_data_t                    f1_b_q;
+  line_data_t                    f1_held_q;
   logic        [            2:0] late_valid_q;
   pass_state_t [            2:0] late_q;
   logic                          wb_valid_q;
   pass_state_t                   wb_q;
   line_data_t                    wb_data_q;
   fp_flags_t                     wb_flags_q;
-  logic                          landed_valid_q;
-  part_tag_t                     landed_tag_q;
   line_data_t                    landed_data_q;
 
   // Second half of a two-pass add, kept from the first pass's RD
@@ -117,13 +118,13 @@ module fl_acc_datapath
   half_units_t                   held_units_q;
   logic                          held_poisoned_q;
 
-  // IS: read the rows the pass adds into or combines
+  // RD: read the rows the pass adds into or combines
   always_comb begin
-    ram_rd_row = {is_pass_i.acc, is_pass_i.half};
+    ram_rd_row = {rd_pass_i.acc, rd_pass_i.half};
     for (int unsigned k = 0; k < NUM_PARTIAL; k++) begin
-      ram_rd_en[k] = is_valid_i &&
-          (((is_pass_i.kind == PASS_ADD) && (is_pass_i.partial == PARTIAL_W'(k))) ||
-           ((is_pass_i.kind == PASS_INNER) && (is_pass_i.partial[1] == k[1])));
+      ram_rd_en[k] = rd_valid_i &&
+          (((rd_pass_i.kind == PASS_ADD) && (rd_pass_i.partial == PARTIAL_W'(k))) ||
+           ((rd_pass_i.kind == PASS_INNER) && (rd_pass_i.partial[1] == k[1])));
     end
   end
 
@@ -143,21 +144,6 @@ module fl_acc_datapath
     );
   end
 
-  // IS to RD
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= is_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (is_valid_i) begin
-      rd_pass_q <= is_pass_i;
-    end
-  end
-
   // RD
   acc_key_t key_rd;
   logic ftz_rd;
@@ -168,74 +154,67 @@ module fl_acc_datapath
   logic poisoned_rd;
   part_tag_t tag_a_rd;
   part_tag_t tag_b_rd;
-  line_data_t row_a_rd;
-  line_data_t row_b_rd;
   beat_data_t widen_in_rd;
   line_data_t widen_out_rd;
   f1_stage_t f1_d;
-  line_data_t a_rd;
-  line_data_t b_rd;
 
-  assign key_rd = slot_key_i[rd_pass_q.acc];
-  assign ftz_rd = slot_ftz_i[rd_pass_q.acc];
-  assign touched_rd = slot_touched_i[rd_pass_q.acc][HALF_UNITS*rd_pass_q.half+:HALF_UNITS];
+  assign key_rd = slot_key_i[rd_pass_i.acc];
+  assign ftz_rd = slot_ftz_i[rd_pass_i.acc];
+  assign touched_rd = slot_touched_i[rd_pass_i.acc][HALF_UNITS*rd_pass_i.half+:HALF_UNITS];
 
   always_comb begin
     line_units_t unit_bits;
     for (int unsigned k = 1; k < NUM_PARTIAL; k++) begin
-      valid_rd[k] = slot_valid_i[rd_pass_q.acc][k][HALF_UNITS*rd_pass_q.half+:HALF_UNITS];
+      valid_rd[k] = slot_valid_i[rd_pass_i.acc][k][HALF_UNITS*rd_pass_i.half+:HALF_UNITS];
     end
     unit_bits = acc_bytes_to_units(trk_acc_operand_i.mask);
     operand_units_high_rd = unit_bits[LINE_UNITS-1:HALF_UNITS];
-    if (rd_pass_q.second_of_two) begin
+    if (rd_pass_i.second_of_two) begin
       operand_units_rd = held_units_q;
-    end else if (rd_pass_q.half) begin
+    end else if (rd_pass_i.half) begin
       operand_units_rd = operand_units_high_rd;
     end else begin
       operand_units_rd = unit_bits[HALF_UNITS-1:0];
     end
   end
 
-  assign poisoned_rd = rd_pass_q.second_of_two ? held_poisoned_q : lb_acc_poisoned_i;
+  assign poisoned_rd = rd_pass_i.second_of_two ? held_poisoned_q : lb_acc_poisoned_i;
 
-  // Forwarding by tag: WB register, then the write that landed last cycle
-  function automatic line_data_t forward_rd(part_tag_t tag, line_data_t ram_data);
-    if (wb_valid_q && writes_partial(
+  // Source of a partial row at F1, by tag against the passes now in F4 and
+  // WB. The one in F4 will be in the WB register at F1, and the one in WB
+  // writes the row while we read it, so F1 takes it from the landed register.
+  function automatic f1_source_e partial_source(part_tag_t tag);
+    if (late_valid_q[2] && writes_partial(
+            late_q[2].pass.kind, late_q[2].poisoned
+        ) && (write_tag(
+            late_q[2].pass.kind, late_q[2].pass.partial, late_q[2].pass.acc, late_q[2].pass.half
+        ) == tag)) begin
+      return SRC_WB;
+    end else if (wb_valid_q && writes_partial(
             wb_q.pass.kind, wb_q.poisoned
         ) && (write_tag(
             wb_q.pass.kind, wb_q.pass.partial, wb_q.pass.acc, wb_q.pass.half
         ) == tag)) begin
-      return wb_data_q;
-    end else if (landed_valid_q && (landed_tag_q == tag)) begin
-      return landed_data_q;
+      return SRC_LANDED;
     end
-    return ram_data;
-  endfunction
-
-  function automatic logic forward_f1(part_tag_t tag);
-    return late_valid_q[2] && writes_partial(late_q[2].pass.kind, late_q[2].poisoned) &&
-        (write_tag(late_q[2].pass.kind, late_q[2].pass.partial, late_q[2].pass.acc,
-                   late_q[2].pass.half) == tag);
+    return SRC_RAM;
   endfunction
 
   always_comb begin
-    tag_a_rd.bank = (rd_pass_q.kind == PASS_ADD) ? rd_pass_q.partial : {rd_pass_q.partial[1], 1'b0};
-    tag_a_rd.row = {rd_pass_q.acc, rd_pass_q.half};
-    tag_b_rd.bank = {rd_pass_q.partial[1], 1'b1};
+    tag_a_rd.bank = (rd_pass_i.kind == PASS_ADD) ? rd_pass_i.partial : {rd_pass_i.partial[1], 1'b0};
+    tag_a_rd.row = {rd_pass_i.acc, rd_pass_i.half};
+    tag_b_rd.bank = {rd_pass_i.partial[1], 1'b1};
     tag_b_rd.row = tag_a_rd.row;
   end
 
-  assign row_a_rd = forward_rd(tag_a_rd, ram_rd_data[tag_a_rd.bank]);
-  assign row_b_rd = forward_rd(tag_b_rd, ram_rd_data[tag_b_rd.bank]);
-
   // Widening of the operand half, or of the line half for an opening pass
   always_comb begin
-    if (rd_pass_q.kind == PASS_OPEN) begin
-      widen_in_rd = lb_acc_line_i[BEAT_W*rd_pass_q.half+:BEAT_W];
-    end else if (rd_pass_q.second_of_two) begin
+    if (rd_pass_i.kind == PASS_OPEN) begin
+      widen_in_rd = lb_acc_line_i[BEAT_W*rd_pass_i.half+:BEAT_W];
+    end else if (rd_pass_i.second_of_two) begin
       widen_in_rd = held_beat_q;
     end else begin
-      widen_in_rd = trk_acc_operand_i.data[BEAT_W*rd_pass_q.half+:BEAT_W];
+      widen_in_rd = trk_acc_operand_i.data[BEAT_W*rd_pass_i.half+:BEAT_W];
     end
   end
 
@@ -250,64 +229,61 @@ module fl_acc_datapath
   always_comb begin
     half_units_t a_units;
     half_units_t b_units;
-    a_rd = row_a_rd;
-    b_rd = row_b_rd;
     a_units = '0;
     b_units = '0;
     f1_d = '0;
-    unique case (rd_pass_q.kind)
+    f1_d.a_bank = tag_a_rd.bank;
+    f1_d.b_bank = tag_b_rd.bank;
+    unique case (rd_pass_i.kind)
       PASS_ADD: begin
-        b_rd = widen_out_rd;
-        a_units = (rd_pass_q.partial == '0) ? '1 : valid_rd[rd_pass_q.partial];
+        a_units = (rd_pass_i.partial == '0) ? '1 : valid_rd[rd_pass_i.partial];
         b_units = operand_units_rd;
-        f1_d.forward_a = forward_f1(tag_a_rd);
+        f1_d.a_source = partial_source(tag_a_rd);
       end
       PASS_OPEN: begin
-        a_rd = widen_out_rd;
         a_units = '1;
       end
       PASS_INNER: begin
-        a_units = rd_pass_q.partial[1] ? (valid_rd[2] & touched_rd) : touched_rd;
-        b_units = (rd_pass_q.partial[1] ? valid_rd[3] : valid_rd[1]) & touched_rd;
-        f1_d.forward_a = forward_f1(tag_a_rd);
-        f1_d.forward_b = forward_f1(tag_b_rd);
+        a_units = rd_pass_i.partial[1] ? (valid_rd[2] & touched_rd) : touched_rd;
+        b_units = (rd_pass_i.partial[1] ? valid_rd[3] : valid_rd[1]) & touched_rd;
+        f1_d.a_source = partial_source(tag_a_rd);
+        f1_d.b_source = partial_source(tag_b_rd);
       end
       PASS_OUTER: begin
-        // P0 + P1 of this half is in WB now and P2 + P3 will be there at F1
-        a_rd = wb_data_q;
+        // P0 + P1 of this half is in WB now and lands for F1, where P2 + P3
+        // is in WB
         a_units = touched_rd;
         b_units = (valid_rd[2] | valid_rd[3]) & touched_rd;
-        f1_d.forward_b = 1'b1;
+        f1_d.a_source = SRC_LANDED;
+        f1_d.b_source = SRC_WB;
       end
       default: begin
       end
     endcase
 
-    f1_d.state.pass = rd_pass_q;
-    f1_d.state.poisoned = (rd_pass_q.kind == PASS_ADD) && poisoned_rd;
+    f1_d.state.pass = rd_pass_i;
+    f1_d.state.poisoned = (rd_pass_i.kind == PASS_ADD) && poisoned_rd;
     f1_d.state.out_units = touched_rd;
     f1_d.a_valid = acc_units_to_wide(a_units);
     f1_d.b_valid = acc_units_to_wide(b_units);
     f1_d.ctrl.opcode = OP_FADD;
     f1_d.ctrl.fmt = acc_wide_fmt(key_rd.fmt);
-    f1_d.ctrl.narrow = (rd_pass_q.kind == PASS_OUTER);
+    f1_d.ctrl.narrow = (rd_pass_i.kind == PASS_OUTER);
     f1_d.ctrl.narrow_fmt = key_rd.fmt;
-    f1_d.ctrl.rm = (rd_pass_q.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
+    f1_d.ctrl.rm = (rd_pass_i.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
     f1_d.ctrl.ftz_in = 1'b0;
-    f1_d.ctrl.ftz_out = (rd_pass_q.kind == PASS_OUTER) && ftz_rd;
+    f1_d.ctrl.ftz_out = (rd_pass_i.kind == PASS_OUTER) && ftz_rd;
   end
 
-  assign rd_valid_o = rd_valid_q;
-  assign rd_pass_o = rd_pass_q;
   assign rd_poisoned_o = poisoned_rd;
   always_comb begin
     rd_units_o = '0;
-    rd_units_o[HALF_UNITS*rd_pass_q.half+:HALF_UNITS] = operand_units_rd;
+    rd_units_o[HALF_UNITS*rd_pass_i.half+:HALF_UNITS] = operand_units_rd;
   end
 
   // Half 1 of a two-pass add waits here for its own RD
   always_ff @(posedge clk_i) begin
-    if (rd_valid_q && rd_pass_q.first_of_two) begin
+    if (rd_valid_i && rd_pass_i.first_of_two) begin
       held_beat_q <= trk_acc_operand_i.data[LINE_W-1:BEAT_W];
       held_units_q <= operand_units_high_rd;
       held_poisoned_q <= lb_acc_poisoned_i;
@@ -319,23 +295,31 @@ module fl_acc_datapath
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
     end else begin
-      f1_valid_q <= rd_valid_q;
+      f1_valid_q <= rd_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_q) begin
-      f1_q   <= f1_d;
-      f1_a_q <= a_rd;
-      f1_b_q <= b_rd;
+    if (rd_valid_i) begin
+      f1_q <= f1_d;
+      f1_held_q <= widen_out_rd;
     end
   end
 
-  // F1 outputs, with the WB forward on a flop select
+  // F1 outputs, on flop selects
+  function automatic line_data_t f1_input(f1_source_e source, partial_idx_t bank);
+    unique case (source)
+      SRC_RAM: return ram_rd_data[bank];
+      SRC_WB: return wb_data_q;
+      SRC_LANDED: return landed_data_q;
+      default: return f1_held_q;
+    endcase
+  endfunction
+
   assign acc_lb_fp_valid_o = f1_valid_q;
   assign acc_lb_fp_ctrl_o = f1_q.ctrl;
-  assign acc_lb_fp_a_o = f1_q.forward_a ? wb_data_q : f1_a_q;
-  assign acc_lb_fp_b_o = f1_q.forward_b ? wb_data_q : f1_b_q;
+  assign acc_lb_fp_a_o = f1_input(f1_q.a_source, f1_q.a_bank);
+  assign acc_lb_fp_b_o = f1_input(f1_q.b_source, f1_q.b_bank);
   assign acc_lb_fp_a_valid_o = f1_q.a_valid;
   assign acc_lb_fp_b_valid_o = f1_q.b_valid;
 
@@ -380,17 +364,9 @@ module fl_acc_datapath
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      landed_valid_q <= 1'b0;
-    end else begin
-      landed_valid_q <= wb_valid_q && writes_partial(wb_q.pass.kind, wb_q.poisoned);
-    end
-  end
-
+  // Every WB result lands, inner sums included, for the outer pass
   always_ff @(posedge clk_i) begin
-    if (wb_valid_q && writes_partial(wb_q.pass.kind, wb_q.poisoned)) begin
-      landed_tag_q  <= write_tag(wb_q.pass.kind, wb_q.pass.partial, wb_q.pass.acc, wb_q.pass.half);
+    if (wb_valid_q) begin
       landed_data_q <= wb_data_q;
     end
   end

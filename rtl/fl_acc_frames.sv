@@ -15,10 +15,6 @@ module fl_acc_frames
     input  acc_frame_t frame_i,
     output logic       frame_legal_o,
 
-    // Half 1 pass of a two-pass add issued in this cycle
-    input logic      second_valid_i,
-    input acc_pass_t second_pass_i,
-
     // IS
     output logic      inject_valid_o,
     output acc_pass_t inject_o,
@@ -159,13 +155,6 @@ module fl_acc_frames
     end
     if (frame_pass(frame_i, 0, pass)) begin
       next_busy_d = 1'b1;
-    end
-    if (second_valid_i) begin
-      inject_valid_d = 1'b1;
-      inject_d = second_pass_i;
-      inject_d.half = 1'b1;
-      inject_d.first_of_two = 1'b0;
-      inject_d.second_of_two = 1'b1;
     end
   end
 

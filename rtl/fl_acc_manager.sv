@@ -38,7 +38,10 @@ module fl_acc_manager
     output acc_inject_t                acc_lb_inject_o,
     input  line_data_t                 lb_acc_line_i,
     input  logic                       lb_acc_poisoned_i,
+    // Not needed since adds take their partial in RD, left for the top level
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_SLOT-1:0] lb_acc_slot_poisoned_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     output logic                       acc_lb_fp_valid_o,
     output fp_ctrl_t                   acc_lb_fp_ctrl_o,
@@ -57,8 +60,6 @@ module fl_acc_manager
     output logic [NUM_SLOT-1:0] acc_hif_slot_hold_o
 );
 
-  logic is_valid;
-  acc_pass_t is_pass;
   // Only the slot, the kind and the second-half bit go to the line buffer
   /* verilator lint_off UNUSEDSIGNAL */
   acc_pass_t inject_pass;
@@ -99,21 +100,19 @@ module fl_acc_manager
       .trk_acc_issue_opcode_i     (trk_acc_issue_i.desc.opcode),
       .trk_acc_issue_acc_i        (trk_acc_issue_i.desc.acc),
       .trk_acc_issue_halves_i     (trk_acc_issue_halves_i),
-      .lb_acc_slot_poisoned_i     (lb_acc_slot_poisoned_i),
       .lb_acc_slot_busy_i         (lb_acc_slot_busy_i),
       .lb_acc_poisoned_i          (lb_acc_poisoned_i),
       .hif_acc_stop_i             (hif_acc_stop_i),
       .hif_acc_recall_i           (hif_acc_recall_i),
       .acc_hif_slot_hold_o        (acc_hif_slot_hold_o),
-      .is_valid_o                 (is_valid),
-      .is_pass_o                  (is_pass),
+      .inject_valid_o             (acc_lb_inject_valid_o),
       .inject_pass_o              (inject_pass),
+      .rd_valid_o                 (rd_valid),
+      .rd_pass_o                  (rd_pass),
       .slot_key_o                 (slot_key),
       .slot_ftz_o                 (slot_ftz),
       .slot_valid_o               (slot_valid),
       .slot_touched_o             (slot_touched),
-      .rd_valid_i                 (rd_valid),
-      .rd_pass_i                  (rd_pass),
       .rd_units_i                 (rd_units),
       .rd_poisoned_i              (rd_poisoned),
       .wb_valid_i                 (wb_valid),
@@ -131,8 +130,8 @@ module fl_acc_manager
   fl_acc_datapath u_datapath (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .is_valid_i         (is_valid),
-      .is_pass_i          (is_pass),
+      .rd_valid_i         (rd_valid),
+      .rd_pass_i          (rd_pass),
       .trk_acc_operand_i  (trk_acc_operand_i),
       .lb_acc_line_i      (lb_acc_line_i),
       .lb_acc_poisoned_i  (lb_acc_poisoned_i),
@@ -140,8 +139,6 @@ module fl_acc_manager
       .slot_ftz_i         (slot_ftz),
       .slot_valid_i       (slot_valid),
       .slot_touched_i     (slot_touched),
-      .rd_valid_o         (rd_valid),
-      .rd_pass_o          (rd_pass),
       .rd_units_o         (rd_units),
       .rd_poisoned_o      (rd_poisoned),
       .acc_lb_fp_valid_o  (acc_lb_fp_valid_o),
@@ -162,9 +159,8 @@ module fl_acc_manager
       .wb_line_mask_o     (wb_line_mask)
   );
 
-  // Injected pass at IS, straight from its flop, because the release read
-  // port of the line buffer depends on it
-  assign acc_lb_inject_valid_o = acc_trk_is_busy_o;
+  // Injected pass at IS, straight from flops, because the release read port
+  // of the line buffer depends on it
   assign acc_lb_inject_o.slot = inject_pass.slot;
   assign acc_lb_inject_o.read_line = (inject_pass.kind == PASS_OPEN);
   assign acc_lb_inject_o.second_half = inject_pass.second_of_two;

@@ -24,12 +24,12 @@ module fl_acc_pick
     input slot_idx_t   [NUM_ACC-1:0] line_i,
     input logic        [NUM_ACC-1:0] live_i,
     input logic        [NUM_ACC-1:0] victim_i,
-    input logic        [NUM_ACC-1:0] add_recent_i,
+    input logic        [NUM_ACC-1:0] add_in_rd_i,
     input line_units_t [NUM_ACC-1:0] touched_i,
 
     // Uses for the LRU order
-    input logic     issue_add_i,
-    input acc_idx_t issue_acc_i,
+    input logic     touch_valid_i,
+    input acc_idx_t touch_acc_i,
 
     input logic [NUM_SLOT-1:0] hif_acc_stop_i,
     input logic [NUM_SLOT-1:0] hif_acc_recall_i,
@@ -73,7 +73,8 @@ module fl_acc_pick
       if (acc_free[i]) begin
         free_idx = ACC_W'(i);
       end
-      victim_candidate[i] = (state_i[i] == ACC_RUN) && !victim_i[i] &&
+      // An add in RD was issued last cycle and counts as a use already
+      victim_candidate[i] = (state_i[i] == ACC_RUN) && !victim_i[i] && !add_in_rd_i[i] &&
           !prep_valid_i[line_i[i]] && !hif_acc_stop_i[line_i[i]];
     end
     free_any = (acc_free != '0);
@@ -82,8 +83,8 @@ module fl_acc_pick
   fl_acc_lru u_lru (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .first_touch_valid_i (issue_add_i),
-      .first_touch_i       (issue_acc_i),
+      .first_touch_valid_i (touch_valid_i),
+      .first_touch_i       (touch_acc_i),
       .second_touch_valid_i(frame_start_o && (pick_action == ACT_OPEN)),
       .second_touch_i      (free_idx),
       .candidate_i         (victim_candidate),
@@ -97,7 +98,7 @@ module fl_acc_pick
       acc_idx_t a;
       logic settled;
       a = slot_acc_i[s];
-      settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_recent_i[a];
+      settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_in_rd_i[a];
       want[s] = ACT_NONE;
       want_end[s] = END_OWN;
       if (hif_acc_stop_i[s]) begin

@@ -1,8 +1,9 @@
 // Control of the accumulate slots. We keep the binding of line slots to
-// accumulate slots, pick the partial of every add at IS, decide one action per
-// cycle among the requests of stopped slots, trackers and opening victims, and
-// run the frames that inject opening, combine and commit passes at IS two
-// cycles after their decision. The ends of frames and adds come back from WB.
+// accumulate slots, register the tracker issue at IS and pick the partial of
+// every add in RD, decide one action per cycle among the requests of stopped
+// slots, trackers and opening victims, and run the frames that inject opening,
+// combine and commit passes at IS two cycles after their decision. The ends of
+// frames and adds come back from WB.
 module fl_acc_slots
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -28,7 +29,6 @@ module fl_acc_slots
     input  logic      [         1:0] trk_acc_issue_halves_i,
 
     // Line buffer state
-    input logic [NUM_SLOT-1:0] lb_acc_slot_poisoned_i,
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     input logic                lb_acc_poisoned_i,
 
@@ -37,10 +37,11 @@ module fl_acc_slots
     input  logic [NUM_SLOT-1:0] hif_acc_recall_i,
     output logic [NUM_SLOT-1:0] acc_hif_slot_hold_o,
 
-    // Pass entering IS
-    output logic      is_valid_o,
-    output acc_pass_t is_pass_o,
+    // Pass injected at IS, and the pass in RD
+    output logic      inject_valid_o,
     output acc_pass_t inject_pass_o,
+    output logic      rd_valid_o,
+    output acc_pass_t rd_pass_o,
 
     // Per slot state for the datapath
     output acc_key_t    [NUM_ACC-1:0]                  slot_key_o,
@@ -48,12 +49,8 @@ module fl_acc_slots
     output line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] slot_valid_o,
     output line_units_t [NUM_ACC-1:0]                  slot_touched_o,
 
-    // RD and WB events from the datapath. Each stage reads only some fields of
-    // the pass record.
-    input logic        rd_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input acc_pass_t   rd_pass_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // RD and WB events from the datapath. WB reads only some fields of the
+    // pass record.
     input line_units_t rd_units_i,
     input logic        rd_poisoned_i,
     input logic        wb_valid_i,
@@ -118,8 +115,6 @@ module fl_acc_slots
   logic [NUM_ACC-1:0] live_d;
   logic [NUM_ACC-1:0] victim_q;
   logic [NUM_ACC-1:0] victim_d;
-  logic [NUM_ACC-1:0] add_recent_q;
-  logic [NUM_ACC-1:0] add_recent_d;
   line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] valid_q;
   line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] valid_d;
   line_units_t [NUM_ACC-1:0] touched_q;
@@ -130,20 +125,35 @@ module fl_acc_slots
   fp_flags_t [NUM_ACC-1:0] kept_flags_d;
 
   // Frames, injection and the carrier pipe
-  logic inject_valid_q;
-  acc_pass_t inject_q;
-  carrier_t carrier_rd_q, carrier_ex_q, carrier_wb_q;
+  logic frame_inject_valid_q;
+  acc_pass_t frame_inject_q;
+  carrier_t carrier_ex_q, carrier_wb_q;
   fp_flags_t add_flags_q;
 
-  // Tracker issue classes
-  slot_idx_t issue_slot;
-  acc_idx_t issue_acc;
-  logic issue_on_line;
+  // Tracker issue, registered at IS
   logic issue_add;
   logic issue_two;
+  logic add_rd_q;
+  logic two_rd_q;
+  logic read_rd_q;
+  logic drain_rd_q;
+  slot_idx_t slot_rd_q;
+  logic half_rd_q;
+  logic [NUM_SLOT-1:0] read_slot_rd_q;
+  logic [NUM_SLOT-1:0] drain_slot_rd_q;
+  logic second_is_q;
+
+  // Passes in RD
+  logic frame_rd_valid_q;
+  acc_pass_t frame_rd_q;
+  logic second_rd_q;
+  acc_pass_t first_pass_q;
+  acc_idx_t acc_rd;
+  acc_pass_t trk_pass_rd;
+  logic rd_add;
   logic issue_read;
   logic issue_drain;
-  acc_pass_t trk_pass;
+  logic [NUM_ACC-1:0] add_in_rd;
 
   // Decision
   logic frame_legal;
@@ -157,36 +167,123 @@ module fl_acc_slots
   logic opening_valid;
   slot_idx_t opening_slot;
 
-  // Tracker issue
-  assign issue_slot = trk_acc_issue_slot_i;
-  assign issue_acc = slot_acc_q[issue_slot];
-  assign issue_on_line = trk_acc_issue_valid_i;
-  assign issue_add = issue_on_line && mode_q[issue_slot] && trk_acc_issue_acc_i &&
+  // Tracker issue at IS
+  // The pick is the deepest logic of the unit, so its issue goes straight
+  // into flops here and every lookup waits for RD. An accumulate add only
+  // issues to a line in accumulate mode with its key, so the opcode alone
+  // marks it.
+  assign issue_add = trk_acc_issue_valid_i && trk_acc_issue_acc_i &&
       (trk_acc_issue_opcode_i == OP_FADD);
   assign issue_two = issue_add && (trk_acc_issue_halves_i == 2'b11);
-  assign issue_read = issue_on_line && snap_q[issue_slot] && (trk_acc_issue_opcode_i == OP_READ);
-  assign issue_drain = issue_on_line && carry_q[issue_slot] && (trk_acc_issue_opcode_i == OP_DRAIN);
 
-  always_comb begin
-    trk_pass = '0;
-    trk_pass.kind = PASS_ADD;
-    trk_pass.acc = issue_acc;
-    trk_pass.slot = issue_slot;
-    trk_pass.half = !trk_acc_issue_halves_i[0];
-    trk_pass.partial = partial_q[issue_slot];
-    trk_pass.first_of_two = issue_two;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_rd_q <= 1'b0;
+      two_rd_q <= 1'b0;
+      read_rd_q <= 1'b0;
+      drain_rd_q <= 1'b0;
+      slot_rd_q <= '0;
+      half_rd_q <= 1'b0;
+      read_slot_rd_q <= '0;
+      drain_slot_rd_q <= '0;
+      second_is_q <= 1'b0;
+    end else begin
+      add_rd_q   <= issue_add;
+      two_rd_q   <= issue_two;
+      read_rd_q  <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_READ);
+      drain_rd_q <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_DRAIN);
+      if (trk_acc_issue_valid_i) begin
+        slot_rd_q <= trk_acc_issue_slot_i;
+        half_rd_q <= !trk_acc_issue_halves_i[0];
+      end
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        read_slot_rd_q[s] <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_READ) &&
+            (trk_acc_issue_slot_i == SLOT_W'(s));
+        drain_slot_rd_q[s] <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_DRAIN) &&
+            (trk_acc_issue_slot_i == SLOT_W'(s));
+      end
+      second_is_q <= issue_two;
+    end
   end
 
-  assign is_valid_o = inject_valid_q || issue_add;
-  assign is_pass_o = inject_valid_q ? inject_q : trk_pass;
-  assign inject_pass_o = inject_q;
+  // Injection at IS: a frame pass, or half 1 of the two-pass add issued last cycle
+  assign inject_valid_o = frame_inject_valid_q || second_is_q;
+
+  always_comb begin
+    inject_pass_o = frame_inject_q;
+    if (second_is_q) begin
+      inject_pass_o = '0;
+      inject_pass_o.kind = PASS_ADD;
+      inject_pass_o.slot = slot_rd_q;
+      inject_pass_o.half = 1'b1;
+      inject_pass_o.second_of_two = 1'b1;
+    end
+  end
+
+  // IS to RD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_rd_valid_q <= 1'b0;
+      frame_rd_q <= '0;
+      second_rd_q <= 1'b0;
+    end else begin
+      frame_rd_valid_q <= frame_inject_valid_q;
+      if (frame_inject_valid_q) begin
+        frame_rd_q <= frame_inject_q;
+      end
+      second_rd_q <= second_is_q;
+    end
+  end
+
+  // RD: the registered issue takes its accumulate slot and partial
+  assign acc_rd = slot_acc_q[slot_rd_q];
+
+  always_comb begin
+    trk_pass_rd = '0;
+    trk_pass_rd.kind = PASS_ADD;
+    trk_pass_rd.acc = acc_rd;
+    trk_pass_rd.slot = slot_rd_q;
+    trk_pass_rd.half = half_rd_q;
+    trk_pass_rd.partial = partial_q[slot_rd_q];
+    trk_pass_rd.first_of_two = two_rd_q;
+  end
+
+  // Half 1 of a two-pass add keeps what its first pass resolved
+  always_ff @(posedge clk_i) begin
+    if (add_rd_q) begin
+      first_pass_q <= trk_pass_rd;
+    end
+  end
+
+  always_comb begin
+    rd_valid_o = frame_rd_valid_q || second_rd_q || add_rd_q;
+    rd_pass_o  = trk_pass_rd;
+    if (frame_rd_valid_q) begin
+      rd_pass_o = frame_rd_q;
+    end else if (second_rd_q) begin
+      rd_pass_o = first_pass_q;
+      rd_pass_o.half = 1'b1;
+      rd_pass_o.first_of_two = 1'b0;
+      rd_pass_o.second_of_two = 1'b1;
+    end
+  end
+
+  assign rd_add = rd_valid_o && (rd_pass_o.kind == PASS_ADD);
+  assign issue_read = read_rd_q && snap_q[slot_rd_q];
+  assign issue_drain = drain_rd_q && carry_q[slot_rd_q];
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      add_in_rd[a] = rd_add && (rd_pass_o.acc == ACC_W'(a));
+    end
+  end
 
   fl_acc_pick u_pick (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .mode_i            (mode_q),
-      .carry_i           (carry_q),
-      .snap_i            (snap_q),
+      .carry_i           (carry_q & ~drain_slot_rd_q),
+      .snap_i            (snap_q & ~read_slot_rd_q),
       .slot_acc_i        (slot_acc_q),
       .line_key_i        (line_key_q),
       .prep_valid_i      (prep_valid_q),
@@ -196,10 +293,10 @@ module fl_acc_slots
       .line_i            (line_q),
       .live_i            (live_q),
       .victim_i          (victim_q),
-      .add_recent_i      (add_recent_q),
+      .add_in_rd_i       (add_in_rd),
       .touched_i         (touched_q),
-      .issue_add_i       (issue_add),
-      .issue_acc_i       (issue_acc),
+      .touch_valid_i     (add_rd_q),
+      .touch_acc_i       (acc_rd),
       .hif_acc_stop_i    (hif_acc_stop_i),
       .hif_acc_recall_i  (hif_acc_recall_i),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
@@ -219,16 +316,14 @@ module fl_acc_slots
       .frame_start_i  (frame_start),
       .frame_i        (frame_new),
       .frame_legal_o  (frame_legal),
-      .second_valid_i (issue_two),
-      .second_pass_i  (trk_pass),
-      .inject_valid_o (inject_valid_q),
-      .inject_o       (inject_q),
+      .inject_valid_o (frame_inject_valid_q),
+      .inject_o       (frame_inject_q),
       .next_busy_o    (acc_trk_next_busy_o),
       .opening_valid_o(opening_valid),
       .opening_slot_o (opening_slot)
   );
 
-  assign acc_trk_is_busy_o = inject_valid_q;
+  assign acc_trk_is_busy_o = inject_valid_o;
 
   // WB ends
   logic wb_add;
@@ -264,41 +359,29 @@ module fl_acc_slots
     touched_d = touched_q;
     combine_flags_d = combine_flags_q;
     kept_flags_d = kept_flags_q;
-    add_recent_d = '0;
 
-    // Adds at IS take the next partial
-    if (issue_add) begin
-      partial_d[issue_slot]   = partial_q[issue_slot] + 1'b1;
-      add_recent_d[issue_acc] = 1'b1;
-    end
-    if (inject_valid_q && inject_q.second_of_two) begin
-      add_recent_d[inject_q.acc] = 1'b1;
-    end
-
-    // Each add pass sets the bits of its own half in RD, so the second pass of
-    // a two-pass add still sees the valid bits from before the add
-    if (rd_valid_i && (rd_pass_i.kind == PASS_ADD)) begin
-      if (rd_poisoned_i) begin
-        if (!rd_pass_i.second_of_two) begin
-          partial_d[rd_pass_i.slot] = partial_d[rd_pass_i.slot] - 1'b1;
-        end
-      end else begin
-        live_d[rd_pass_i.acc] = 1'b1;
-        touched_d[rd_pass_i.acc] = touched_q[rd_pass_i.acc] | rd_units_i;
-        if (rd_pass_i.partial != '0) begin
-          valid_d[rd_pass_i.acc][rd_pass_i.partial] =
-              valid_q[rd_pass_i.acc][rd_pass_i.partial] | rd_units_i;
-        end
+    // Adds take the next partial in RD, where the poison check is known. Each
+    // add pass sets the bits of its own half, so the second pass of a two-pass
+    // add still sees the valid bits from before the add.
+    if (rd_add && !rd_poisoned_i) begin
+      if (!rd_pass_o.second_of_two) begin
+        partial_d[rd_pass_o.slot] = partial_q[rd_pass_o.slot] + 1'b1;
+      end
+      live_d[rd_pass_o.acc] = 1'b1;
+      touched_d[rd_pass_o.acc] = touched_q[rd_pass_o.acc] | rd_units_i;
+      if (rd_pass_o.partial != '0) begin
+        valid_d[rd_pass_o.acc][rd_pass_o.partial] =
+            valid_q[rd_pass_o.acc][rd_pass_o.partial] | rd_units_i;
       end
     end
 
-    // Carriers at IS
+    // Carriers in RD
     if (issue_read) begin
-      snap_d[issue_slot] = 1'b0;
+      snap_d[slot_rd_q] = 1'b0;
     end
     if (issue_drain) begin
-      carry_d[issue_slot] = 1'b0;
-      state_d[issue_acc]  = ACC_FREE;
+      carry_d[slot_rd_q] = 1'b0;
+      state_d[acc_rd] = ACC_FREE;
     end
 
     // Combine flags and frame ends at WB
@@ -393,10 +476,12 @@ module fl_acc_slots
 
   // Holds, from the next state so that they start in the cycle after the cause
   always_comb begin
+    // A request of the trackers may have come in while the slot waited for
+    // its first op after a grant. The release waits until we have cleared
+    // it, or we would open accumulate mode on a slot that is no longer owned.
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      hold_d[s] = prep_valid_d[s] ||
-          (issue_add && (issue_slot == SLOT_W'(s)) && lb_acc_slot_poisoned_i[s]);
-      hif_hold_d[s] = mode_d[s] || carry_d[s];
+      hold_d[s] = prep_valid_d[s];
+      hif_hold_d[s] = mode_d[s] || carry_d[s] || prep_valid_d[s];
     end
     if (opening_valid) begin
       hold_d[opening_slot] = 1'b1;
@@ -430,7 +515,6 @@ module fl_acc_slots
       ftz_q <= '0;
       live_q <= '0;
       victim_q <= '0;
-      add_recent_q <= '0;
       valid_q <= '0;
       touched_q <= '0;
       combine_flags_q <= '0;
@@ -453,7 +537,6 @@ module fl_acc_slots
       ftz_q <= ftz_d;
       live_q <= live_d;
       victim_q <= victim_d;
-      add_recent_q <= add_recent_d;
       valid_q <= valid_d;
       touched_q <= touched_d;
       combine_flags_q <= combine_flags_d;
@@ -463,7 +546,7 @@ module fl_acc_slots
 
   assign acc_trk_slot_mode_o = mode_q;
   assign acc_trk_slot_key_o = line_key_q;
-  assign acc_trk_slot_snap_o = snap_q;
+  assign acc_trk_slot_snap_o = snap_q & ~read_slot_rd_q;
   assign acc_trk_slot_hold_o = hold_q;
   assign acc_hif_slot_hold_o = hif_hold_q;
 
@@ -475,16 +558,13 @@ module fl_acc_slots
   // Carrier flags travel with READ and DRAIN to their WB at t + 3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carrier_rd_q <= '0;
       carrier_ex_q <= '0;
       carrier_wb_q <= '0;
       add_flags_q  <= '0;
     end else begin
-      carrier_rd_q.valid <= issue_read || issue_drain;
-      carrier_rd_q.poisoned <= 1'b0;
-      carrier_rd_q.flags <= kept_flags_q[issue_acc];
-      carrier_ex_q <= carrier_rd_q;
-      carrier_ex_q.poisoned <= carrier_rd_q.valid && lb_acc_poisoned_i;
+      carrier_ex_q.valid <= issue_read || issue_drain;
+      carrier_ex_q.poisoned <= (issue_read || issue_drain) && lb_acc_poisoned_i;
+      carrier_ex_q.flags <= kept_flags_q[acc_rd];
       carrier_wb_q <= carrier_ex_q;
       if (wb_add && wb_pass_i.first_of_two) begin
         add_flags_q <= wb_poisoned_i ? '0 : wb_flags_i;
