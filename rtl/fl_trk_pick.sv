@@ -1,8 +1,8 @@
 // Issue rules and the pick. A chain head is eligible once its stream, its line slot, the
 // four-cycle gap behind an FP op of its line and the accumulate manager let it go, and
 // it is ready once its WB cycle is free. Each cycle the oldest ready tracker issues,
-// trackers on urgent slots first, and heads that need the manager first send it one
-// request per cycle instead.
+// trackers on urgent slots first, unless a release read blocks its bank, and heads that
+// need the manager first send it one request per cycle instead.
 module fl_trk_pick
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -135,7 +135,7 @@ module fl_trk_pick
   // issue order per line, and forwarding works on whole line images anyway.
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      slot_open[i] = slot_valid_i[i] && slot_owned_i[slot_i[i]] && !bank_block_i[slot_i[i][0]];
+      slot_open[i] = slot_valid_i[i] && slot_owned_i[slot_i[i]];
       unit_open[i] = !(is_barrier_op(desc_i[i].opcode) && !bar_ready_i) &&
           !(is_monitor_op(desc_i[i].opcode) && !mon_ready_i);
 
@@ -237,7 +237,26 @@ module fl_trk_pick
   end
 
   assign pick_onehot = (urgent_ready != '0) ? oldest_urgent : oldest_ready;
-  assign issue_fire_o = (ready != '0) && rsp_avail_i && !acc_is_busy_i;
+
+  // Release read bank block
+  logic [NUM_BANK-1:0] pick_bank;
+
+  // The block comes late, from the release pick and the opening pass at IS,
+  // so it stops the picked tracker instead of taking part in the age search.
+  // Nothing issues in that cycle, even when a younger tracker could.
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANK; b++) begin
+      logic [NUM_TRK-1:0] column;
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        column[i] = pick_onehot[i] && slot_valid_i[i] && !err_home_i[i] && !lineless_i[i] &&
+            (slot_i[i][0] == 1'(b));
+      end
+      pick_bank[b] = |column;
+    end
+  end
+
+  assign issue_fire_o = (ready != '0) && rsp_avail_i && !acc_is_busy_i &&
+      ((pick_bank & bank_block_i) == '0);
   assign issue_onehot_o = issue_fire_o ? pick_onehot : '0;
   assign issue_idx_o = trk_index(pick_onehot);
 

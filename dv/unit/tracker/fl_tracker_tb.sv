@@ -788,7 +788,7 @@ module fl_tracker_tb;
       end
       if (!reqs[uid].lineless) begin
         eligible &= head_of.exists(reqs[uid].desc.line) && (head_of[reqs[uid].desc.line] == uid);
-        eligible &= reqs[uid].err_expected || ((s >= 0) && !bank_block[s%NUM_BANK]);
+        eligible &= reqs[uid].err_expected || (s >= 0);
       end
 
       // A two-pass add needs the next IS for its second pass
@@ -800,7 +800,10 @@ module fl_tracker_tb;
       short_any |= eligible && !reqs[uid].long_op;
       if (eligible && !reqs[uid].long_op && !wb_free_int) begin
         short_wait = 1'b1;
-        reqs[uid].slot_wait++;
+        // A cycle of a release read on its bank does not count
+        if (reqs[uid].lineless || reqs[uid].err_expected || !bank_block[s%NUM_BANK]) begin
+          reqs[uid].slot_wait++;
+        end
         if ((knobs.wb_block_pm == 0) && (reqs[uid].slot_wait > FP_WB_DEPTH - INT_WB_DEPTH)) begin
           fail($sformatf(
                "txn %0d waited %0d cycles for its WB cycle", reqs[uid].desc.txn, reqs[uid].slot_wait
@@ -827,9 +830,14 @@ module fl_tracker_tb;
         end
       end
     end
+    // The bank block stops the picked op only
     expected = -1;
     if (egr_avail && !acc_is_busy && (ready_list.size() > 0)) begin
       expected = (urgent_list.size() > 0) ? urgent_list[0] : ready_list[0];
+      if (!reqs[expected].lineless && !reqs[expected].err_expected &&
+          bank_block[owned_slot(reqs[expected].desc.line)%NUM_BANK]) begin
+        expected = -1;
+      end
     end
     short_pending = !((expected >= 0) && !reqs[expected].long_op) &&
         (short_wait || (short_pending && short_any));
