@@ -43,6 +43,7 @@ rtl/fl_monitor_queue.sv
 rtl/fl_monitor_table.sv
 rtl/fl_monitor.sv
 rtl/fl_lb_data_ram.sv
+rtl/fl_lb_response.sv
 rtl/fl_lb_wb.sv
 rtl/fl_line_buffer.sv
 rtl/fl_egress.sv

@@ -117,14 +117,6 @@ module fl_line_buffer
     return acc && (opcode == OP_FADD);
   endfunction
 
-  function automatic line_data_t bytes_to_bits(byte_mask_t mask);
-    line_data_t bits;
-    for (int b = 0; b < LINE_BYTES; b++) begin
-      bits[8*b+:8] = {8{mask[b]}};
-    end
-    return bits;
-  endfunction
-
   logic port_ready_q;
 
   // Per-slot state
@@ -182,12 +174,7 @@ module fl_line_buffer
   byte_mask_t lane_b_mask_f1;
   line_data_t alu_result_ex;
   logic alu_cas_fail_ex;
-  logic [OFFSET_W:0] rsp_bytes_ex;
-  logic returns_data_ex;
-  byte_mask_t rsp_byte_keep_ex;
-  line_poison_t rsp_chunk_keep_ex;
   line_data_t rsp_data_ex;
-  line_poison_t rsp_poison_ex;
   lb_wb_t wb_ex;
 
   // F4
@@ -443,57 +430,24 @@ module fl_line_buffer
       .alu_cas_fail_o(alu_cas_fail_ex)
   );
 
-  // Response data
-  // Scalars and short READs come back shifted down to byte 0. Whole-line
-  // results keep their place, so beat 0 holds line bytes 0 to 31.
-  assign rsp_bytes_ex = ex_q.desc.vec ? (OFFSET_W + 1)'(LINE_BYTES) :
-      (OFFSET_W + 1)'(1) << ex_q.desc.size;
-  // DRAIN ignores its fetch bit and never returns data
-  assign returns_data_ex = ex_q.on_line && !ex_q.acc_pass &&
-      ((ex_q.desc.fetch && (ex_q.desc.opcode != OP_DRAIN)) || (ex_q.desc.opcode == OP_READ));
-
-  always_comb begin
-    for (int b = 0; b < LINE_BYTES; b++) begin
-      rsp_byte_keep_ex[b] = returns_data_ex && ((OFFSET_W + 1)'(b) < rsp_bytes_ex);
-    end
-    for (int c = 0; c < LINE_POISON_W; c++) begin
-      rsp_chunk_keep_ex[c] = rsp_byte_keep_ex[CHUNK_BYTES*c];
-    end
-  end
-
-  assign rsp_data_ex   = (line_ex >> {ex_q.desc.offset, 3'b000}) & bytes_to_bits(rsp_byte_keep_ex);
-  assign rsp_poison_ex = (ex_q.poison >> ex_q.desc.offset[OFFSET_W-1:3]) & rsp_chunk_keep_ex;
-
-  // EX and F1 status
-  // An FP op writes its line unless it is poisoned. Barrier results are
-  // filled in at F4.
-  always_comb begin
-    wb_ex = '0;
-    wb_ex.acc_pass = ex_q.acc_pass;
-    wb_ex.acc_add = ex_q.acc_add;
-    wb_ex.on_line = ex_q.on_line;
-    wb_ex.write = ex_q.on_line && !ex_q.acc_add &&
-        (is_int_op(ex_q.alu_opcode) ? !alu_cas_fail_ex : (ex_q.fp_op && !ex_q.poisoned));
-    wb_ex.slot = ex_q.slot;
-    wb_ex.trk = ex_q.trk;
-    wb_ex.rid = ex_q.desc.rid;
-    wb_ex.txn = ex_q.desc.txn;
-    wb_ex.line = ex_q.desc.line;
-    wb_ex.poison = rsp_poison_ex;
-    wb_ex.beats = 2'd0;
-    if (returns_data_ex) begin
-      wb_ex.beats = (rsp_bytes_ex > (OFFSET_W + 1)'(BEAT_BYTES)) ? 2'd2 : 2'd1;
-    end
-    if (ex_q.err_home) begin
-      wb_ex.status = ST_ERR_HOME;
-    end else if (ex_q.poisoned) begin
-      wb_ex.status = ST_ERR_POISON;
-    end else if (alu_cas_fail_ex) begin
-      wb_ex.status = ST_CAS_FAIL;
-    end else begin
-      wb_ex.status = ST_OK;
-    end
-  end
+  // Response and WB record
+  fl_lb_response u_response (
+      .ex_on_line_i     (ex_q.on_line),
+      .ex_err_home_i    (ex_q.err_home),
+      .ex_acc_pass_i    (ex_q.acc_pass),
+      .ex_acc_add_i     (ex_q.acc_add),
+      .ex_fp_op_i       (ex_q.fp_op),
+      .ex_poisoned_i    (ex_q.poisoned),
+      .ex_alu_opcode_i  (ex_q.alu_opcode),
+      .ex_trk_i         (ex_q.trk),
+      .ex_slot_i        (ex_q.slot),
+      .ex_desc_i        (ex_q.desc),
+      .ex_poison_i      (ex_q.poison),
+      .ex_line_i        (line_ex),
+      .ex_alu_cas_fail_i(alu_cas_fail_ex),
+      .ex_rsp_data_o    (rsp_data_ex),
+      .ex_wb_o          (wb_ex)
+  );
 
   // F1 to F4
   // A poisoned FP op enters the lanes with empty masks, so its result is the

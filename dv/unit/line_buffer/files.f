@@ -13,6 +13,7 @@ rtl/fl_fp_datapath.sv
 rtl/fl_lb_slot_state.sv
 rtl/fl_lb_long_pipe.sv
 rtl/fl_lb_data_ram.sv
+rtl/fl_lb_response.sv
 rtl/fl_lb_wb.sv
 rtl/fl_line_buffer.sv
 rtl/chk/fl_line_buffer_chk.sv
