@@ -446,6 +446,16 @@ The directed test ``fp_dr17_int_beside_fp`` measures the latency of integer
 fetches to one line while FP ops issue every cycle to other lines, and
 checks the worst case against a fixed bound.
 
+**P10. An add reads its partial while the last add of that partial writes
+it** (``F1_TAKES_LANDED`` false).
+
+1. Accumulate add A to P0 issues at cycle 0 and writes P0 at WB, cycle 6.
+2. Adds to P1, P2 and P3 issue at cycles 2 to 4, and add E, the next one to
+   P0, at cycle 5.
+3. E reads P0 in RD at cycle 6, while A writes it, and the RAM returns the
+   old row. E's F1 at cycle 7 must take A's result from the landed register,
+   or A's add is lost.
+
 Results
 -------
 
@@ -458,7 +468,7 @@ times vary by up to a factor of four.
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 ``messages.m``    4,156,150    17,964,412     60 to 262 s  300 MB   pass
-``pipeline.m``    412,643      2,538,245      44 s         --       pass
+``pipeline.m``    497,252      3,355,082      189 s        --       pass
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is
@@ -493,7 +503,8 @@ P9   ``INT_WAIT_STOPS_FP``                          186,053 an integer op held f
 ==== ============================================== ======= =====================================================
 
 The pipeline counterexamples took between 0.2 s (P7) and 54 s (P3) each.
-P8 took 17 s and P9 39 s.
+P8 took 17 s and P9 39 s. These nine were found before partial reads moved
+to RD and were not run again since. P10 took 145 s on the current model.
 
 We also ran the message model with credits granted only in the step in which
 a tracker frees, instead of whenever a free unreserved tracker exists. It

@@ -21,6 +21,7 @@ const
   FP_GAP: 4;
   RD_TAKES_WB: true;
   EX_FORWARD: true;
+  F1_TAKES_LANDED: true;
   WB_RESERVE: true;
   ORDERED_WB_RULE: true;
   BUSY_COUNTS_ISSUE: true;
@@ -119,6 +120,12 @@ var
   partial_ram: array [partial_t] of value_t;
   partial_accepted: array [partial_t] of value_t;
   next_partial: partial_t;
+
+  -- Accumulate result written by last cycle's WB, for the add that read its
+  -- row in the same cycle
+  landed_valid: boolean;
+  landed_partial: partial_t;
+  landed_data: value_t;
 
 function depth(class: class_t): age_t;
 begin
@@ -235,17 +242,15 @@ begin
   return found;
 end;
 
--- Every issue condition except the WB slot
-function eligible(i: 0..TRACKERS-1; read_bank: 0..BANKS): boolean;
+-- Every issue condition except the WB slot and the bank block, which stops
+-- the picked op only
+function eligible(i: 0..TRACKERS-1): boolean;
 var
   l: line_t;
   k: 0..FP_DEPTH;
 begin
   l := waiting[i].line;
   if slot_state[l] != SLOT_OPEN then
-    return false;
-  end;
-  if BANK_BLOCK & read_bank = bank(l) then
     return false;
   end;
 
@@ -372,6 +377,9 @@ begin
       end;
     end;
   end;
+  if landed_valid & landed_partial = p then
+    landed_data := (landed_data + VALUES - 1) % VALUES;
+  end;
 end;
 
 procedure shift_ordered();
@@ -426,6 +434,7 @@ begin
   turn_used := false;
   stall := 0;
   next_partial := 0;
+  landed_valid := false;
   for p: partial_t do
     partial_ram[p] := 0;
     partial_accepted[p] := 0;
@@ -470,6 +479,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
     read_bank: 0..BANKS;
     wb_bank: 0..BANKS;
     pick: 0..TRACKERS;
+    blocked: boolean;
     int_held: boolean;
     short_eligible: boolean;
     long_stopped: boolean;
@@ -542,15 +552,12 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       end;
     end;
 
-    -- RD, from the line RAM or for an accumulate add from its partial
+    -- RD, from the line RAM or for an accumulate add from its partial. The
+    -- partial RAM returns the old row while it is written, and the row is
+    -- used at F1.
     if pipe[1].valid then
       if pipe[1].class = OP_ACC then
         pipe[1].partial_data := partial_ram[pipe[1].partial];
-        if RD_TAKES_WB & wb != 0 then
-          if pipe[wb].class = OP_ACC & pipe[wb].partial = pipe[1].partial then
-            pipe[1].partial_data := pipe[wb].partial_data;
-          end;
-        end;
       else
         pipe[1].data := ram[pipe[1].line];
         if RD_TAKES_WB & wb != 0 then
@@ -562,7 +569,8 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
     end;
 
     -- EX and F1 take the result of the youngest older op on the line, or
-    -- on the partial for an accumulate add
+    -- on the partial for an accumulate add, which may also come from the
+    -- landed register
     if pipe[2].valid then
       producer := 0;
       for k: age_t do
@@ -585,6 +593,10 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
         end;
         if EX_FORWARD & producer != 0 then
           pipe[2].partial_data := pipe[producer].partial_data;
+        elsif F1_TAKES_LANDED & landed_valid then
+          if landed_partial = pipe[2].partial then
+            pipe[2].partial_data := landed_data;
+          end;
         end;
         pipe[2].partial_data := (pipe[2].partial_data + 1) % VALUES;
       else
@@ -597,9 +609,15 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
 
     -- Line RAM write, whole line, or partial RAM write
     wb_bank := BANKS;
+    landed_valid := false;
+    undefine landed_partial;
+    undefine landed_data;
     if wb != 0 then
       if pipe[wb].class = OP_ACC then
         partial_ram[pipe[wb].partial] := pipe[wb].partial_data;
+        landed_valid := true;
+        landed_partial := pipe[wb].partial;
+        landed_data := pipe[wb].partial_data;
       else
         ram[pipe[wb].line] := pipe[wb].data;
         wb_bank := bank(pipe[wb].line);
@@ -620,7 +638,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
     short_eligible := false;
     for i := 0 to TRACKERS - 1 do
       if i < waiting_count then
-        if waiting[i].class = OP_INT & eligible(i, read_bank) then
+        if waiting[i].class = OP_INT & eligible(i) then
           short_eligible := true;
           if slot_taken(i) then
             int_held := true;
@@ -646,13 +664,20 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
     pick := TRACKERS;
     for i := 0 to TRACKERS - 1 do
       if pick = TRACKERS & i < waiting_count then
-        ready := !slot_taken(i) & eligible(i, read_bank);
+        ready := !slot_taken(i) & eligible(i);
         if waiting[i].class != OP_INT & long_stopped then
           ready := false;
         end;
         if ready then
           pick := i;
         end;
+      end;
+    end;
+    blocked := false;
+    if pick != TRACKERS then
+      if BANK_BLOCK & read_bank = bank(waiting[pick].line) then
+        pick := TRACKERS;
+        blocked := true;
       end;
     end;
 
@@ -682,13 +707,14 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       slot_wait := 0;
       for i := 0 to TRACKERS - 1 do
         if i < pick & waiting[i].class != OP_INT then
-          if eligible(i, read_bank) & held_last then
+          if eligible(i) & held_last then
             turn_used := true;
           end;
         end;
       end;
     elsif int_held | slot_wait != 0 & short_eligible then
-      if slot_wait <= WAIT_BOUND then
+      -- A cycle lost to a release read is no hold for the WB slot
+      if slot_wait <= WAIT_BOUND & !blocked then
         slot_wait := slot_wait + 1;
       end;
     else
@@ -710,7 +736,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       end;
       reserved[depth(waiting[pick].class) - 1] := true;
       remove_waiting(pick);
-    elsif offered & !long_stopped then
+    elsif offered & !long_stopped & !blocked then
       other_fp[1] := true;
     end;
     burst := offered;
@@ -839,6 +865,14 @@ cover "accumulate adds issue back to back on one line"
 cover "accumulate add takes the last add of its partial from WB at F1"
   pipe[2].valid & pipe[FP_DEPTH].valid & pipe[2].class = OP_ACC
   & pipe[FP_DEPTH].class = OP_ACC & pipe[2].partial = pipe[FP_DEPTH].partial;
+
+cover "accumulate add takes the last add of its partial from the landed register"
+  pipe[2].valid & pipe[2].class = OP_ACC & landed_valid
+  & landed_partial = pipe[2].partial;
+
+cover "release read while an op waits"
+  exists m: line_t do slot_state[m] = SLOT_READ end
+  & waiting_count > 0;
 
 cover "short op goes ahead of an older long op after a hold"
   turn_used;
