@@ -487,7 +487,8 @@ without a pass or a ``cidx``.
 
 When a ninth line opens, the victim is the least recently used slot that is
 accumulating and not already busy with a frame. Use is counted at opening
-and at every add issued.
+and at every add, one cycle after its issue, when the add reaches the
+manager's RD. A slot with an add in RD is not chosen in that cycle.
 
 Partial RAM
 -----------
@@ -524,7 +525,10 @@ flops on its mux selects.
      - Partial RAM
 
 Note that the landed register takes every WB result of the manager, inner
-passes included, because the outer pass uses it too (see Frames).
+passes included, because the outer pass uses it too (see Frames). A poisoned
+add writes no row and has no tag to match. Two matches can then only come
+from a poisoned add and the add right behind it, which took the same
+partial, and the pass in F4 wins because it is the younger.
 
 Passes
 ------
@@ -576,7 +580,9 @@ Adds
 
 The trackers issue an accumulate add like any long operation. The manager
 only registers the issue at IS, because the pick is the deepest logic of the
-unit and nothing of the manager may hang behind it in the same cycle. In RD
+unit and nothing of the manager may hang behind it in the same cycle. It
+registers the final issue valid, after the release read's bank block, so a
+tracker that was picked but blocked leaves no trace in the manager. In RD
 the manager looks up the line slot, takes partial *p* = ``n mod 4``, reads
 row ``2a + h`` of bank *p*, where *h* is the first half the request
 targets, and increments ``n``. The line buffer's poison check is known in
@@ -688,7 +694,10 @@ A combine frame is decided only when the line slot has been held for at
 least one cycle and no add issued to its slot in the previous cycle, so its
 first inner pass is four or more cycles behind the last add. That add is in
 the manager's RD in the decision cycle, which is where the decision looks
-for it. An open frame
+for it. The rule covers every decision on the line slot, freeing a slot that
+is not live included, and every add pass, the half 1 pass of a two-pass add
+included, because an add pass sets the live and touched bits only at the end
+of its RD. An open frame
 is decided only when the line buffer reports the line slot not busy. Its
 passes read the line RAM at IS, so every earlier write has landed.
 
@@ -882,8 +891,10 @@ lookup takes the line address from the home interface's slot tags.
    * - ``acc_hif_slot_hold_o[s]``
      - flop
      - The release of *s* must wait: the line is in accumulate mode, a frame
-       on it has not reached its last WB, or a DRAIN's flags are still kept.
-       The home interface adds it to the busy bit for the release pick.
+       on it has not reached its last WB, a DRAIN's flags are still kept, or
+       a request of the trackers for *s* is still pending. A request can
+       come in while the slot waits for its first op after a grant. The home
+       interface adds it to the busy bit for the release pick.
 
 The manager also gives ``fl_csr`` the DRAIN_FLAGS updates
 (``acc_csr_drain_flags_valid_o``, ``acc_csr_drain_flags_o``) and a pulse per

@@ -4,9 +4,11 @@ Design Review
 
 The plan was reviewed before any design work by working concrete cases
 through it, a second review added the R2 rows, and a review of the FP,
-accumulate, barrier and monitor units and their seams added DR-15 to DR-20. Each row below is a fault
-shown with a failing case, the fix that is now part of the design, and the
-test or run that covers it. Tests marked planned do not exist yet.
+accumulate, barrier and monitor units and their seams added DR-15 to DR-20.
+A review of the registered accumulate issue added DR-21 to DR-25, and a test
+of that change found DR-26. Each row below is a fault shown with a failing
+case, the fix that is now part of the design, and the test or run that
+covers it. Tests marked planned do not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -268,3 +270,60 @@ test or run that covers it. Tests marked planned do not exist yet.
        rounding mode
      - ``acc_mode_changes`` (FTZ written while a line is open) and
        ``acc_ftz`` (FTZ at widening and at the final rounding)
+   * - DR-21
+     - The manager sees a tracker issue one cycle late. A two-pass add is
+       followed by a drain request, and the combine frame is decided while
+       the half 1 pass is still in RD, before it sets the half 1 touched
+       bits, so the frame leaves half 1 out and the add's upper bytes are
+       lost.
+     - High
+     - No decision is made on a line slot while an add pass of its
+       accumulate slot is in the manager's RD, the half 1 pass included
+     - Planned directed test. ``unit.acc_manager`` issues two-pass adds
+       with drains, READs and other ops right behind them.
+   * - DR-22
+     - The first add after an opening issues in the stop cycle of a recall.
+       One cycle later the slot still reads as not live, so it is freed
+       without a pass, and the line is released without the add.
+     - High
+     - The rule of DR-21 covers every decision, freeing a slot that is not
+       live included
+     - Planned directed test. ``acc_recall_sweep`` recalls at every cycle
+       after the last adds.
+   * - DR-23
+     - A poisoned add X and add Y right behind it take the same partial.
+       Add Z four adds later matches Y in F4 and X in WB, and if the landed
+       register wins, Z adds onto the partial without Y.
+     - Medium
+     - A poisoned add has no write tag, and the F4 match goes ahead of the
+       WB match
+     - Planned directed test. ``unit.acc_manager`` and ``acc_poison``
+       send adds that touch poisoned chunks on hot lines.
+   * - DR-24
+     - The manager registers the tracker issue before the release read's
+       bank block gates it. A blocked DRAIN then takes the kept flags,
+       and a blocked two-pass add injects a half 1 pass with no request.
+     - Medium
+     - The manager registers the final issue valid, after the bank block
+     - Planned directed test. The manager takes the same issue valid as
+       the line buffer, and ``acc_open_beside_release`` puts release reads
+       beside accumulate traffic.
+   * - DR-25
+     - Use for the least recently used order is counted when an add
+       reaches RD, one cycle after its issue, so a ninth line opening in
+       that cycle can choose the slot that was just used.
+     - Low
+     - A slot with an add in the manager's RD is not chosen as victim
+     - Planned directed test. ``acc_nine_lines`` and
+       ``acc_dr05_slot_rotation`` rotate more lines than slots.
+   * - DR-26
+     - An accumulate add at the head of a slot that waits for its first op
+       after a grant asks for an opening. The slot is stopped and released
+       before the manager has cleared the request, and the manager then
+       opens accumulate mode on a slot that is no longer owned and injects
+       its passes there.
+     - High
+     - The release of a slot waits while a request of the trackers for it is
+       pending
+     - ``acc_open_beside_release`` (found by the line buffer checker's
+       ``a_fill_idle_slot``)
