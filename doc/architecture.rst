@@ -1197,11 +1197,17 @@ The worst setup slack is -916 ps in variant F and +258 ps in variant I.
 In variant F every failing path starts at the accumulate manager's frame
 injection flop and runs through the line buffer and the tracker pick, into
 the accumulate manager's pass select and partial RAM address (-916 ps), the
-monitor queue (-212 ps) and the slot holds (-160 ps). The fix is to register
-the pick's accumulate issue ahead of the pass select, which moves the
-accumulate pipeline by one cycle against the line buffer's reads and the
-frame injection. In variant I the worst path runs from the line buffer's
-port ready through the tracker pick into the monitor queue.
+monitor queue (-212 ps) and the slot holds (-160 ps). In variant I the worst
+path runs from the line buffer's port ready through the tracker pick into
+the monitor queue.
+
+Both figures come from the design before two later changes. The accumulate
+manager now registers the tracker issue and looks it up in RD (see Adds), so
+the pass select, the partial RAM address and the slot holds no longer hang
+behind the pick. The release read's bank block now stops only the picked
+tracker, which takes the line buffer's release accept off the front of the
+age search in both variants. ``make synth`` has not been run on these
+changes yet.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to

@@ -141,9 +141,10 @@ table by unit is in the architecture document.
 | F | 657,708 | 65,199 | 70 | 102,099 µm² | -916 ps | 36 min |
 | I | 404,890 | 50,743 | 38 | 66,831 µm² | +258 ps | 21 min |
 
-Variant F does not meet its clock yet. Variant I meets it with the 250 ps
-kept for wires, by 8 ps. The failing paths are listed under known issues. No
-placement or routing has been run.
+Both runs came before the registered accumulate issue and the late bank
+block (see known issues). Variant F did not meet its clock. Variant I met it
+with the 250 ps kept for wires, by 8 ps. The failing paths are listed under
+known issues. No placement or routing has been run.
 
 ## Known issues
 
@@ -153,7 +154,7 @@ placement or routing has been run.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F misses the 2.5 ns clock before placement by 916 ps (`make synth SYN_VARIANT=F`). Every failing path starts at the accumulate manager's frame injection flop and runs through the line buffer and the tracker pick into the accumulate manager's pass select and partial RAM address (-916 ps), the monitor queue (-212 ps) and the slot holds (-160 ps) | The pick's accumulate issue has to be registered before the pass select, which shifts the accumulate pipeline by a cycle against the line buffer's reads and the frame injection. Two rounds of fixes removed the APB failures (-7,443 ps, caused by the unbuffered reset used as data) and shortened the monitor enqueue, but this path is not yet fixed |
+| Variant F missed the 2.5 ns clock before placement by 916 ps in the last run of `make synth SYN_VARIANT=F`. Every failing path started at the accumulate manager's frame injection flop and ran through the line buffer and the tracker pick into the accumulate manager's pass select and partial RAM address (-916 ps), the monitor queue (-212 ps) and the slot holds (-160 ps) | The accumulate manager now registers the tracker issue, and the release read's bank block stops only the picked tracker, which takes these paths apart in the RTL. `make synth` has not been run on that change, so the synthesis figures above are from the design before it |
 | `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
