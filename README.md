@@ -121,7 +121,7 @@ accuracy figure comes from `make accuracy`.
 | buffer-hit integer fetch latency, request flit to response flit | at most 8 cycles | 7 cycles | `target_int_latency`, `dr08_ordered_hot` |
 | integer adds per cycle on one hot line, unordered stream | at least 0.9 | 0.997 | `target_hot_line` |
 | integer adds per cycle on one hot line, ordered stream | at least 0.9 | 0.997 | `dr08_ordered_hot` |
-| 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.579 (no retries at that load) | `dr06_distinct_rate` |
+| 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.574 (no retries at that load) | `dr06_distinct_rate` |
 | random atomics of every opcode and form per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.573 (F), 0.583 (I) | `mix_distinct_rate` |
 | buffer-hit FP fetch latency, scalar | at most 12 cycles | 10 cycles | `fp_target_latency` |
 | buffer-hit FP fetch latency, lane-wise (last of two data beats) | at most 12 cycles | 12 cycles | `fp_target_latency` |
