@@ -6,6 +6,28 @@ FL_SYN_DIR := $(FL_ROOT)/syn
 export PLATFORM = asap7
 export DESIGN_NAME ?= fl_amo
 
+# Layout runs
+# make pnr names one run at a time in FL_RUN, as
+# run:top:sizes:utilization[:variant]. A reduced run builds its top with
+# FL_REDUCED_SIZES. Each run keeps its own results folder through
+# FLOW_VARIANT.
+ifneq ($(FL_RUN),)
+FL_RUN_FIELDS := $(subst :, ,$(FL_RUN))
+export DESIGN_NAME = $(word 2,$(FL_RUN_FIELDS))
+export FLOW_VARIANT = $(word 1,$(FL_RUN_FIELDS))
+export CORE_UTILIZATION = $(word 4,$(FL_RUN_FIELDS))
+SYN_VARIANT = $(or $(word 5,$(FL_RUN_FIELDS)),F)
+FL_SIZE_DEFINES = $(if $(filter reduced,$(word 3,$(FL_RUN_FIELDS))),-D FL_REDUCED_SIZES)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
+export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
+endif
+
 # Variant
 # Variant I is the same source with HAS_FP cleared, which drops the FP lanes
 # and the accumulate-line manager.
@@ -21,7 +43,8 @@ endif
 # Only the source files of the list are taken, so the list may also carry
 # simulator options.
 export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter %.sv %.v,$(shell cat $(FL_FILE_LIST))))
-export VERILOG_DEFINES = -D FL_ASAP7_MACROS
+export VERILOG_DEFINES = -D FL_ASAP7_MACROS $(FL_SIZE_DEFINES)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
@@ -51,7 +74,7 @@ FL_KEEP += fl_fp_datapath$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath \
            $(foreach slice,$(FL_FP_SLICES),fl_fp_unit$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath.$(slice).u_slice) \
            fl_acc_manager$$fl_amo.g_acc.u_acc_manager
 endif
-ifeq ($(DESIGN_NAME),fl_amo)
+ifeq ($(DESIGN_NAME)$(FL_RUN),fl_amo)
 export SYNTH_KEEP_MODULES = $(FL_KEEP)
 export SYNTH_OPT_HIER = 1
 endif

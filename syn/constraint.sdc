@@ -22,12 +22,10 @@ set output_delay_min -20
 create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
 set clk [get_clocks clk_i]
 
-# Data ports
+# Ports
+# Every port but the clock gets both delays, the reset included.
 set reset_ports [get_ports -quiet $reset_port_name]
 set data_inputs [all_inputs -no_clocks]
-if { [llength $reset_ports] > 0 } {
-  set data_inputs [delete_from_list $data_inputs $reset_ports]
-}
 
 set_input_delay -max $input_delay_max -clock $clk $data_inputs
 set_input_delay -min $input_delay_min -clock $clk $data_inputs
@@ -35,9 +33,15 @@ set_output_delay -max $output_delay_max -clock $clk [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk [all_outputs]
 
 # Reset
-# rst_ni may be asserted at any time and its release goes through the
-# two-flop synchronizer, so it is not timed as data.
-if { [llength $reset_ports] > 0 } {
+# At the top rst_ni may change at any time and its release goes through the
+# two-flop synchronizer, so it is not timed there. A unit gets its rst_ni from
+# that synchronizer's flop, so in a unit run the recovery and removal checks
+# from the port stay on.
+set top_name fl_amo
+if { [info exists ::env(DESIGN_NAME)] } {
+  set top_name $::env(DESIGN_NAME)
+}
+if { [llength $reset_ports] > 0 && $top_name == "fl_amo" } {
   set_false_path -from $reset_ports
 }
 
