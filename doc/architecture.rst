@@ -1156,3 +1156,23 @@ move into RAMs. These are the beat buffer of ingress (4,160 bits), the
 tracker's issue-only descriptor fields and arguments, the sticky flags, the
 owed counts, the C queue of the home interface and the barrier wake queue.
 
+Layout
+------
+
+The block is laid out in runs of up to about 25,000 cells, because the whole
+of variant F (about 660,000 cells) does not fit the machines we use. Small
+units run whole. The tracker, home interface, accumulate manager, monitor
+and line buffer run at the reduced sizes of ``fl_pkg`` (``FL_REDUCED_SIZES``),
+the line buffer without its FP lanes. One FP slice with the FP64 geometry
+stands for the 32 slices, and ingress runs in its parts. The README lists
+the runs. Each run has the 2.5 ns clock, both corners, and minimum and
+maximum delays on every port, and its RAMs are macros placed in rows along
+the bottom of the core.
+
+``make pnr`` makes the runs and ``make pnr-check`` checks them. The README
+gives the table of ``make pnr-check``. Of the 14 runs only ``barrier`` has
+been started, and it had not finished routing at the time of writing.
+
+Every unit gets its reset from the synchronizer at the top, so a unit run
+times ``rst_ni`` as an input with the same delays as the data ports, and the
+recovery and removal checks of every flop count towards the slacks above.

@@ -19,7 +19,14 @@ set input_delay_min 30
 set output_delay_min -20
 
 # Clock
-create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
+# A purely combinational part of a unit has no clock port, so it is timed
+# between the flops of its neighbours through a virtual clock.
+set clk_ports [get_ports -quiet $clk_port_name]
+if { [llength $clk_ports] > 0 } {
+  create_clock -name clk_i -period $clk_period $clk_ports
+} else {
+  create_clock -name clk_i -period $clk_period
+}
 set clk [get_clocks clk_i]
 
 # Ports

@@ -8,12 +8,16 @@ PNR_CORES ?= 4
 # of the core and counting macros. A unit past about 25,000 cells runs at
 # the reduced sizes of fl_pkg. The line buffer runs as in variant I, because
 # its FP lanes alone are 128,000 cells, and one FP slice runs on its own.
+# Ingress is 46,000 cells even at reduced sizes, so its parts run one by one.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
-            egress:fl_egress:full:40 \
             csr:fl_csr:full:40 \
+            egress:fl_egress:full:40 \
             int_alu:fl_int_alu:full:50 \
-            ingress:fl_fabric_ingress:reduced:40 \
             fp_unit:fl_fp_unit:full:50 \
+            ingress_retry:fl_ingress_retry:reduced:40 \
+            ingress_decode:fl_ingress_decode:reduced:50 \
+            ingress_beats:fl_ingress_beat_buffer:full:50 \
+            ingress_credit:fl_ingress_credit_return:full:50 \
             tracker:fl_tracker:reduced:40 \
             home_if:fl_home_if:reduced:40 \
             line_buffer:fl_line_buffer:reduced:40:I \
@@ -48,28 +52,49 @@ pnr:
 	@for name in $(PNR_NAMES); do \
 	  $(MAKE) --no-print-directory pnr-$$name || echo "pnr: run $$name failed"; \
 	done
-	$(MAKE) --no-print-directory pnr-check gls
+	$(MAKE) --no-print-directory -k pnr-check gls gls-routed
 
 pnr-check:
 	python3 $(PNR_DIR)/check_pnr.py --work $(PNR_WORK) $(PNR_RUNS)
 
 # Gate-level reset check
-# The routed netlists of two runs start from unknown state in Icarus with the
-# platform's cell models and our own models of the RAM macros.
+# The synthesized netlists of two unit runs and of the reduced top (variant
+# I, 187,000 cells, too large to lay out here) start from unknown state in
+# Icarus, with the platform's cell models and our own models of the RAM
+# macros. After the layout runs the routed netlists of the two units get the
+# same check.
 GLS_UNITS ?= barrier egress
+GLS_TOP_RUN = top_i:fl_amo:reduced:40:I
 GLS_DIR := $(abspath dv/gls)
 GLS_WORK := $(abspath $(or $(BUILD),build))/gls
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-gls:
+# Icarus prints a "sorry" for each timing check it skips in the cell models,
+# which is why its messages go to a log.
+define gls_run
 	@mkdir -p $(GLS_WORK)
-	@for unit in $(GLS_UNITS); do \
-	  netlist=$(PNR_WORK)/results/asap7/fl_$$unit/$$unit/6_final.v; \
-	  test -s $$netlist || { echo "gls: $$netlist is missing"; exit 1; }; \
-	  iverilog -g2012 -o $(GLS_WORK)/$$unit.vvp -I $(GLS_DIR) $(GLS_DIR)/fl_gls_$${unit}_tb.sv \
-	    $$netlist $(GLS_CELLS) $(GLS_DIR)/macros/*.v 2> $(GLS_WORK)/$$unit.build.log || exit 1; \
-	  vvp -n $(GLS_WORK)/$$unit.vvp > $(GLS_WORK)/$$unit.log || exit 1; \
-	  grep '^GLS' $(GLS_WORK)/$$unit.log; \
-	  grep -q '^GLS PASS' $(GLS_WORK)/$$unit.log || exit 1; \
-	done
+	@test -s $(3) || { echo "gls: $(3) is missing"; exit 1; }
+	iverilog -g2012 -o $(GLS_WORK)/$(2).vvp -I $(GLS_DIR) $(GLS_DIR)/fl_gls_$(1)_tb.sv \
+	  $(3) $(GLS_CELLS) $(GLS_DIR)/macros/*.v 2> $(GLS_WORK)/$(2).build.log
+	vvp -n $(GLS_WORK)/$(2).vvp > $(GLS_WORK)/$(2).log
+	@grep '^GLS' $(GLS_WORK)/$(2).log
+	@grep -q '^GLS PASS' $(GLS_WORK)/$(2).log
+endef
+
+.PHONY: gls-top gls-routed $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
+
+gls: $(addprefix gls-,$(GLS_UNITS)) gls-top
+
+gls-routed: $(addprefix gls-routed-,$(GLS_UNITS))
+
+$(addprefix gls-,$(GLS_UNITS)): gls-%:
+	$(PNR_FLOW) FL_RUN=$(filter $*:%,$(PNR_RUNS)) synth
+	$(call gls_run,$*,$*_synth,$(PNR_WORK)/results/asap7/fl_$*/$*/1_2_yosys.v)
+
+$(addprefix gls-routed-,$(GLS_UNITS)): gls-routed-%:
+	$(call gls_run,$*,$*_routed,$(PNR_WORK)/results/asap7/fl_$*/$*/6_final.v)
+
+gls-top:
+	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
+	$(call gls_run,top,top_synth,$(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v)

@@ -67,6 +67,9 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
+| `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check` and `make gls` (outside CI). `make pnr-NAME` makes one run |
+| `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
+| `make gls` | Gate-level reset check in Icarus of two routed units and of the synthesized reduced top |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
 the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
@@ -142,8 +145,81 @@ table by unit is in the architecture document.
 | I | 404,890 | 50,743 | 38 | 66,831 µm² | +258 ps | 21 min |
 
 Variant F does not meet its clock yet. Variant I meets it with the 250 ps
-kept for wires, by 8 ps. The failing paths are listed under known issues. No
-placement or routing has been run.
+kept for wires, by 8 ps. The failing paths are listed under known issues.
+
+## Layout runs
+
+The block is far too large to route whole on the machines we use, so
+`make pnr` lays it out in runs of up to about 25,000 cells, one after
+another, with the stock OpenROAD flow on ASAP7. Every run takes
+`syn/config.mk` and `syn/constraint.sdc`, the files `make synth` uses. A
+small unit runs whole at full size. A larger one runs at the reduced sizes of
+`fl_pkg` (`FL_REDUCED_SIZES`: 8 trackers, 4 slots, 2 accumulate lines, 16
+barriers, 64 monitors and 16 requesters). The line buffer runs without its FP
+lanes, one FP slice (`fl_fp_unit` with the FP64 geometry) stands for the 32
+slices of the FP datapath, and ingress runs in its parts, because it is still
+46,000 cells at reduced sizes.
+
+| run | top | sizes |
+|---|---|---|
+| `barrier` | `fl_barrier` | full |
+| `csr` | `fl_csr` | full |
+| `egress` | `fl_egress` | full |
+| `int_alu` | `fl_int_alu` | full |
+| `fp_unit` | `fl_fp_unit` | full |
+| `ingress_retry`, `ingress_decode` | `fl_ingress_retry`, `fl_ingress_decode` | reduced |
+| `ingress_beats`, `ingress_credit` | `fl_ingress_beat_buffer`, `fl_ingress_credit_return` | full |
+| `tracker`, `home_if`, `acc_manager`, `monitor` | `fl_tracker`, `fl_home_if`, `fl_acc_manager`, `fl_monitor` | reduced |
+| `line_buffer` | `fl_line_buffer` with `HAS_FP` 0 | reduced |
+
+Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
+for hold. Every port but the clock has separate minimum and maximum delays
+(500 ps maximum, 30 ps minimum on inputs and -20 ps on outputs). A unit's
+`rst_ni` comes from the synchronizer flop at the top, so a unit run times it
+like any other input. RAM arrays over 4,096 bits are fakeram7 and
+fakeregfile macros, which `syn/pnr_macros.tcl` places in rows along the
+bottom of the core.
+
+`make pnr-check` reads the report that `syn/pnr_report.tcl` writes from each
+routed design with extracted parasitics, and the router's own counts. It
+fails on negative setup or hold slack at either corner, any slew or
+capacitance violation, any unrouted net, any DRC or antenna violation left
+by the router, and any report or line it cannot find or read. Its table has
+one row per run:
+
+| run | top (sizes) | cells | area (µm²) | WNS setup WC (ps) | WNS hold BC (ps) | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|---|
+| barrier | fl_barrier (full) | not finished | | | | | | |
+
+The `barrier` run had reached detailed routing at the time of writing. After
+global routing, with estimated parasitics, its worst setup slack was
++845 ps at WC and its worst hold slack +20 ps at BC (the flow's
+`5_1_grt.json`).
+
+### Gate-level reset check
+
+`make gls` simulates netlists in Icarus with the platform's cell models
+(`*RVT*.v` and `empty.v`) and our models of the RAM macros in
+`dv/gls/macros`, which leave a word unknown until it is written. Every flop
+starts unknown. Reset is held for 8 cycles and released just after a clock
+edge, and every valid, ready and credit output (at the top also `irq_o`,
+`apb_pready_o` and `apb_pslverr_o`) must then be known at every cycle for
+2,000 cycles. The netlists are the routed `barrier` and `egress` runs and
+the synthesized top of variant I at reduced sizes (`make gls-top`, 186,760
+cells). With reset never asserted, the barrier netlist shows all four of its
+control outputs unknown, so the check does see the unknown state.
+
+| netlist | control outputs | result |
+|---|---|---|
+| reduced top, variant I, synthesized (`make gls-top`) | 13 | known at every cycle after reset |
+| `fl_barrier`, synthesized (`make gls-barrier`) | 4 | known at every cycle after reset |
+| `fl_egress`, synthesized (`make gls-egress`) | 8 | known at every cycle after reset |
+| `fl_barrier`, routed (`make gls-routed-barrier`) | 4 | not run, because the `barrier` run has not finished |
+| `fl_egress`, routed | 8 | not run, because the `egress` layout run has not been made |
+
+The three synthesized netlists were made with the constraint file as it was
+before the virtual clock for clockless parts was added. Synthesis takes only
+the clock period from that file, so the change does not alter them.
 
 ## Known issues
 
@@ -162,7 +238,10 @@ placement or routing has been run.
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
-| `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
+| Coverage and formal proofs have not been run | Every unit now runs at the top level, but neither flow is set up yet |
+| Of the 14 layout runs of `make pnr` only `barrier` has been made. The rest have not been run, so `make pnr` does not pass yet | Each run took 30 to 60 minutes on a shared machine, and one detailed route was stopped by the system when memory ran out |
+| No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
+| The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
