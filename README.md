@@ -191,10 +191,11 @@ one row per run:
 |---|---|---|---|---|---|---|---|---|
 | barrier | fl_barrier (full) | not finished | | | | | | |
 
-The `barrier` run had reached detailed routing at the time of writing. After
-global routing, with estimated parasitics, its worst setup slack was
-+845 ps at WC and its worst hold slack +20 ps at BC (the flow's
-`5_1_grt.json`).
+The `barrier` run had not finished at the time of writing. After global
+routing, with estimated parasitics, its worst setup slack was +845 ps at WC
+and its worst hold slack +20 ps at BC (`make pnr-barrier`, from the flow's
+global route metrics). The first pass of detailed routing left 1,743
+violations, and the router was still repairing them.
 
 ### Gate-level reset check
 
@@ -204,20 +205,22 @@ global routing, with estimated parasitics, its worst setup slack was
 starts unknown. Reset is held for 8 cycles and released just after a clock
 edge, and every valid, ready and credit output (at the top also `irq_o`,
 `apb_pready_o` and `apb_pslverr_o`) must then be known at every cycle for
-2,000 cycles. The netlists are the routed `barrier` and `egress` runs and
-the synthesized top of variant I at reduced sizes (`make gls-top`, 186,760
-cells). With reset never asserted, the barrier netlist shows all four of its
-control outputs unknown, so the check does see the unknown state.
+2,000 cycles. `make gls` checks the synthesized netlists of the `barrier`
+and `egress` runs and of the top of variant I at reduced sizes (186,760
+cells, too large to lay out here), and `make gls-routed` checks the routed
+netlists of the two units. With reset never asserted, the synthesized barrier
+netlist shows all four of its control outputs unknown, so the check does see
+the unknown state.
 
 | netlist | control outputs | result |
 |---|---|---|
-| reduced top, variant I, synthesized (`make gls-top`) | 13 | known at every cycle after reset |
-| `fl_barrier`, synthesized (`make gls-barrier`) | 4 | known at every cycle after reset |
+| reduced top, variant I, synthesized (the commands of `make gls-top`, run by hand) | 13 | known at every cycle after reset |
+| `fl_barrier`, synthesized (the commands of `make gls-barrier`, run by hand) | 4 | known at every cycle after reset |
 | `fl_egress`, synthesized (`make gls-egress`) | 8 | known at every cycle after reset |
 | `fl_barrier`, routed (`make gls-routed-barrier`) | 4 | not run, because the `barrier` run has not finished |
 | `fl_egress`, routed | 8 | not run, because the `egress` layout run has not been made |
 
-The three synthesized netlists were made with the constraint file as it was
+The barrier and top netlists were made with the constraint file as it was
 before the virtual clock for clockless parts was added. Synthesis takes only
 the clock period from that file, so the change does not alter them.
 
@@ -239,7 +242,7 @@ the clock period from that file, so the change does not alter them.
 | Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | Coverage and formal proofs have not been run | Every unit now runs at the top level, but neither flow is set up yet |
-| Of the 14 layout runs of `make pnr` only `barrier` has been made. The rest have not been run, so `make pnr` does not pass yet | Each run took 30 to 60 minutes on a shared machine, and one detailed route was stopped by the system when memory ran out |
+| Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
