@@ -67,9 +67,9 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
-| `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check` and `make gls` (outside CI). `make pnr-NAME` makes one run |
+| `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check`, `make gls` and `make gls-routed` (outside CI). `make pnr-NAME` makes one run |
 | `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
-| `make gls` | Gate-level reset check in Icarus of two routed units and of the synthesized reduced top |
+| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of two units and of the reduced top. `make gls-routed` checks the two units' routed netlists |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
 the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
