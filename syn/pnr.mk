@@ -1,0 +1,100 @@
+# Layout runs and the gate-level reset check, included by the top Makefile
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PNR_WORK ?= $(abspath $(or $(BUILD),build))/pnr
+PNR_CORES ?= 4
+
+# Runs as name:top:sizes:utilization[:variant], the utilization in percent
+# of the core and counting macros. A unit past about 25,000 cells runs at
+# the reduced sizes of fl_pkg. The line buffer runs as in variant I, because
+# its FP lanes alone are 128,000 cells, and one FP slice runs on its own.
+# Ingress is 46,000 cells even at reduced sizes, so its parts run one by one.
+PNR_RUNS ?= barrier:fl_barrier:full:30 \
+            csr:fl_csr:full:40 \
+            egress:fl_egress:full:40 \
+            int_alu:fl_int_alu:full:50 \
+            fp_unit:fl_fp_unit:full:50 \
+            ingress_retry:fl_ingress_retry:reduced:40 \
+            ingress_decode:fl_ingress_decode:reduced:50 \
+            ingress_beats:fl_ingress_beat_buffer:full:50 \
+            ingress_credit:fl_ingress_credit_return:full:50 \
+            tracker:fl_tracker:reduced:40 \
+            home_if:fl_home_if:reduced:40 \
+            line_buffer:fl_line_buffer:reduced:40:I \
+            acc_manager:fl_acc_manager:reduced:40 \
+            monitor:fl_monitor:reduced:40
+
+pnr_name = $(word 1,$(subst :, ,$(1)))
+pnr_top = $(word 2,$(subst :, ,$(1)))
+PNR_NAMES := $(foreach run,$(PNR_RUNS),$(call pnr_name,$(run)))
+
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(PNR_DIR)/config.mk \
+           WORK_HOME=$(PNR_WORK) \
+           NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check gls $(addprefix pnr-,$(PNR_NAMES))
+
+# One run to the routed design and its sign-off report. The old report is
+# removed first so that a failed run cannot pass on stale figures.
+define pnr_rule
+pnr-$(call pnr_name,$(1)):
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	rm -f $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
+	$(PNR_FLOW) FL_RUN=$(1) finish
+	$(PNR_FLOW) FL_RUN=$(1) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+endef
+$(foreach run,$(PNR_RUNS),$(eval $(call pnr_rule,$(run))))
+
+# The runs go one after another, because each takes several GB. A failed
+# run does not stop the rest, and the check then fails on its missing report.
+pnr:
+	@for name in $(PNR_NAMES); do \
+	  $(MAKE) --no-print-directory pnr-$$name || echo "pnr: run $$name failed"; \
+	done
+	$(MAKE) --no-print-directory -k pnr-check gls gls-routed
+
+pnr-check:
+	python3 $(PNR_DIR)/check_pnr.py --work $(PNR_WORK) $(PNR_RUNS)
+
+# Gate-level reset check
+# The synthesized netlists of two unit runs and of the reduced top (variant
+# I, 187,000 cells, too large to lay out here) start from unknown state in
+# Icarus, with the platform's cell models and our own models of the RAM
+# macros. After the layout runs the routed netlists of the two units get the
+# same check.
+GLS_UNITS ?= barrier egress
+GLS_TOP_RUN = top_i:fl_amo:reduced:40:I
+GLS_DIR := $(abspath dv/gls)
+GLS_WORK := $(abspath $(or $(BUILD),build))/gls
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# Icarus prints a "sorry" for each timing check it skips in the cell models,
+# which is why its messages go to a log.
+define gls_run
+	@mkdir -p $(GLS_WORK)
+	@test -s $(3) || { echo "gls: $(3) is missing"; exit 1; }
+	iverilog -g2012 -o $(GLS_WORK)/$(2).vvp -I $(GLS_DIR) $(GLS_DIR)/fl_gls_$(1)_tb.sv \
+	  $(3) $(GLS_CELLS) $(GLS_DIR)/macros/*.v 2> $(GLS_WORK)/$(2).build.log
+	vvp -n $(GLS_WORK)/$(2).vvp > $(GLS_WORK)/$(2).log
+	@grep '^GLS' $(GLS_WORK)/$(2).log
+	@grep -q '^GLS PASS' $(GLS_WORK)/$(2).log
+endef
+
+.PHONY: gls-top gls-routed $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
+
+gls: $(addprefix gls-,$(GLS_UNITS)) gls-top
+
+gls-routed: $(addprefix gls-routed-,$(GLS_UNITS))
+
+$(addprefix gls-,$(GLS_UNITS)): gls-%:
+	$(PNR_FLOW) FL_RUN=$(filter $*:%,$(PNR_RUNS)) synth
+	$(call gls_run,$*,$*_synth,$(PNR_WORK)/results/asap7/fl_$*/$*/1_2_yosys.v)
+
+$(addprefix gls-routed-,$(GLS_UNITS)): gls-routed-%:
+	$(call gls_run,$*,$*_routed,$(PNR_WORK)/results/asap7/fl_$*/$*/6_final.v)
+
+gls-top:
+	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
+	$(call gls_run,top,top_synth,$(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v)
