@@ -4,19 +4,23 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [-n] [-r CLASS] UNIT [TOP_TEST]" >&2
+  echo "usage: dv/mutants/draw.sh [-n] [-r CLASS] [-x FILE]... UNIT [TOP_TEST]" >&2
   echo "  -n        print the draw without adding it to the table" >&2
   echo "  -r CLASS  draw one control or datapath row in place of a row whose line is gone" >&2
+  echo "  -x FILE   leave out a file of the unit whose lines are about to move" >&2
   echo "  TOP_TEST  test from a list in dv/tests, needed when UNIT has no unit testbench" >&2
   exit 2
 }
 
 dry_run=0
 replace=""
+excluded=()
 while [[ ${1:-} == -* ]]; do
   case $1 in
     -n) dry_run=1 && shift ;;
     -r) replace=${2:-} && shift 2 ;;
+    -x) [[ -f ${2:-} ]] || usage
+        excluded+=("$2") && shift 2 ;;
     *) usage ;;
   esac
 done
@@ -46,6 +50,19 @@ esac
 for file in "${files[@]}"; do
   [[ -f $file ]] || { echo "missing RTL file $file" >&2; exit 1; }
 done
+
+# Files left out by -x
+kept=()
+for file in "${files[@]}"; do
+  for gone in "${excluded[@]}"; do
+    [[ $file -ef $gone ]] && continue 2
+  done
+  kept+=("$file")
+done
+((${#kept[@]})) || { echo "every file of $unit is left out" >&2; exit 2; }
+((${#kept[@]} + ${#excluded[@]} == ${#files[@]})) ||
+  { echo "a file given to -x is not in $unit" >&2; exit 2; }
+files=("${kept[@]}")
 
 # Test that must catch the unit's mutants
 if [[ -f dv/unit/$short/files.f ]]; then
