@@ -15,6 +15,13 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
+# Verilator hands its C++ to a make of its own. Under make -j that make joins
+# our job server, and otherwise it runs JOBS jobs. The files stay ungrouped
+# so that ccache rebuilds only the few that a one-line RTL change touches.
+VBUILD = --output-groups 0 $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 .PHONY: all lint bins test elab mutants model clean fpref accuracy
 
 all: lint test elab
@@ -30,12 +37,12 @@ lint:
 # Simulation builds
 $(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f \
+	+$(VERILATOR) $(VFLAGS) $(VBUILD) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f \
 	  --top-module fl_tb --Mdir $(BUILD)/top_f -o Vfl_tb
 
 $(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
+	+$(VERILATOR) $(VFLAGS) $(VBUILD) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
 
 UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
@@ -44,7 +51,7 @@ UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
 define unit_rule
 $(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
 	mkdir -p $$(@D)
-	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
+	+$(VERILATOR) $(VFLAGS) $$(VBUILD) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
 	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
@@ -109,7 +116,7 @@ elab:
 	@echo "elab: clean"
 
 # Planted faults of the units whose tests pass, each run against its test
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
