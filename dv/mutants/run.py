@@ -14,9 +14,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
+PROOFS = ROOT / "dv/mutants/proofs.txt"
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
 MAX_WAIVERS = 2
-MAX_JOBS = 4
+MAX_JOBS = 8
 
 # Files of a unit beyond rtl/<unit>.sv and rtl/<unit>_*.sv, as in draw.sh
 UNIT_FILES = {
@@ -56,6 +57,16 @@ def read_waivers():
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
+
+
+def read_proofs():
+    """Survivors to prove equivalent, as prove.sh arguments after the row id."""
+    proofs = {}
+    for row in read_list(PROOFS):
+        if len(row) < 2:
+            sys.exit(f"proof {row[0]} names no module")
+        proofs[row[0]] = row[1:]
+    return proofs
 
 
 def read_list(path):
@@ -218,17 +229,38 @@ def run_mutant(row, args):
     if problem:
         return "no-build", note + problem
     verdict, detail = run_test(copy, row["test"], binary, runs, args)
+    if verdict == "survived" and row["id"] in args.proofs:
+        verdict, detail = prove(row, args)
     return verdict, note + detail
+
+
+def prove(row, args):
+    """Runs the equivalence proof of a surviving row on the current text."""
+    extra = args.proofs[row["id"]]
+    command = [str(ROOT / "dv/mutants/prove.sh")] + extra[:-1] + [row["id"], extra[-1]]
+    env = dict(args.env, BUILD=str(args.work.parent))
+    log = args.work / f"{row['id']}.proof.log"
+    try:
+        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, env=env,
+                              timeout=args.proof_timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", f"proof ran past {args.proof_timeout} s"
+    log.write_text(proc.stdout + proc.stderr)
+    if proc.returncode != 0:
+        return "survived", f"not proved equivalent, see {log}"
+    return "equivalent", f"dsec proves it equal to the design in {extra[-1]}"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", default="", help="only this unit's rows")
     parser.add_argument("--id", action="append", default=[], help="only these rows")
-    parser.add_argument("--jobs", type=int, default=MAX_JOBS, help="mutants built at once")
+    parser.add_argument("--jobs", type=int, default=min(os.cpu_count() or 1, MAX_JOBS),
+                        help="mutants built at once")
     parser.add_argument("--make-jobs", type=int, default=2, help="threads per build")
     parser.add_argument("--timeout", type=int, default=300, help="wall clock per run, s")
     parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
     # make passes BUILD=... from its command line through the environment
     parser.add_argument("--build", type=pathlib.Path, default=os.environ.get("BUILD", "build"),
@@ -236,12 +268,14 @@ def main():
     args = parser.parse_args()
     args.work = (ROOT / args.build / "mutants").resolve()
     # A mutant changes one line, so ccache serves most of each C++ build from
-    # the baseline, the Verilator runtime included
+    # the cache that the main build filled, the Verilator runtime included
     args.env = {name: value for name, value in os.environ.items()
                 if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    if shutil.which("ccache") and "OBJCACHE" not in args.env:
-        args.env["OBJCACHE"] = "ccache"
-        args.env.setdefault("CCACHE_DIR", str(args.work / "ccache"))
+    if shutil.which("ccache"):
+        args.env.setdefault("OBJCACHE", "ccache")
+        args.env.setdefault("CCACHE_DIR", str((ROOT / args.build / "ccache").resolve()))
+    else:
+        print("note: ccache is missing, so every mutant compiles its whole testbench", flush=True)
     if args.jobs > MAX_JOBS:
         print(f"note: {args.jobs} jobs asked, running {MAX_JOBS} at once", flush=True)
         args.jobs = MAX_JOBS
@@ -249,6 +283,10 @@ def main():
 
     rows = read_table()
     waivers = read_waivers()
+    args.proofs = read_proofs()
+    both = sorted(set(waivers) & set(args.proofs))
+    if both:
+        sys.exit(f"{', '.join(both)} both waived and proved")
     if args.unit:
         unit = "fl_" + args.unit.removeprefix("fl_")
         rows = [row for row in rows if row["unit"] == unit]
@@ -274,7 +312,7 @@ def main():
                 result = "passes" if good else f"does not pass ({verdict}, {detail})"
                 print(f"baseline  {test} on {binary} {result}", flush=True)
 
-    passed = failed = waived = 0
+    passed = failed = waived = equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, row, args): row
                    for row in rows if baseline[row["test"], row["binary"]]}
@@ -290,6 +328,8 @@ def main():
                 passed += 1
                 if not args.keep:
                     shutil.rmtree(args.work / row["id"] / "build", ignore_errors=True)
+            elif verdict == "equivalent":
+                equivalent += 1
             elif verdict == "survived" and row["id"] in waivers:
                 waived += 1
                 verdict = "waived"
@@ -304,7 +344,7 @@ def main():
         for binary in binaries:
             base = "base." + pathlib.Path(binary).parent.name
             shutil.rmtree(args.work / base / "build", ignore_errors=True)
-    print(f"waived: {waived}")
+    print(f"waived: {waived}, proved equivalent: {equivalent}")
     print(f"{passed} passed, {failed} failed in {(time.monotonic() - start) / 60:.1f} min")
     return 1 if failed else 0
 
