@@ -212,10 +212,28 @@ def run_test(copy, test, binary, runs, args):
 def run_baseline(binary, plans, args):
     """Builds the unchanged design once and runs each test on it."""
     copy = make_copy("base." + pathlib.Path(binary).parent.name, args)
-    problem = build(copy, binary, args, [run for runs in plans.values() for run in runs])
+    runs = [run for runs in plans.values() for run in runs]
+    share_vectors(copy, (ROOT / args.build).resolve(), runs)
+    problem = build(copy, binary, args, runs)
     if problem:
         return {test: ("no-build", problem) for test in plans}
     return {test: run_test(copy, test, binary, runs, args) for test, runs in plans.items()}
+
+
+def share_vectors(copy, source, runs):
+    """Copies vector files and the FP reference from the build folder source,
+    because no RTL line changes them."""
+    vectors = [arg.split("=", 1)[1] for run in runs for arg in run if arg.startswith("+vectors=")]
+    files = [source / "fpref/libfl_fp_ref.so"] + [source / pathlib.Path(v).relative_to("build")
+                                                 for v in vectors]
+    if not vectors or not all(path.exists() for path in files):
+        return
+    # copy2 keeps the times, so make takes the copies as up to date unless a
+    # source is newer
+    for path in files:
+        target = copy / "build" / path.relative_to(source)
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(path, target)
 
 
 def run_mutant(row, args):
@@ -225,6 +243,8 @@ def run_mutant(row, args):
         return "line gone", "old text not found in the unit's files"
     note = f"{problem}, " if problem else ""
     binary, runs = test_plan(row["test"], row["file"])
+    base = args.work / ("base." + pathlib.Path(binary).parent.name)
+    share_vectors(copy, base / "build", runs)
     problem = build(copy, binary, args, runs)
     if problem:
         return "no-build", note + problem

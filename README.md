@@ -64,13 +64,15 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed` |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
+| `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
-the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), and rumur for
-`make model`.
+the PyPI package softfloatpy 1.2.3.post1 (for `make fpref`), ccache, and rumur
+for `make model`. The simulation builds compile through ccache when it is
+installed, with the cache in `build/ccache`. `make -j N bins` shares N jobs
+among all the C++ compiles, and without `-j` each build runs `JOBS` jobs.
 
 ## Features in this build
 
@@ -160,7 +162,7 @@ placement or routing has been run.
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
-| Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
+| Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 6 CPU-minutes each |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
