@@ -436,6 +436,259 @@ was reached.
 Coverage of lines and branches, the cover points of a coverage build and
 formal proofs are planned.
 
+Planted faults
+==============
+
+We check the tests themselves by planting faults in the RTL. The table
+``dv/mutants/table.tsv`` holds 30 of them. Every row is a deliberate test bug
+that changes one line, with the old text, the new text and the test that
+must catch it. ``make mutants`` plants each row alone in a copy of the
+design, never in the product, builds the copy and runs the row's test on it.
+A row is killed when a run prints a FAIL line or exits with an error, and
+the testbench's cycle watchdog counts as one. A build error or a run past the
+300 s wall-clock limit is no kill.
+
+Before any row runs, the unchanged design is built and every test of the
+table must pass on it. A row that names a top-level test runs on the variant
+I testbench when the test is listed for I and the line is not in an FP or
+accumulate file, because that build is the smaller one. The planted line is
+found by its text, so a line that moved within its unit still counts. Each
+build compiles through ccache with the main build's cache, so a row
+recompiles only the few generated C++ files that its line touches.
+
+Drawing rows
+------------
+
+``dv/mutants/draw.sh`` draws the lines. Each unit has a fixed share of the
+30, split between control and datapath lines with the odd one going to
+control. Its candidate lines are shuffled by ``shuf`` with a random source
+seeded by the unit name, so a rerun on the same RTL draws the same lines.
+Declarations, port lists, loop headers and the reset test of a flop are
+never candidates. The fault on a line is the first operator, from a fixed
+list shuffled per line, that applies to it. The operators swap ``==`` with
+``!=``, ``&&`` with ``||`` and ``&`` with ``|``, turn ``^`` into ``&``,
+move a comparison across its boundary (``<`` to ``<=``, ``>=`` to ``>``,
+``>`` to ``>=``), flip a one-bit constant, turn ``+ 1'b1`` into ``- 1'b1`` and
+back, and drop a ``~`` or ``!``.
+
+The table is committed before its rows run. A row leaves it only when it no
+longer builds or its line is gone, and later draws only add rows. Option
+``-r`` draws one row of a given class in place of a row whose line is gone,
+and ``-x`` leaves out a file whose lines are about to move. Rows M33 to M36
+were drawn with ``-x`` on the tracker, tracker pick and FP datapath top
+files, which were being changed at the time.
+
+Rows
+----
+
+The table has 17 control rows and 13 datapath rows. A test named
+``unit.<name>`` runs every seed of that unit testbench until one fails. The
+other tests are top-level tests, and every one of them runs on the variant I
+testbench here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 12 34 22
+
+   * - Row
+     - File
+     - Class
+     - Test
+     - Result
+   * - M01
+     - ``fl_tracker.sv``
+     - control
+     - ``unit.tracker``
+     - Killed
+   * - M02
+     - ``fl_tracker.sv``
+     - control
+     - ``unit.tracker``
+     - Killed
+   * - M05
+     - ``fl_line_buffer.sv``
+     - control
+     - ``unit.line_buffer``
+     - Killed
+   * - M07
+     - ``fl_line_buffer.sv``
+     - datapath
+     - ``unit.line_buffer``
+     - Killed
+   * - M08
+     - ``fl_int_alu.sv``
+     - control
+     - ``unit.int_alu``
+     - Killed
+   * - M09
+     - ``fl_int_alu.sv``
+     - datapath
+     - ``unit.int_alu``
+     - Killed
+   * - M10
+     - ``fl_fabric_ingress.sv``
+     - control
+     - ``err_cases``
+     - Killed
+   * - M12
+     - ``fl_ingress_decode.sv``
+     - datapath
+     - ``int_scalar``
+     - Killed
+   * - M13
+     - ``fl_ingress_decode.sv``
+     - datapath
+     - ``cas_sizes``
+     - Killed
+   * - M14
+     - ``fl_home_if.sv``
+     - control
+     - ``csr_counters``
+     - Killed
+   * - M15
+     - ``fl_home_if.sv``
+     - control
+     - ``rand_recall_storm``
+     - Killed
+   * - M16
+     - ``fl_home_if.sv``
+     - control
+     - ``r2_1_recall_after_grant``
+     - Killed
+   * - M17
+     - ``fl_home_if.sv``
+     - control
+     - ``grant_during_hot_bank``
+     - Killed
+   * - M18
+     - ``fl_egress.sv``
+     - control
+     - ``rand_dato_starved``
+     - Killed
+   * - M19
+     - ``fl_egress.sv``
+     - datapath
+     - ``rand_backpressure``
+     - Killed
+   * - M22
+     - ``fl_fp_round.sv``
+     - control
+     - ``unit.fp_datapath``
+     - Killed
+   * - M23
+     - ``fl_fp_unpack.sv``
+     - datapath
+     - ``unit.fp_datapath``
+     - Killed
+   * - M24
+     - ``fl_fp_normalize.sv``
+     - datapath
+     - ``unit.fp_datapath``
+     - Killed
+   * - M25
+     - ``fl_barrier.sv``
+     - control
+     - ``unit.barrier``
+     - Killed
+   * - M26
+     - ``fl_barrier.sv``
+     - datapath
+     - ``unit.barrier``
+     - Killed
+   * - M27
+     - ``fl_monitor_table.sv``
+     - control
+     - ``unit.monitor``
+     - Killed
+   * - M28
+     - ``fl_monitor_table.sv``
+     - datapath
+     - ``unit.monitor``
+     - Killed
+   * - M29
+     - ``fl_acc_frames.sv``
+     - control
+     - ``unit.acc_manager``
+     - Survives, waived
+   * - M30
+     - ``fl_acc_slots.sv``
+     - datapath
+     - ``unit.acc_manager``
+     - Killed
+   * - M31
+     - ``fl_lb_data_ram.sv``
+     - control
+     - ``unit.line_buffer``
+     - Killed
+   * - M32
+     - ``fl_ingress_retry.sv``
+     - control
+     - ``rand_retry_storm``
+     - Survives, proved equivalent at reduced sizes
+   * - M33
+     - ``fl_trk_acquire.sv``
+     - datapath
+     - ``unit.tracker``
+     - Killed
+   * - M34
+     - ``fl_trk_acquire.sv``
+     - datapath
+     - ``unit.tracker``
+     - Killed
+   * - M35
+     - ``fl_fp_unpack.sv``
+     - datapath
+     - ``unit.fp_datapath``
+     - Killed
+   * - M36
+     - ``fl_csr.sv``
+     - control
+     - ``reg_err_codes``
+     - Killed
+
+The last ``make mutants`` run killed 28 rows, proved M32 equivalent and
+waived M29. It took 38.8 minutes with six rows at a time on a machine shared
+with other jobs, most of it in baseline builds whose C++ was not yet in the
+cache.
+
+Survivors
+---------
+
+A row that survives its test gets a new test or an equivalence proof, and
+at most two rows may be waived, each with its reason in
+``dv/mutants/waivers.txt``. The rows proved equivalent are listed in
+``dv/mutants/proofs.txt`` with the module that holds the line. When such a
+row survives, ``make mutants`` reruns its proof on the current text with
+``dv/mutants/prove.sh``, and a proof that fails or does not finish leaves the
+row failed. The script plants the row in a copy, flattens the module with and
+without the fault, turns the asynchronous resets into plain inputs
+(``async2sync``), sets every flop and RAM word to start at zero
+(``setundef -init -zero``), writes both sides as AIGER files and runs
+``dsec`` of yosys-abc on them. Because reset is a free input from one common
+state, the proof covers every sequence of resets and inputs at the module's
+ports. It is run by hand as ``dv/mutants/prove.sh M32 fl_ingress_retry``,
+with ``-r`` in front for the reduced table sizes of ``FL_REDUCED_SIZES``.
+
+Row M32 changes the reset value of the bypass flop of the retry queue banks
+from 0 to 1. The flop is loaded on every clock after reset, and the queue
+head it selects is taken only when the queue holds an entry, which needs a
+push after reset. ``dv/mutants/prove.sh -r M32 fl_ingress_retry`` proves the
+row equivalent in about 15 s at the reduced sizes (16 requesters). At full
+size (256 requesters) dsec had not finished after 28 minutes on a loaded
+machine (6.6 CPU-minutes), so the proof stands for the reduced sizes only.
+
+Row M29 is the one waiver. It makes the first of the two open passes of an
+accumulate frame the last one, so the accumulator becomes running at the
+write-back of the first pass, one cycle early. In that cycle the accumulate
+pick may choose it as a victim or combine its line, which the unchanged
+design can do one cycle later. Frame spacing places every pass of the next
+frame behind both open passes, so we expect no wrong result at any port, and
+no test can see a pick made one cycle early. ``dv/mutants/prove.sh -r M29
+fl_acc_manager`` was stopped after 30 minutes on a loaded machine (about 7
+CPU-minutes) without a verdict. The row is planted by its text, so the same
+command runs on later versions of the accumulate files as long as the line
+is there.
+
 Limits of the current tests
 ===========================
 
