@@ -647,9 +647,9 @@ testbench here.
      - Killed
 
 The last ``make mutants`` run killed 28 rows, proved M32 equivalent and
-waived M29. It took 38.8 minutes with six rows at a time on a machine shared
-with other jobs, most of it in baseline builds whose C++ was not yet in the
-cache.
+waived M29. It took 38.8 minutes and 70 CPU-minutes with six rows at a time
+on a machine shared with other jobs (load about 30 on 8 cores). About ten of
+those minutes went to baseline builds whose C++ was not yet in the cache.
 
 Survivors
 ---------
