@@ -11,8 +11,12 @@ RTL_I := rtl/fl_amo_i.f
 CHK_F := rtl/chk/fl_chk.f
 VARIANT_I := -GHAS_FP=0
 
+# Every simulation build counts lines, branches and cover points, so the runs of make test
+# also feed make coverage. VCOVER= gives a plain build.
+VCOVER ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
+COVER_F := dv/coverage/cover.f
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17"
+          -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17" $(VCOVER)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 .PHONY: all lint bins test elab mutants model clean fpref accuracy
@@ -28,14 +32,14 @@ lint:
 	@echo "lint: clean"
 
 # Simulation builds
-$(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+$(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f $(COVER_F) 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f \
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f -f $(COVER_F) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_f -o Vfl_tb
 
-$(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+$(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f $(COVER_F) 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f $(VARIANT_I) \
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f -f $(COVER_F) $(VARIANT_I) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
 
 UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
@@ -89,8 +93,9 @@ ACCURACY_SEED ?= 1
 ACCURACY_DUMP = $(BUILD)/accuracy/bf16_n$(ACCURACY_REDUCTIONS)_s$(ACCURACY_SEED)
 
 accuracy: $(BUILD)/top_f/Vfl_tb
-	mkdir -p $(BUILD)/accuracy
+	mkdir -p $(BUILD)/accuracy $(BUILD)/cov
 	$(BUILD)/top_f/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=acc_bf16_accuracy \
+	  +verilator+coverage+file+$(BUILD)/cov/acc_bf16_accuracy.F.dat \
 	  +seed=$(ACCURACY_SEED) +reductions=$(ACCURACY_REDUCTIONS) \
 	  +max_cycles=$$(( $(ACCURACY_REDUCTIONS) * 2000 + 400000 )) \
 	  +accuracy_out=$(ACCURACY_DUMP).txt > $(ACCURACY_DUMP).log 2>&1; \

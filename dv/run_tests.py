@@ -62,10 +62,14 @@ def jobs(build):
 
 
 def run_one(job):
-    label, binary, args = job
+    label, binary, args, cov_dir = job
     if not binary.exists():
         return label, [], [], f"missing binary {binary}", ""
-    cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1"] + args
+    # Each run writes its own coverage file, and a run that dies leaves none behind
+    cov_file = cov_dir / f"{label}.dat"
+    cov_file.unlink(missing_ok=True)
+    cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1",
+           f"+verilator+coverage+file+{cov_file}"] + args
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
@@ -96,7 +100,9 @@ def main():
     args = parser.parse_args()
     build = ROOT / args.build
     known = known_failures()
-    todo = [j for j in jobs(build) if args.only in j[0]]
+    cov_dir = build / "cov"
+    cov_dir.mkdir(parents=True, exist_ok=True)
+    todo = [(*j, cov_dir) for j in jobs(build) if args.only in j[0]]
     log_dir = build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
 
