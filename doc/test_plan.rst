@@ -433,8 +433,178 @@ was reached.
      - Evictions, and recalls next to them
      - 1
 
-Coverage of lines and branches, the cover points of a coverage build and
-formal proofs are planned.
+Formal proofs are planned.
+
+Coverage
+========
+
+Every simulation build counts lines, branches and cover points, so the runs
+of ``make test`` collect coverage as they go. ``dv/run_tests.py`` gives each
+run its own file, ``build/cov/<run>.dat``, and ``make coverage`` merges them
+with ``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and prints the table below. It runs ``make
+test`` first only when there is no run file at all.
+
+``make coverage`` fails when a unit or the total is below 90% of its lines or
+of its branches, when a cover point is below its minimum or missing, when a
+run of the test list left no file (a listed known failure is only reported),
+or when an exclusion no longer matches a line.
+
+Lines and branches
+------------------
+
+Lines and branches are counted in ``rtl/*.sv`` and ``rtl/prim``. The
+testbench and the bound checkers are compiled with line coverage off
+(``dv/coverage/coverage.vlt``), which keeps their cover points. Both
+variants and the unit testbenches count, so a line that only variant I
+elaborates is reached by the variant I runs. A line is hit when any block on
+it ran in any run, and each arm of an ``if`` or ``case`` is a branch.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines
+with its reason per row. A line that no test reaches gets a test. We exclude
+only lines that no legal input can reach, such as a defensive default, and
+say why.
+
+Cover points of the coverage build
+----------------------------------
+
+The points at the ports are sampled by ``fl_cov`` (``dv/tb/fl_cov.sv``),
+which is bound to ``fl_amo`` in the top-level builds. It pairs each response
+with its request by requester and transaction and counts completions with
+ST_OK or ST_CAS_FAIL. It follows accumulate lines the same way, from the
+first completed accumulate add to the event that ends the mode. Points that
+need internal signals are cover modules in ``rtl/chk`` bound to the FP lanes,
+the accumulate manager and the barrier unit. Verilator merges the points of
+a generate loop, so the per-case points are covergroup bins.
+
+The first column is the end of the point's name in the coverage file, with
+``*`` for any text. The minimum holds for every point the pattern matches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 50 14
+
+   * - Point
+     - Case
+     - Minimum
+   * - ``cg_op_shape.int_scalar.*``
+     - Scalar integer op for each opcode, form and size SZ_1 to SZ_16 (100
+       bins)
+     - 1
+   * - ``cg_op_shape.int_lanes.*``
+     - Lane-wise integer op for each opcode but OP_CAS, form and element
+       size (90 bins)
+     - 1
+   * - ``cg_op_shape.fp.*``
+     - FP op outside accumulate mode for each opcode, form and format,
+       scalar and lane-wise (80 bins)
+     - 1
+   * - ``cg_op_shape.acc.*``
+     - Accumulate add in FP32, FP16 and BF16, scalar and lane-wise
+     - 1
+   * - ``cg_op_shape.read_size.*``
+     - READ of each size from SZ_1 to SZ_64
+     - 1
+   * - ``u_cov.c_drain``
+     - DRAIN
+     - 1
+   * - ``cg_fp_mode.fadd_rounding.*``
+     - FADD in each format and rounding mode
+     - 1
+   * - ``cg_fp_mode.flush.*``
+     - FP op in each format with its FTZ bit 0 and 1, the bit as last written
+       over APB before the request arrived
+     - 1
+   * - ``cg_fp_flags.invalid_by_mode.*``
+     - Invalid raised by the FP lanes, for each result format and rounding
+       mode
+     - 1
+   * - ``cg_fp_flags.overflow_by_mode.*``
+     - Overflow, likewise
+     - 1
+   * - ``cg_fp_flags.underflow_by_mode.*``
+     - Underflow, likewise
+     - 1
+   * - ``cg_fp_flags.inexact_by_mode.*``
+     - Inexact, likewise. Divide by zero has no point, because no operation
+       raises it.
+     - 1
+   * - ``cg_fp_flags.negated_fmt.*``
+     - ``x + (-x)`` under RDN for a finite nonzero x, in each format
+     - 1
+   * - ``u_fl_fp_datapath_cov.c_snan_fmin``
+     - Signaling NaN into OP_FMIN
+     - 1
+   * - ``u_fl_fp_datapath_cov.c_snan_fminnum``
+     - Signaling NaN into OP_FMINNUM
+     - 1
+   * - ``u_fl_fp_datapath_cov.c_snan_fmax``
+     - Signaling NaN into OP_FMAX
+     - 1
+   * - ``u_fl_fp_datapath_cov.c_snan_fmaxnum``
+     - Signaling NaN into OP_FMAXNUM
+     - 1
+   * - ``u_cov.c_acc_read``
+     - READ of an accumulate line (snapshot)
+     - 1
+   * - ``u_cov.c_acc_drain``
+     - DRAIN of an accumulate line
+     - 1
+   * - ``u_cov.c_acc_recall``
+     - Recall of an accumulate line
+     - 1
+   * - ``u_cov.c_acc_eviction``
+     - Eviction of an accumulate line
+     - 1
+   * - ``u_cov.c_acc_other_format``
+     - Accumulate add in another format
+     - 1
+   * - ``u_cov.c_acc_other_rounding``
+     - Accumulate add in another rounding mode
+     - 1
+   * - ``u_cov.c_acc_int_op``
+     - Integer op on an accumulate line
+     - 1
+   * - ``u_cov.c_acc_fp_op``
+     - Direct FP op on an accumulate line
+     - 1
+   * - ``u_cov.c_acc_ninth_line``
+     - A ninth line opens accumulate mode
+     - 1
+   * - ``u_acc_manager_cov.c_recall_partials_in_adder``
+     - Recall of an accumulate line within 8 cycles of a pass injected for
+       it, so its partials are still in the FP lanes
+     - 1
+   * - ``u_barrier_cov.c_last_arrival_at_deadline``
+     - The last arrival closes a generation in the sweeper tick that would
+       time it out
+     - 1
+   * - ``u_barrier_cov.c_timeout_ahead_of_last_arrival``
+     - The sweeper times out a generation while its last arrival is one
+       stage behind
+     - 1
+   * - ``u_cov.c_retry_all_trackers_pinned``
+     - RETRY to another requester while every tracker is busy and 64 open
+       requests name one line
+     - 1
+   * - ``u_cov.c_grant_on_credit_flit``
+     - Owed credit granted on a CREDIT flit
+     - 1
+   * - ``u_cov.c_grant_on_completion``
+     - Owed credit granted on a COMP or RETRY flit
+     - 1
+   * - ``u_cov.c_broadcast_wake``
+     - Broadcast wake after a monitor set overflow
+     - 1
+   * - ``u_cov.c_poison_operand``
+     - ST_ERR_POISON for a poisoned operand beat
+     - 1
+   * - ``u_cov.c_poison_line``
+     - ST_ERR_POISON from a poisoned line
+     - 1
+   * - ``u_cov.c_poison_grant``
+     - Grant with poisoned data
+     - 1
 
 Limits of the current tests
 ===========================
