@@ -84,12 +84,15 @@ def read_exclusions(path):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        match = re.match(r'^(\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)$', text)
         if not match:
             sys.exit(f"coverage: {path}:{number}: cannot read the exclusion")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        rows.append((match.group(1), first, last, match.group(4)))
+        file, first, last = match.group(1), int(match.group(2)), int(match.group(3) or match.group(2))
+        # The quoted text must still be on the first line, so an edit above it shows
+        source = (ROOT / file).read_text().splitlines() if (ROOT / file).exists() else []
+        if first > len(source) or match.group(4) not in source[first - 1]:
+            sys.exit(f"coverage: {path}:{number}: {file}:{first} no longer holds the excluded text")
+        rows.append((file, first, last, match.group(5)))
     return rows
 
 
