@@ -165,7 +165,7 @@ def main():
     user_hits = defaultdict(int)
     for fields, count in points:
         kind = fields.get("t")
-        if kind == "user":
+        if kind in ("user", "covergroup"):
             user_hits[fields.get("h", "")] += count
             continue
         name = rtl_name(fields.get("f", ""))

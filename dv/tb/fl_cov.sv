@@ -237,40 +237,43 @@ module fl_cov
     end
   end
 
+  // The event flops start random until the first edge in reset, so every point waits for
+  // rst_ni.
+
   // Opcodes in each form, size and shape
   covergroup cg_op_shape @(posedge clk_i);
-    scalar_int: coverpoint comp_req.flit.opcode iff (comp_ok && !comp_req.flit.vec) {
+    scalar_int: coverpoint comp_req.flit.opcode iff (rst_ni && comp_ok && !comp_req.flit.vec) {
       bins add = {OP_ADD}; bins clr = {OP_CLR}; bins xor_op = {OP_XOR}; bins set = {OP_SET};
       bins smin = {OP_SMIN}; bins smax = {OP_SMAX}; bins umin = {OP_UMIN}; bins umax = {OP_UMAX};
       bins swap = {OP_SWAP}; bins cas = {OP_CAS};
     }
-    lane_int: coverpoint comp_req.flit.opcode iff (comp_ok && comp_req.flit.vec) {
+    lane_int: coverpoint comp_req.flit.opcode iff (rst_ni && comp_ok && comp_req.flit.vec) {
       bins add = {OP_ADD}; bins clr = {OP_CLR}; bins xor_op = {OP_XOR}; bins set = {OP_SET};
       bins smin = {OP_SMIN}; bins smax = {OP_SMAX}; bins umin = {OP_UMIN}; bins umax = {OP_UMAX};
       bins swap = {OP_SWAP};
     }
-    fp_op: coverpoint comp_req.flit.opcode iff (comp_ok && !comp_req.flit.acc) {
+    fp_op: coverpoint comp_req.flit.opcode iff (rst_ni && comp_ok && !comp_req.flit.acc) {
       bins fadd = {OP_FADD}; bins fmin = {OP_FMIN}; bins fmax = {OP_FMAX};
       bins fminnum = {OP_FMINNUM}; bins fmaxnum = {OP_FMAXNUM};
     }
-    form: coverpoint comp_req.flit.fetch iff (comp_ok) {
+    form: coverpoint comp_req.flit.fetch iff (rst_ni && comp_ok) {
       bins store = {1'b0}; bins fetch = {1'b1};
     }
-    shape: coverpoint comp_req.flit.vec iff (comp_ok) {
+    shape: coverpoint comp_req.flit.vec iff (rst_ni && comp_ok) {
       bins scalar = {1'b0}; bins lanes = {1'b1};
     }
-    int_size: coverpoint comp_req.flit.size iff (comp_ok) {
+    int_size: coverpoint comp_req.flit.size iff (rst_ni && comp_ok) {
       bins sz_1 = {SZ_1}; bins sz_2 = {SZ_2}; bins sz_4 = {SZ_4}; bins sz_8 = {SZ_8};
       bins sz_16 = {SZ_16};
     }
-    fmt: coverpoint comp_req.flit.fmt iff (comp_ok) {
+    fmt: coverpoint comp_req.flit.fmt iff (rst_ni && comp_ok) {
       bins fp64 = {FMT_FP64}; bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
-    acc_fmt: coverpoint comp_req.flit.fmt iff (comp_ok && comp_req.flit.opcode == OP_FADD &&
+    acc_fmt: coverpoint comp_req.flit.fmt iff (rst_ni && comp_ok && comp_req.flit.opcode == OP_FADD &&
                                                comp_req.flit.acc) {
       bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
-    read_size: coverpoint comp_req.flit.size iff (comp_ok && comp_req.flit.opcode == OP_READ) {
+    read_size: coverpoint comp_req.flit.size iff (rst_ni && comp_ok && comp_req.flit.opcode == OP_READ) {
       bins sz_1 = {SZ_1}; bins sz_2 = {SZ_2}; bins sz_4 = {SZ_4}; bins sz_8 = {SZ_8};
       bins sz_16 = {SZ_16}; bins sz_32 = {SZ_32}; bins sz_64 = {SZ_64};
     }
@@ -282,17 +285,17 @@ module fl_cov
 
   // Rounding modes and flush-to-zero per format
   covergroup cg_fp_mode @(posedge clk_i);
-    fadd_fmt: coverpoint comp_req.flit.fmt iff (comp_ok && comp_req.flit.opcode == OP_FADD) {
+    fadd_fmt: coverpoint comp_req.flit.fmt iff (rst_ni && comp_ok && comp_req.flit.opcode == OP_FADD) {
       bins fp64 = {FMT_FP64}; bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
-    rm: coverpoint comp_req.flit.rm iff (comp_ok) {
+    rm: coverpoint comp_req.flit.rm iff (rst_ni && comp_ok) {
       bins rne = {RM_RNE}; bins rtz = {RM_RTZ}; bins rdn = {RM_RDN}; bins rup = {RM_RUP};
       bins rmm = {RM_RMM};
     }
-    fp_fmt: coverpoint comp_req.flit.fmt iff (comp_ok && is_fp_op(comp_req.flit.opcode)) {
+    fp_fmt: coverpoint comp_req.flit.fmt iff (rst_ni && comp_ok && is_fp_op(comp_req.flit.opcode)) {
       bins fp64 = {FMT_FP64}; bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
-    ftz: coverpoint comp_req.ftz[comp_req.flit.fmt] iff (comp_ok) {
+    ftz: coverpoint comp_req.ftz[comp_req.flit.fmt] iff (rst_ni && comp_ok) {
       bins off = {1'b0}; bins on = {1'b1};
     }
     fadd_rounding: cross fadd_fmt, rm;
@@ -303,56 +306,56 @@ module fl_cov
   cg_fp_mode fp_mode = new;
 
   c_drain :
-  cover property (@(posedge clk_i) comp_ok && comp_req.flit.opcode == OP_DRAIN);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comp_ok && comp_req.flit.opcode == OP_DRAIN);
 
   // Events that end or snapshot accumulate mode
   c_acc_read :
-  cover property (@(posedge clk_i) acc_end[END_READ]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_READ]);
 
   c_acc_drain :
-  cover property (@(posedge clk_i) acc_end[END_DRAIN]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_DRAIN]);
 
   c_acc_recall :
-  cover property (@(posedge clk_i) acc_end[END_RECALL]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_RECALL]);
 
   c_acc_eviction :
-  cover property (@(posedge clk_i) acc_end[END_EVICT]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_EVICT]);
 
   c_acc_other_format :
-  cover property (@(posedge clk_i) acc_end[END_FORMAT]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_FORMAT]);
 
   c_acc_other_rounding :
-  cover property (@(posedge clk_i) acc_end[END_ROUNDING]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_ROUNDING]);
 
   c_acc_int_op :
-  cover property (@(posedge clk_i) acc_end[END_INT_OP]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_INT_OP]);
 
   c_acc_fp_op :
-  cover property (@(posedge clk_i) acc_end[END_FP_OP]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_FP_OP]);
 
   c_acc_ninth_line :
-  cover property (@(posedge clk_i) acc_end[END_NINTH_LINE]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acc_end[END_NINTH_LINE]);
 
   // Retry, credit grants, wakes and poison
   c_retry_all_trackers_pinned :
-  cover property (@(posedge clk_i) retry_pinned);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retry_pinned);
 
   c_grant_on_credit_flit :
-  cover property (@(posedge clk_i) grant_on_credit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_on_credit);
 
   c_grant_on_completion :
-  cover property (@(posedge clk_i) grant_on_comp);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_on_comp);
 
   c_broadcast_wake :
-  cover property (@(posedge clk_i) broadcast_wake);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) broadcast_wake);
 
   c_poison_operand :
-  cover property (@(posedge clk_i) comp_poison_operand);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comp_poison_operand);
 
   c_poison_line :
-  cover property (@(posedge clk_i) comp_poison_line);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comp_poison_line);
 
   c_poison_grant :
-  cover property (@(posedge clk_i) grant_poison);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_poison);
 
 endmodule

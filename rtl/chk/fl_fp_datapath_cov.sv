@@ -124,18 +124,18 @@ module fl_fp_datapath_cov
 
   // Flags raised per result format and rounding mode
   covergroup cg_fp_flags @(posedge clk_i);
-    result_fmt: coverpoint result_pass.fmt iff (result_valid) {
+    result_fmt: coverpoint result_pass.fmt iff (rst_ni && result_valid) {
       bins fp64 = {FMT_FP64}; bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
-    result_rm: coverpoint result_pass.rm iff (result_valid) {
+    result_rm: coverpoint result_pass.rm iff (rst_ni && result_valid) {
       bins rne = {RM_RNE}; bins rtz = {RM_RTZ}; bins rdn = {RM_RDN}; bins rup = {RM_RUP};
       bins rmm = {RM_RMM};
     }
-    invalid: coverpoint result_flags.invalid iff (result_valid) {bins raised = {1'b1};}
-    overflow: coverpoint result_flags.overflow iff (result_valid) {bins raised = {1'b1};}
-    underflow: coverpoint result_flags.underflow iff (result_valid) {bins raised = {1'b1};}
-    inexact: coverpoint result_flags.inexact iff (result_valid) {bins raised = {1'b1};}
-    negated_fmt: coverpoint negated_fmt iff (negated_pair) {
+    invalid: coverpoint result_flags.invalid iff (rst_ni && result_valid) {bins raised = {1'b1};}
+    overflow: coverpoint result_flags.overflow iff (rst_ni && result_valid) {bins raised = {1'b1};}
+    underflow: coverpoint result_flags.underflow iff (rst_ni && result_valid) {bins raised = {1'b1};}
+    inexact: coverpoint result_flags.inexact iff (rst_ni && result_valid) {bins raised = {1'b1};}
+    negated_fmt: coverpoint negated_fmt iff (rst_ni && negated_pair) {
       bins fp64 = {FMT_FP64}; bins fp32 = {FMT_FP32}; bins fp16 = {FMT_FP16}; bins bf16 = {FMT_BF16};
     }
     invalid_by_mode: cross result_fmt, result_rm, invalid;
@@ -147,15 +147,15 @@ module fl_fp_datapath_cov
   cg_fp_flags fp_flags = new;
 
   c_snan_fmin :
-  cover property (@(posedge clk_i) snan_in_op[0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snan_in_op[0]);
 
   c_snan_fmax :
-  cover property (@(posedge clk_i) snan_in_op[1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snan_in_op[1]);
 
   c_snan_fminnum :
-  cover property (@(posedge clk_i) snan_in_op[2]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snan_in_op[2]);
 
   c_snan_fmaxnum :
-  cover property (@(posedge clk_i) snan_in_op[3]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snan_in_op[3]);
 
 endmodule
