@@ -465,6 +465,68 @@ with its reason per row. A line that no test reaches gets a test. We exclude
 only lines that no legal input can reach, such as a defensive default, and
 say why.
 
+The figures below come from ``make coverage`` over the variant I runs of
+the whole test list and every unit testbench. The variant F runs are not in
+them yet, so the branches of the registers that only variant F takes (FTZ,
+STICKY and DRAIN_FLAGS updates) are not reached, the FP and accumulate cover
+points have no hits, and the target does not pass yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Accumulate manager, from its own testbench
+     - 345 of 351
+     - 162 of 164
+   * - Barrier
+     - 98 of 98
+     - 44 of 44
+   * - Egress
+     - 81 of 81
+     - 64 of 64
+   * - FP datapath, from its own testbench and the line buffer's
+     - 186 of 186
+     - 90 of 90
+   * - Home interface
+     - 126 of 126
+     - 104 of 106
+   * - Ingress
+     - 126 of 131
+     - 90 of 90
+   * - Integer ALU
+     - 100 of 100
+     - 30 of 30
+   * - Line buffer
+     - 168 of 168
+     - 94 of 100
+   * - Monitor
+     - 104 of 104
+     - 60 of 60
+   * - Primitives
+     - 15 of 15
+     - 28 of 28
+   * - Registers
+     - 129 of 129
+     - 53 of 62 (85.5%)
+   * - Top
+     - 12 of 12
+     - none
+   * - Tracker
+     - 153 of 153
+     - 66 of 66
+   * - Total
+     - 1,643 of 1,654 (99.3%)
+     - 885 of 904 (97.9%)
+
+Verilator counts the statement lines of procedural blocks, so continuous
+assignments have no line of their own. The five ingress lines not reached
+are the size-to-mask default for a size field of 7, which needs a test, and
+the format-size function, which only variant F calls. The saturation of
+ERR_COUNT is one of the register branches no test reaches.
+
 Cover points of the coverage build
 ----------------------------------
 

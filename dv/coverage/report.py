@@ -199,15 +199,15 @@ def main():
     if not table:
         sys.exit("coverage: no line or branch point of rtl/ in the merged file")
 
-    print(f"{'Unit':<20} {'Lines':>15} {'Branches':>15}")
+    print(f"{'Unit':<20} {'Lines':<18} {'Branches':<18}")
     for unit in sorted(table, key=lambda u: (u == "total", u)):
         hit_lines, lines, hit_branches, branches = table[unit]
         line_pct = 100.0 * hit_lines / lines if lines else 100.0
         branch_pct = 100.0 * hit_branches / branches if branches else 100.0
         low = line_pct < TARGET or branch_pct < TARGET
         failed |= low
-        print(f"{unit:<20} {hit_lines:>5}/{lines:<5} {line_pct:5.1f}%"
-              f" {hit_branches:>5}/{branches:<5} {branch_pct:5.1f}%{'  below 90%' if low else ''}")
+        print(f"{unit:<20} {f'{hit_lines}/{lines}':<11}{line_pct:5.1f}%  "
+              f"{f'{hit_branches}/{branches}':<11}{branch_pct:5.1f}%{'  below 90%' if low else ''}")
 
     # Cover points against the minimums of the test plan
     short = 0

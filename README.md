@@ -56,7 +56,7 @@ target on ASAP7) and one active-low reset.
 
 The test command is `make test`. CI runs `.ci/run`, which installs
 softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab` and `make mutants`.
+`make elab`, `make coverage` and `make mutants`.
 
 | target | what it does |
 |---|---|
@@ -64,6 +64,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed` |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
@@ -162,7 +163,8 @@ placement or routing has been run.
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
-| `make pnr`, the gate-level reset check, coverage and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
+| `make coverage` has not passed. It was run on the variant I runs and the unit testbenches only (99.3% of lines and 97.9% of branches in total, registers at 85.5% of branches), because the instrumented variant F build had not finished | The variant F runs hold every FP and accumulate cover point and the registers' FP branches |
+| `make pnr`, the gate-level reset check and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
