@@ -465,11 +465,14 @@ with its reason per row. A line that no test reaches gets a test. We exclude
 only lines that no legal input can reach, such as a defensive default, and
 say why.
 
-The figures below come from ``make coverage`` over the variant I runs of
-the whole test list and every unit testbench. The variant F runs are not in
-them yet, so the branches of the registers that only variant F takes (FTZ,
-STICKY and DRAIN_FLAGS updates) are not reached, the FP and accumulate cover
-points have no hits, and the target does not pass yet.
+The figures below come from ``make coverage`` over every run of the test
+list in both variants and every unit testbench (the accuracy run of ``make
+test`` was not included). The binaries were built before the cover points
+waited for reset, so a point can carry a false hit from the first clock edge
+of a run, and hit counts of one or two are not proof. The target fails on
+nine cover points below their minimum: underflow under eight pairs of format
+and rounding mode (FP16 with RDN and RMM, FP32 with RTZ, RDN and RMM, FP64
+with RTZ, RDN and RMM), and ``c_timeout_ahead_of_last_arrival``.
 
 .. list-table::
    :header-rows: 1
@@ -478,30 +481,30 @@ points have no hits, and the target does not pass yet.
    * - Unit
      - Lines
      - Branches
-   * - Accumulate manager, from its own testbench
+   * - Accumulate manager
      - 345 of 351
-     - 162 of 164
+     - 163 of 164
    * - Barrier
      - 98 of 98
      - 44 of 44
    * - Egress
      - 81 of 81
      - 64 of 64
-   * - FP datapath, from its own testbench and the line buffer's
+   * - FP datapath
      - 186 of 186
      - 90 of 90
    * - Home interface
      - 126 of 126
-     - 104 of 106
+     - 105 of 106
    * - Ingress
-     - 126 of 131
+     - 128 of 131
      - 90 of 90
    * - Integer ALU
      - 100 of 100
      - 30 of 30
    * - Line buffer
      - 168 of 168
-     - 94 of 100
+     - 100 of 100
    * - Monitor
      - 104 of 104
      - 60 of 60
@@ -510,7 +513,7 @@ points have no hits, and the target does not pass yet.
      - 28 of 28
    * - Registers
      - 129 of 129
-     - 53 of 62 (85.5%)
+     - 61 of 62
    * - Top
      - 12 of 12
      - none
@@ -518,14 +521,13 @@ points have no hits, and the target does not pass yet.
      - 153 of 153
      - 66 of 66
    * - Total
-     - 1,643 of 1,654 (99.3%)
-     - 885 of 904 (97.9%)
+     - 1,645 of 1,654 (99.5%)
+     - 901 of 904 (99.7%)
 
 Verilator counts the statement lines of procedural blocks, so continuous
-assignments have no line of their own. The five ingress lines not reached
-are the size-to-mask default for a size field of 7, which needs a test, and
-the format-size function, which only variant F calls. The saturation of
-ERR_COUNT is one of the register branches no test reaches.
+assignments have no line of their own. The three ingress lines not reached
+include the size-to-mask default for a size field of 7, which needs a test.
+The register branch no test reaches is the saturation of ERR_COUNT.
 
 Cover points of the coverage build
 ----------------------------------

@@ -163,7 +163,7 @@ placement or routing has been run.
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (accumulate open frame marked done one pass early) survives its test and is waived without an equivalence proof, and rows M03, M04, M20 and M21 left the table because their lines are gone | The table holds 26 rows. Replacement rows for the tracker, the registers and the FP datapath are still to be drawn |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
-| `make coverage` has not passed. It was run on the variant I runs and the unit testbenches only (99.3% of lines and 97.9% of branches in total, registers at 85.5% of branches), because the instrumented variant F build had not finished | The variant F runs hold every FP and accumulate cover point and the registers' FP branches |
+| `make coverage` fails on nine cover points below their minimum (underflow under eight pairs of format and rounding mode, and a barrier timeout one stage ahead of its last arrival). Lines (99.5%) and branches (99.7%) pass in every unit | The measuring build predates the reset guard of the cover points, so hit counts of one or two may be false |
 | `make pnr`, the gate-level reset check and formal proofs have not been run | Every unit now runs at the top level, but none of these flows is set up yet |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
