@@ -56,7 +56,7 @@ target on ASAP7) and one active-low reset.
 
 The test command is `make test`. CI runs `.ci/run`, which installs
 softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab`, `make formal` and `make mutants`.
+`make elab`, `make coverage`, `make formal` and `make mutants`.
 
 | target | what it does |
 |---|---|
@@ -64,6 +64,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
 | `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes, one result line per proof with its engine and depth. The test plan lists the properties |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI) |
@@ -254,6 +255,7 @@ the clock period from that file, so the change does not alter them.
 | Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
+| `make coverage` fails on nine cover points below their minimum (underflow under eight pairs of format and rounding mode, and a barrier timeout one stage ahead of its last arrival). Lines (99.5%) and branches (99.7%) pass in every unit | The measuring build predates the reset guard of the cover points, so hit counts of one or two may be false |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
