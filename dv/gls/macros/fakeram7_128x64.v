@@ -6,29 +6,20 @@ module fakeram7_128x64 (
     input we_in,
     input [6:0] addr_in,
     input [63:0] wd_in,
-    output reg [63:0] rd_out
+    output [63:0] rd_out
 );
 
-  reg [63:0] mem[0:127];
-  integer row;
-
-  // Unknown controls or addresses spoil what they could have touched. A
-  // write leaves rd_out unknown, as the wrappers assume.
-  always @(posedge clk) begin
-    if (ce_in !== 1'b0) begin
-      if (ce_in === 1'b1 && we_in === 1'b0 && ^addr_in !== 1'bx) begin
-        rd_out <= mem[addr_in];
-      end else begin
-        rd_out <= {64{1'bx}};
-      end
-      if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
-        mem[addr_in] <= wd_in;
-      end else if (we_in !== 1'b0) begin
-        for (row = 0; row < 128; row = row + 1) begin
-          mem[row] <= {64{1'bx}};
-        end
-      end
-    end
-  end
+  fl_gls_fakeram #(
+      .WORDS(128),
+      .BITS(64),
+      .ADDR_BITS(7)
+  ) u_ram (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
