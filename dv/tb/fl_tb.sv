@@ -7,6 +7,7 @@ module fl_tb;
   import fl_sync_tests_pkg::*;
   import fl_reg_tests_pkg::*;
   import fl_mix_tests_pkg::*;
+  import fl_acc_review_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -230,6 +231,10 @@ module fl_tb;
       fl_mix_tests mix_tests;
       mix_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = mix_tests;
+    end else if (test_name.substr(0, 2) == "dr2") begin
+      fl_acc_review_tests review_tests;
+      review_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = review_tests;
     end else begin
       tests = new(tbif, HAS_FP, test_name, max_cycles);
     end
