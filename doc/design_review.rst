@@ -8,7 +8,7 @@ accumulate, barrier and monitor units and their seams added DR-15 to DR-20.
 A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. Each row below is a fault shown with a failing
 case, the fix that is now part of the design, and the test or run that
-covers it. Tests marked planned do not exist yet.
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +279,7 @@ covers it. Tests marked planned do not exist yet.
      - High
      - No decision is made on a line slot while an add pass of its
        accumulate slot is in the manager's RD, the half 1 pass included
-     - Planned directed test. ``unit.acc_manager`` issues two-pass adds
+     - ``dr21_two_pass_then_drain``. ``unit.acc_manager`` issues two-pass adds
        with drains, READs and other ops right behind them.
    * - DR-22
      - The first add after an opening issues in the stop cycle of a recall.
@@ -288,7 +288,7 @@ covers it. Tests marked planned do not exist yet.
      - High
      - The rule of DR-21 covers every decision, freeing a slot that is not
        live included
-     - Planned directed test. ``acc_recall_sweep`` recalls at every cycle
+     - ``dr22_first_add_recall``. ``acc_recall_sweep`` recalls at every cycle
        after the last adds.
    * - DR-23
      - A poisoned add X and add Y right behind it take the same partial.
@@ -297,7 +297,7 @@ covers it. Tests marked planned do not exist yet.
      - Medium
      - A poisoned add has no write tag, and the F4 match goes ahead of the
        WB match
-     - Planned directed test. ``unit.acc_manager`` and ``acc_poison``
+     - ``dr23_poison_hot_acc``. ``unit.acc_manager`` and ``acc_poison``
        send adds that touch poisoned chunks on hot lines.
    * - DR-24
      - The manager registers the tracker issue before the release read's
@@ -305,7 +305,7 @@ covers it. Tests marked planned do not exist yet.
        and a blocked two-pass add injects a half 1 pass with no request.
      - Medium
      - The manager registers the final issue valid, after the bank block
-     - Planned directed test. The manager takes the same issue valid as
+     - ``dr24_drain_beside_release``. The manager takes the same issue valid as
        the line buffer, and ``acc_open_beside_release`` puts release reads
        beside accumulate traffic.
    * - DR-25
@@ -314,7 +314,7 @@ covers it. Tests marked planned do not exist yet.
        that cycle can choose the slot that was just used.
      - Low
      - A slot with an add in the manager's RD is not chosen as victim
-     - Planned directed test. ``acc_nine_lines`` and
+     - ``dr25_lru_victim``. ``acc_nine_lines`` and
        ``acc_dr05_slot_rotation`` rotate more lines than slots.
    * - DR-26
      - An accumulate add at the head of a slot that waits for its first op

@@ -182,7 +182,9 @@ checkers of the units that take part in the rule, by file.
        ``acc_fetch_in_flight``, ``acc_open_beside_release``,
        ``acc_recall_sweep``, ``acc_recall_eight``, ``acc_cidx_wrap``,
        ``acc_dr16_drain_gaps``, ``acc_rand_mix``,
-       ``unit.line_buffer``: open_beside_release
+       ``dr21_two_pass_then_drain``, ``dr22_first_add_recall``,
+       ``dr23_poison_hot_acc``, ``dr24_drain_beside_release``,
+       ``dr25_lru_victim``, ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
@@ -306,6 +308,48 @@ Design review cases
      - ``fp_dr17_int_beside_fp``, ``unit.tracker``: fp_hot
    * - DR-19
      - ``mon_arm_grant_same_cycle``, ``mon_arm_commit_same_cycle``
+   * - DR-21
+     - ``dr21_two_pass_then_drain`` opens a line with adds to half 0 only,
+       then sends a 64-byte lane-wise add (two passes) and 1 to 8 cycles
+       after its header a DRAIN, a READ or an integer fetch, in FP32, FP16
+       and BF16. The half 1 pass holds IS in the cycle after the add, so the
+       probe issues no earlier than two cycles behind it. The
+       replay checks the combined line and the drain indices, and the test
+       checks that the DRAIN and READ take no index of their own and the
+       integer op one.
+   * - DR-22
+     - ``dr22_first_add_recall`` recalls a line 0 to 10 cycles after the
+       header of the add that opens it, alone, with three adds right behind
+       it, or as a two-pass add. The home model checks the recall bound and
+       the replay checks the released data. In each of the three forms the
+       opening add must land in the released epoch at some offsets and
+       after it at others, so the recall crosses the add's issue.
+   * - DR-23
+     - ``dr23_poison_hot_acc`` keeps a line with a poisoned chunk 7 at about
+       one add per cycle from four requesters. One add in four touches chunk
+       7 and is refused, and the clean adds gather on four elements with
+       values that add exactly, so an add that takes a stale partial changes
+       the result. The test requires at least 20 refused adds followed by
+       five clean ones in commit order, which puts the add four behind the
+       first clean one on its partial.
+   * - DR-24
+     - ``dr24_drain_beside_release`` sends DRAINs, two-pass adds and scalar
+       adds to one FP16 or BF16 line while integer adds walk 160 other lines
+       through the 32 line slots and the home recalls some of them, so
+       release reads run beside the DRAINs (which bank each one reads is not
+       visible at the ports). The test requires 100 evictions. The replay checks
+       every DRAIN's flags and the drained data, and DRAIN_FLAGS is compared
+       with the model at the end.
+   * - DR-25
+     - ``dr25_lru_victim`` fills all eight accumulate slots so that line 0
+       is the least recently used, then adds to line 0 (scalar or two-pass)
+       and opens a ninth line 0 to 6 cycles later. The victim shows at the
+       ports only as the drain index in its line's epoch, which READ probes
+       before and after reveal. The test checks that exactly one line gave up
+       its slot and that it was line 1, because the add to line 0 reaches the
+       unit first. The cycle in which the victim is chosen, and so whether
+       the add was in the manager's RD at that time, is not visible at the
+       ports.
 
 Protocol model counterexamples
 ==============================
