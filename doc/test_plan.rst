@@ -318,7 +318,7 @@ Design review cases
        checks that the DRAIN and READ take no index of their own and the
        integer op one.
    * - DR-22
-     - ``dr22_first_add_recall`` recalls a line 0 to 10 cycles after the
+     - ``dr22_first_add_recall`` recalls a line 0 to 14 cycles after the
        header of the add that opens it, alone, with three adds right behind
        it, or as a two-pass add. The home model checks the recall bound and
        the replay checks the released data. In each of the three forms the

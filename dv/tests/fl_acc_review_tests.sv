@@ -41,8 +41,8 @@ package fl_acc_review_tests_pkg;
     endfunction
 
     // DR-21: a two-pass add onto a line whose half 1 is untouched, with a DRAIN, READ or
-    // integer op behind it. The half 1 pass holds IS in the cycle after the add, so header gaps
-    // of 1 to 8 cycles give issue gaps from 0 up.
+    // integer op 1 to 8 cycles behind its header. We sweep headers because the issue cycles
+    // are not visible at the ports.
     task test_dr21_two_pass_then_drain();
       line_addr_t line = line_at(11000);
       int unsigned seen_gap[int];
@@ -109,7 +109,7 @@ package fl_acc_review_tests_pkg;
       env.home_latency_min = 20;
       env.home_latency_max = 20;
       for (int round = 0; round < 3; round++)
-        for (int offset = 0; offset <= 10; offset++) begin
+        for (int offset = 0; offset <= 14; offset++) begin
           fp_fmt_e fmt = fp_fmt_e'(1 + (round + offset) % 3);
           round_mode_e rm = round_mode_e'(offset % 5);
           fl_req fill;
@@ -143,14 +143,15 @@ package fl_acc_review_tests_pkg;
           end
         end
       foreach (round_landed[r]) begin
-        $display("fl_tb: round %0d, opening add in the released epoch at %0d of 11 offsets", r,
+        $display("fl_tb: round %0d, opening add in the released epoch at %0d of 15 offsets", r,
                  round_landed[r]);
-        if (round_landed[r] == 0 || round_landed[r] == 11)
+        if (round_landed[r] == 0 || round_landed[r] == 15)
           env.error($sformatf("cover: round %0d never crossed the recall", r));
       end
       recalls = env.cnt_recall - recalls;
-      $display("fl_tb: %0d recalls, first add inside the released epoch %0d times, after it %0d, worst recall %0d cycles",
-               recalls, landed, after, env.recall_worst);
+      $display("fl_tb: %0d recalls, opening add in the released epoch %0d times, after it %0d",
+               recalls, landed, after);
+      $display("fl_tb: worst recall %0d cycles", env.recall_worst);
       if (recalls < rounds)
         env.error($sformatf("only %0d of %0d recalls reached the unit", recalls, rounds));
       if (landed == 0 || after == 0)
@@ -276,7 +277,8 @@ package fl_acc_review_tests_pkg;
       recalls = env.cnt_recall - recalls;
       $display("fl_tb: %0d DRAINs, %0d evictions, %0d recalls beside them", drains.size(),
                evictions, recalls);
-      if (evictions < 100) env.error($sformatf("cover: only %0d evictions beside the DRAINs", evictions));
+      if (evictions < 100)
+        env.error($sformatf("cover: only %0d evictions beside the DRAINs", evictions));
       check_sticky('{1, 2, 3, 4});
       recall_every_line();
       expect_drain_flags(env.model.drain_flags_expected(), "after DRAINs beside release reads");
@@ -309,11 +311,13 @@ package fl_acc_review_tests_pkg;
             void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line_at(11600 + i), 6'd0})));
           wait_idle();
           for (int i = 0; i < 8; i++) begin
-            void'(submit(make_acc(1, FMT_FP32, RM_RNE, line_at(11600 + i), 0, fp_random(FMT_FP32))));
+            void'(submit(make_acc(1, FMT_FP32, RM_RNE, line_at(11600 + i), 0,
+                                  fp_random(FMT_FP32))));
             wait_idle();
           end
           for (int i = 1; i < 8; i++) begin
-            void'(submit(make_acc(1, FMT_FP32, RM_RNE, line_at(11600 + i), 1, fp_random(FMT_FP32))));
+            void'(submit(make_acc(1, FMT_FP32, RM_RNE, line_at(11600 + i), 1,
+                                  fp_random(FMT_FP32))));
             wait_idle();
           end
           for (int i = 0; i < 9; i++) begin
@@ -326,7 +330,8 @@ package fl_acc_review_tests_pkg;
           if (kind == 0)
             used = submit(make_acc(1, FMT_FP32, RM_RNE, line_at(11600), 2, fp_random(FMT_FP32)));
           else
-            used = submit(make_acc_vec(1, FMT_FP32, RM_RNE, line_at(11600), '1, fp_image(FMT_FP32)));
+            used = submit(make_acc_vec(1, FMT_FP32, RM_RNE, line_at(11600), '1,
+                                       fp_image(FMT_FP32)));
           wait_sent(used, t);
           wait_until(t + gap);
           opening = submit(make_acc(2, FMT_FP32, RM_RNE, line_at(11608), 3, fp_random(FMT_FP32)));
