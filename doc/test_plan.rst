@@ -313,10 +313,9 @@ Design review cases
        then sends a 64-byte lane-wise add (two passes) and 1 to 8 cycles
        after its header a DRAIN, a READ or an integer fetch, in FP32, FP16
        and BF16. The half 1 pass holds IS in the cycle after the add, so the
-       probe issues no earlier than two cycles behind it. The
-       replay checks the combined line and the drain indices, and the test
-       checks that the DRAIN and READ take no index of their own and the
-       integer op one.
+       probe issues no earlier than two cycles behind it. The replay checks
+       the combined line and the drain indices, and the test checks that the
+       DRAIN and READ take no index of their own and the integer op one.
    * - DR-22
      - ``dr22_first_add_recall`` recalls a line 0 to 14 cycles after the
        header of the add that opens it, alone, with three adds right behind
@@ -325,8 +324,9 @@ Design review cases
        opening add must land in the released epoch at some offsets and
        after it at others, so the recall crosses the add's issue.
    * - DR-23
-     - ``dr23_poison_hot_acc`` keeps a line with a poisoned chunk 7 at about
-       one add per cycle from four requesters. One add in four touches chunk
+     - ``dr23_poison_hot_acc`` keeps a line with a poisoned chunk 7 busy with
+       adds from four requesters, 400 adds in about 465 cycles (the
+       lane-wise ones carry two operand beats). One add in four touches chunk
        7 and is refused, and the clean adds gather on four elements with
        values that add exactly, so an add that takes a stale partial changes
        the result. The test requires at least 20 refused adds followed by
@@ -337,13 +337,14 @@ Design review cases
        adds to one FP16 or BF16 line while integer adds walk 160 other lines
        through the 32 line slots and the home recalls some of them, so
        release reads run beside the DRAINs (which bank each one reads is not
-       visible at the ports). The test requires 100 evictions. The replay checks
-       every DRAIN's flags and the drained data, and DRAIN_FLAGS is compared
-       with the model at the end.
+       visible at the ports). The test requires 100 evictions. The replay
+       checks every DRAIN's flags and the drained data, and DRAIN_FLAGS is
+       compared with the model at the end.
    * - DR-25
      - ``dr25_lru_victim`` fills all eight accumulate slots so that line 0
        is the least recently used, then adds to line 0 (scalar or two-pass)
-       and opens a ninth line 0 to 6 cycles later. The victim shows at the
+       and opens a ninth line after a wait of 0 to 6 cycles from the add's
+       header. The victim shows at the
        ports only as the drain index in its line's epoch, which READ probes
        before and after reveal. The test checks that exactly one line gave up
        its slot and that it was line 1, because the add to line 0 reaches the
