@@ -15,8 +15,11 @@ VARIANT_I := -GHAS_FP=0
 # also feed make coverage. VCOVER= gives a plain build.
 VCOVER ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVER_F := dv/coverage/cover.f
+# Only the model's hot code is optimized. The cold code holds the coverage
+# tables, thousands of calls in one function, which take gcc many minutes at -O1
+# and seconds without optimization.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS "-O1 -std=c++17" $(VCOVER)
+          -O2 --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 $(VCOVER)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 # Verilator hands its C++ to a make of its own. Under make -j that make joins
