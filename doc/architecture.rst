@@ -1249,18 +1249,50 @@ Layout
 ------
 
 The block is laid out in runs of up to about 25,000 cells, because the whole
-of variant F (about 660,000 cells) does not fit the machines we use. Small
-units run whole. The tracker, home interface, accumulate manager, monitor
-and line buffer run at the reduced sizes of ``fl_pkg`` (``FL_REDUCED_SIZES``),
-the line buffer without its FP lanes. One FP slice with the FP64 geometry
-stands for the 32 slices, and ingress runs in its parts. The README lists
-the runs. Each run has the 2.5 ns clock, both corners, and minimum and
-maximum delays on every port, and its RAMs are macros placed in rows along
-the bottom of the core.
+of variant F (about 660,000 cells) does not fit this machine. Every run
+takes the same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make
+synth``. Small units run whole at full size. The tracker, home interface,
+accumulate manager, monitor and line buffer run at the reduced sizes of
+``fl_pkg`` (``FL_REDUCED_SIZES``: 8 trackers, 4 slots, 2 accumulate lines, 16
+barriers, 64 monitors and 16 requesters), the line buffer without its FP
+lanes. One FP slice with the FP64 geometry stands for the 32 slices, and
+ingress runs in its parts, because it is still 46,000 cells at reduced
+sizes.
 
-``make pnr`` makes the runs and ``make pnr-check`` checks them. The README
-gives the table of ``make pnr-check``. Of the 14 runs only ``barrier`` has
-been started, and it had not finished routing at the time of writing.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - Sizes
+   * - ``barrier``, ``csr``, ``egress``, ``int_alu``, ``fp_unit``
+     - ``fl_barrier``, ``fl_csr``, ``fl_egress``, ``fl_int_alu``, ``fl_fp_unit``
+     - full
+   * - ``ingress_retry``, ``ingress_decode``
+     - ``fl_ingress_retry``, ``fl_ingress_decode``
+     - reduced
+   * - ``ingress_beats``, ``ingress_credit``
+     - ``fl_ingress_beat_buffer``, ``fl_ingress_credit_return``
+     - full
+   * - ``tracker``, ``home_if``, ``acc_manager``, ``monitor``
+     - ``fl_tracker``, ``fl_home_if``, ``fl_acc_manager``, ``fl_monitor``
+     - reduced
+   * - ``line_buffer``
+     - ``fl_line_buffer`` with ``HAS_FP`` 0
+     - reduced
+
+Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
+for hold. Every port but the clock has separate minimum and maximum delays
+(500 ps maximum, 30 ps minimum on inputs and -20 ps on outputs). RAM arrays
+over 4,096 bits are fakeram7 and fakeregfile macros, which
+``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
+the flow's macro placer took over 10 minutes on three macros.
+
+``make pnr`` makes the runs and ``make pnr-check`` checks them against the
+report that ``syn/pnr_report.tcl`` writes from each routed design with
+extracted parasitics. The README gives its table. Of the 14 runs only
+``barrier`` has been started, and it had not finished detailed routing when
+it was stopped (1,337 violations left, 40% into the second pass).
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

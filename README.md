@@ -159,80 +159,31 @@ kept for wires, by 36 ps. No placement or routing has been run.
 
 ## Layout runs
 
-The block is far too large to route whole on this machine, so
-`make pnr` lays it out in runs of up to about 25,000 cells, one after
-another, with the stock OpenROAD flow on ASAP7. Every run takes
-`syn/config.mk` and `syn/constraint.sdc`, the files `make synth` uses. A
-small unit runs whole at full size. A larger one runs at the reduced sizes of
-`fl_pkg` (`FL_REDUCED_SIZES`: 8 trackers, 4 slots, 2 accumulate lines, 16
-barriers, 64 monitors and 16 requesters). The line buffer runs without its FP
-lanes, one FP slice (`fl_fp_unit` with the FP64 geometry) stands for the 32
-slices of the FP datapath, and ingress runs in its parts, because it is still
-46,000 cells at reduced sizes.
+The block is far too large to route whole on this machine, so `make pnr`
+lays it out in 14 runs of up to about 25,000 cells with the stock OpenROAD
+flow on ASAP7, from one `syn/config.mk` and one `syn/constraint.sdc`. Small
+units run whole, and larger ones at the reduced sizes of `fl_pkg`
+(`FL_REDUCED_SIZES`). The architecture document lists the runs and their
+constraints. `make pnr-check` (`syn/check_pnr.py`) fails on negative setup or
+hold slack at either corner, any slew or capacitance violation, unrouted
+net, DRC or antenna violation, and on any report it cannot find or read.
 
-| run | top | sizes |
-|---|---|---|
-| `barrier` | `fl_barrier` | full |
-| `csr` | `fl_csr` | full |
-| `egress` | `fl_egress` | full |
-| `int_alu` | `fl_int_alu` | full |
-| `fp_unit` | `fl_fp_unit` | full |
-| `ingress_retry`, `ingress_decode` | `fl_ingress_retry`, `fl_ingress_decode` | reduced |
-| `ingress_beats`, `ingress_credit` | `fl_ingress_beat_buffer`, `fl_ingress_credit_return` | full |
-| `tracker`, `home_if`, `acc_manager`, `monitor` | `fl_tracker`, `fl_home_if`, `fl_acc_manager`, `fl_monitor` | reduced |
-| `line_buffer` | `fl_line_buffer` with `HAS_FP` 0 | reduced |
+| run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|
+| barrier | fl_barrier (full) | 10,262 after placement | +845 ps at global route | +20 ps at global route | not finished | not finished | not finished |
 
-Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
-for hold. Every port but the clock has separate minimum and maximum delays
-(500 ps maximum, 30 ps minimum on inputs and -20 ps on outputs). A unit's
-`rst_ni` comes from the synchronizer flop at the top, so a unit run times it
-like any other input. RAM arrays over 4,096 bits are fakeram7 and
-fakeregfile macros, which `syn/pnr_macros.tcl` places in rows along the
-bottom of the core.
-
-`make pnr-check` reads the report that `syn/pnr_report.tcl` writes from each
-routed design with extracted parasitics, and the router's own counts. It
-fails on negative setup or hold slack at either corner, any slew or
-capacitance violation, any unrouted net, any DRC or antenna violation left
-by the router, and any report or line it cannot find or read. Its table has
-one row per run:
-
-| run | top (sizes) | cells | area (µm²) | WNS setup WC (ps) | WNS hold BC (ps) | DRC | unrouted | result |
-|---|---|---|---|---|---|---|---|---|
-| barrier | fl_barrier (full) | not finished | | | | | | |
-
-The `barrier` run had not finished at the time of writing. After global
-routing, with estimated parasitics, its worst setup slack was +845 ps at WC
-and its worst hold slack +20 ps at BC (`make pnr-barrier`, from the flow's
-global route metrics). The first pass of detailed routing left 1,743
-violations, and the router was still repairing them.
-
-### Gate-level reset check
-
-`make gls` simulates netlists in Icarus with the platform's cell models
-(`*RVT*.v` and `empty.v`) and our models of the RAM macros in
-`dv/gls/macros`, which leave a word unknown until it is written. Every flop
-starts unknown. Reset is held for 8 cycles and released just after a clock
-edge, and every valid, ready and credit output (at the top also `irq_o`,
-`apb_pready_o` and `apb_pslverr_o`) must then be known at every cycle for
-2,000 cycles. `make gls` checks the synthesized netlists of the `barrier`
-and `egress` runs and of the top of variant I at reduced sizes (186,760
-cells, too large to lay out here), and `make gls-routed` checks the routed
-netlists of the two units. With reset never asserted, the synthesized barrier
-netlist shows all four of its control outputs unknown, so the check does see
-the unknown state.
+The other 13 runs have not been made. `make gls` simulates synthesized
+netlists in Icarus with the platform's cell models and our RAM macro models,
+every flop starting unknown, and requires every valid, ready and credit
+output (at the top also `irq_o`, `apb_pready_o` and `apb_pslverr_o`) to be
+known in each of the 2,000 cycles after reset.
 
 | netlist | control outputs | result |
 |---|---|---|
-| reduced top, variant I, synthesized (the commands of `make gls-top`, run by hand) | 13 | known at every cycle after reset |
-| `fl_barrier`, synthesized (the commands of `make gls-barrier`, run by hand) | 4 | known at every cycle after reset |
-| `fl_egress`, synthesized (`make gls-egress`) | 8 | known at every cycle after reset |
-| `fl_barrier`, routed (`make gls-routed-barrier`) | 4 | not run, because the `barrier` run has not finished |
-| `fl_egress`, routed | 8 | not run, because the `egress` layout run has not been made |
-
-The barrier and top netlists were made with the constraint file as it was
-before the virtual clock for clockless parts was added. Synthesis takes only
-the clock period from that file, so the change does not alter them.
+| reduced top of variant I, synthesized (commands of `make gls-top`, run by hand) | 13 | known after reset |
+| `fl_barrier`, synthesized (commands of `make gls-barrier`, run by hand) | 4 | known after reset |
+| `fl_egress`, synthesized (`make gls-egress`) | 8 | known after reset |
+| routed netlists (`make gls-routed`) | | not run, no layout run has finished |
 
 ## Known issues
 
