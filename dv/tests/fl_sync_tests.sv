@@ -361,9 +361,10 @@ package fl_sync_tests_pkg;
     endtask
 
     // The last arrival is moved across the timeout deadline one cycle at a time
-    task test_bar_timeout_race();
-      localparam int unsigned B = 41;
+    task sweep_last_arrival(int unsigned barrier, int unsigned timeout, int unsigned first_rid,
+                            int unsigned last_rid, int low, int high);
       localparam longint PERIOD = 1024;
+      int unsigned B = barrier;
       fl_req r;
       fl_req first;
       fl_req last;
@@ -375,23 +376,23 @@ package fl_sync_tests_pkg;
       int lost[longint];
       longint max_won = -100000;
       longint min_lost = 100000;
-      sync_start(1'b1, 1'b0);
 
-      r = bar_init(1, B, 2, 1);
+      r = bar_init(first_rid, B, 2, timeout);
       run_and_wait(r);
       g = info_of(r).generation;
 
       // The deadline of a lone arrival, seen from its header
-      first = bar_arrive(1, B, g);
+      first = bar_arrive(first_rid, B, g);
       run_and_wait(first);
       phase0 = first.t_sent;
-      wait_bar_wake(B, g, 4 * PERIOD, found);
-      if (found < 0) finish_test();
+      wait_bar_wake(B, g, (timeout + 3) * PERIOD, found);
+      if (found < 0) return;
       deadline = env.snp_log_time[found] - first.t_sent;
-      $display("fl_tb: lone arrival times out %0d cycles after its header", deadline);
+      $display("fl_tb: barrier %0d, T %0d: lone arrival times out %0d cycles after its header",
+               B, timeout, deadline);
       g++;
 
-      for (int delta = -48; delta <= 16; delta++) begin
+      for (int delta = low; delta <= high; delta++) begin
         longint start;
         longint rel;
         int from = env.snp_log.size();
@@ -400,14 +401,14 @@ package fl_sync_tests_pkg;
         start = env.now + 16;
         start += (PERIOD - ((start - phase0) % PERIOD)) % PERIOD;
         wait_until(start - 1);
-        first = submit(bar_arrive(1, B, g));
+        first = submit(bar_arrive(first_rid, B, g));
         wait_sent(first, start);
         wait_until(first.t_sent + deadline + delta - 1);
-        last = submit(bar_arrive(2, B, g));
+        last = submit(bar_arrive(last_rid, B, g));
         wait_done(first);
         wait_done(last);
         found = -1;
-        while (found < 0 && env.now < first.t_sent + 4 * PERIOD) begin
+        while (found < 0 && env.now < first.t_sent + (timeout + 3) * PERIOD) begin
           found = find_bar_wake(B, g, from);
           @(posedge vif.clk);
         end
@@ -441,6 +442,22 @@ package fl_sync_tests_pkg;
       for (longint k = min_lost - 4; k <= max_won + 4; k++)
         if (!won.exists(k) && !lost.exists(k))
           env.error($sformatf("the sweep never placed the last arrival at offset %0d", k));
+    endtask
+
+    task test_bar_timeout_race();
+      sync_start(1'b1, 1'b0);
+      sweep_last_arrival(41, 1, 1, 2, -48, 16);
+      sync_finish();
+    endtask
+
+    // The same sweep on other barriers, timeouts and requesters, so that the last arrival
+    // meets the sweeper's visit in every phase of the barrier frame
+    task test_bar_timeout_frame_sweep();
+      sync_start(1'b1, 1'b0);
+      sweep_last_arrival(0, 1, 3, 4, -24, 12);
+      sweep_last_arrival(200, 2, 5, 6, -24, 12);
+      sweep_last_arrival(NUM_BAR - 1, 1, 7, 1, -24, 12);
+      sweep_last_arrival(94, 3, 2, 8, -24, 12);
       sync_finish();
     endtask
 
@@ -1164,6 +1181,7 @@ package fl_sync_tests_pkg;
         "bar_init_pending": test_bar_init_pending();
         "bar_many_participants": test_bar_many_participants();
         "bar_timeout_race": test_bar_timeout_race();
+        "bar_timeout_frame_sweep": test_bar_timeout_frame_sweep();
         "bar_after_reset": test_bar_after_reset();
         "bar_generation_wrap": test_bar_generation_wrap();
         "mon_wake_basic": test_mon_wake_basic();
