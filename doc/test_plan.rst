@@ -163,8 +163,8 @@ checkers of the units that take part in the rule, by file.
        ``unit.line_buffer``: random
      - All
    * - FP operations, rounding, flags, FTZ and NaNs
-     - ``fp_corner``, ``fp_ftz``, ``fp_ops_sweep``, ``fp_sticky``,
-       ``fp_malformed``, ``fp_poison``, ``unit.fp_datapath`` (vectors from
+     - ``fp_corner``, ``fp_ftz``, ``fp_underflow_modes``, ``fp_ops_sweep``,
+       ``fp_sticky``, ``fp_malformed``, ``fp_poison``, ``unit.fp_datapath`` (vectors from
        the C reference, which ``make fpref`` checks against softfloatpy and
        exact rationals)
      - ``fl_fp_datapath_chk.sv``, ``fl_lb_long_pipe_chk.sv``
@@ -186,8 +186,8 @@ checkers of the units that take part in the rule, by file.
      - ``fl_acc_manager_chk.sv``
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
-       ``bar_timeout_race``, ``bar_after_reset``, ``bar_generation_wrap``,
-       ``sync_ordered_mix``, ``sync_rand``, ``sync_counters``,
+       ``bar_timeout_race``, ``bar_timeout_frame_sweep``, ``bar_after_reset``,
+       ``bar_generation_wrap``, ``sync_ordered_mix``, ``sync_rand``, ``sync_counters``,
        ``unit.barrier``
      - ``fl_barrier_chk.sv``
    * - Monitors and wakes
@@ -276,7 +276,7 @@ Design review cases
    * - DR-10
      - ``mon_full_queue``
    * - DR-11
-     - ``bar_timeout_race``
+     - ``bar_timeout_race``, ``bar_timeout_frame_sweep``
    * - DR-12
      - ``dr12_recall_vs_evict``, ``m5_recall_sweep``
    * - DR-13
@@ -906,7 +906,7 @@ fl_acc_manager`` was stopped after 30 minutes on a loaded machine (about 7
 CPU-minutes) without a verdict. The row is planted by its text, so the same
 command runs on later versions of the accumulate files as long as the line
 is there.
-=======
+
 Coverage
 ========
 
@@ -945,6 +945,8 @@ of a run, and hit counts of one or two are not proof. The target fails on
 nine cover points below their minimum: underflow under eight pairs of format
 and rounding mode (FP16 with RDN and RMM, FP32 with RTZ, RDN and RMM, FP64
 with RTZ, RDN and RMM), and ``c_timeout_ahead_of_last_arrival``.
+``fp_underflow_modes`` and ``bar_timeout_frame_sweep`` were added for these
+points, and ``make coverage`` has not been run over the whole list since.
 
 .. list-table::
    :header-rows: 1
@@ -1116,8 +1118,8 @@ The first column is the end of the point's name in the coverage file, with
        time it out
      - 1
    * - ``u_barrier_cov.c_timeout_ahead_of_last_arrival``
-     - The sweeper times out a generation while its last arrival is one
-       stage behind
+     - The sweeper times out a generation and an ARRIVE to the same barrier
+       reads the entry later in the same frame
      - 1
    * - ``u_cov.c_retry_all_trackers_pinned``
      - RETRY to another requester while every tracker is busy and 64 open
@@ -1141,6 +1143,31 @@ The first column is the end of the point's name in the coverage file, with
    * - ``u_cov.c_poison_grant``
      - Grant with poisoned data
      - 1
+
+Two of these points need a word. An FADD of two values of one format whose
+result is tiny is exact, because both operands are whole multiples of the
+smallest subnormal. The FP lanes therefore raise underflow on a direct add
+only when FTZ flushes the result. ``fp_underflow_modes`` sends tiny sums in
+every format and rounding mode, scalar and lane-wise fetch forms, first with
+FTZ off (exact subnormal, no flag) and then on (a zero of the result's sign
+with underflow and inexact).
+
+``c_timeout_ahead_of_last_arrival`` used to count the sweeper's compare of
+a closing timeout in the same cycle as an ARRIVE to the same barrier in its
+read stage. The barrier frame rules out that cycle. The sweeper reads in
+phase 0 and compares in phase 1, which is the phase in which a request
+reads, and a request that names the entry the sweeper read in its frame is
+moved to phase 3, after the sweeper's write. ``bar_timeout_race`` and
+``bar_timeout_frame_sweep`` move the last arrival across the deadline one
+cycle at a time, on five barriers with timeouts of one to three periods,
+which lands it in every phase of the frame, and the old condition was never
+seen. The point now counts the nearest race that can happen: the sweeper
+times out a generation, and an ARRIVE to the same barrier reads the entry in
+the three cycles left in that frame. In the sweep tests that arrival would
+have completed the generation, and it is answered ST_BAR_STALE with
+``timed_out`` 1. The old condition stays in
+``fl_barrier_cov`` as the assertion ``a_no_arrival_read_beside_sweep_close``,
+so a run that reached it would fail.
 
 Formal proofs
 ======
