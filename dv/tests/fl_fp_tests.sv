@@ -428,6 +428,72 @@ package fl_fp_tests_pkg;
       finish_test();
     endtask
 
+    // Tiny sums in every format and rounding mode, FTZ off then on. A sum of two values of
+    // one format that is tiny is exact, so underflow and inexact come only from the flush.
+    task test_fp_underflow_modes();
+      start_test();
+      for (int ftz = 0; ftz < 2; ftz++) begin
+        set_ftz(ftz ? 4'hF : 4'h0);
+
+        // Scalar fetch forms with hand-written results
+        for (int f = 0; f < 4; f++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          logic [63:0] sign = fp_sign(fmt);
+          logic [63:0] zero = fp_const(fmt, FK_ZERO);
+          logic [63:0] min_sub = fp_const(fmt, FK_MIN_SUB);
+          logic [63:0] max_sub = fp_const(fmt, FK_MAX_SUB);
+          logic [63:0] min_norm = fp_const(fmt, FK_MIN_NORM);
+          logic [63:0] half_norm = 64'd1 << (man_bits(fmt) - 1);
+          fp_flags_t flushed = ftz ? FL_UF | FL_NX : FL_NONE;
+          for (int rm = 0; rm <= 4; rm++) begin
+            round_mode_e mode = round_mode_e'(rm);
+            add_case(fmt, OP_FADD, mode, min_norm | 64'd1, min_norm | sign,
+                     ftz ? zero : min_sub, flushed, "tiny difference");
+            add_case(fmt, OP_FADD, mode, min_norm | sign | 64'd1, min_norm,
+                     ftz ? zero | sign : min_sub | sign, flushed, "negative tiny difference");
+            add_case(fmt, OP_FADD, mode, min_norm | half_norm, min_norm | sign,
+                     ftz ? zero : half_norm, flushed, "half of the smallest normal");
+            add_case(fmt, OP_FADD, mode, min_norm << 1 | sign, min_norm | max_sub,
+                     ftz ? zero | sign : min_sub | sign, flushed, "two exponents apart");
+          end
+        end
+        run_cases(1, 9000 + 300 * ftz);
+
+        // Lane-wise fetch forms, every lane tiny, checked by the model
+        for (int f = 0; f < 4; f++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          int unsigned bytes = 1 << fp_size(fmt);
+          logic [63:0] sign = fp_sign(fmt);
+          logic [63:0] min_norm = fp_const(fmt, FK_MIN_NORM);
+          for (int rm = 0; rm <= 4; rm++) begin
+            line_addr_t line = line_at(9700 + 20 * ftz + 5 * f + rm);
+            line_data_t image = '0;
+            line_data_t operand = '0;
+            for (int i = 0; i < LINE_BYTES; i += bytes) begin
+              int unsigned k = i / bytes;
+              logic [63:0] a = min_norm | 64'(1 + k % 7);
+              logic [63:0] b = min_norm | sign;
+              if (k % 2 == 1) begin
+                a ^= sign;
+                b ^= sign;
+              end
+              image = fl_ref_model::put_bytes(image, i, bytes, 128'(a));
+              operand = fl_ref_model::put_bytes(operand, i, bytes, 128'(b));
+            end
+            fill_line(1 + rm % 3, line, image);
+            void'(submit(make_fp_vec(1 + rm % 3, OP_FADD, 1'b1, fmt, round_mode_e'(rm), line,
+                                     '1, operand)));
+            fill_line(1 + rm % 3, line, image);
+            void'(submit(make_fp_vec(1 + rm % 3, OP_FADD, 1'b1, fmt, round_mode_e'(rm), line,
+                                     random_element_mask(fp_size(fmt)), operand)));
+          end
+        end
+        wait_idle();
+      end
+      set_ftz(4'h0);
+      finish_test();
+    endtask
+
     // Every format, rounding mode and op, scalar and lane-wise, fetch and store forms
     task test_fp_ops_sweep();
       start_test();
@@ -2262,6 +2328,7 @@ package fl_fp_tests_pkg;
       case (name)
         "fp_corner": test_fp_corner();
         "fp_ftz": test_fp_ftz();
+        "fp_underflow_modes": test_fp_underflow_modes();
         "fp_ops_sweep": test_fp_ops_sweep();
         "fp_sticky": test_fp_sticky();
         "fp_malformed": test_fp_malformed();
