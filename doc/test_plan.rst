@@ -946,7 +946,11 @@ nine cover points below their minimum: underflow under eight pairs of format
 and rounding mode (FP16 with RDN and RMM, FP32 with RTZ, RDN and RMM, FP64
 with RTZ, RDN and RMM), and ``c_timeout_ahead_of_last_arrival``.
 ``fp_underflow_modes`` and ``bar_timeout_frame_sweep`` were added for these
-points, and ``make coverage`` has not been run over the whole list since.
+points. Their own runs reach all nine (every ``underflow_by_mode`` bin 6
+times in ``fp_underflow_modes.F``, the barrier point 16 times in each
+variant of ``bar_timeout_frame_sweep``, read with ``verilator_coverage``
+from the run files), but ``make coverage`` has not been run over the whole
+list since.
 
 .. list-table::
    :header-rows: 1
