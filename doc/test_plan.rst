@@ -491,6 +491,8 @@ was reached.
      - Evictions, and recalls next to them
      - 1
 
+Formal proofs
+=============
 
 ``make formal`` runs the SymbiYosys proofs in ``formal/``. Each proof has a
 harness that wraps one unit, drives its inputs under the assumptions listed
@@ -1218,8 +1220,6 @@ have completed the generation, and it is answered ST_BAR_STALE with
 ``fl_barrier_cov`` as the assertion ``a_no_arrival_read_beside_sweep_close``,
 so a run that reached it would fail.
 
-Formal proofs
-======
 Limits of the current tests
 ===========================
 
