@@ -1095,9 +1095,9 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run came before the last two changes to the monitor enqueue, and
-the variant I run includes them both, the registered tracker request among
-them (see Monitors).
+variant F run includes the registered accumulate issue and the late bank
+block. The variant I run includes the registered tracker request of the
+monitors (see Monitors) but came before the late bank block.
 
 .. list-table::
    :header-rows: 1
@@ -1111,49 +1111,49 @@ them (see Monitors).
      - I flops
      - I macros
    * - Ingress
-     - 80,679
+     - 81,125
      - 12,967
      - 0
      - 80,198
      - 12,967
      - 0
    * - Tracker
-     - 191,601
+     - 193,906
      - 13,638
      - 9
      - 149,197
      - 13,510
      - 9
    * - of which the pick
-     - 95,986
+     - 97,469
      - 4,144
      - 0
      - 52,967
      - 4,144
      - 0
    * - of which the search
-     - 26,198
+     - 26,954
      - 0
      - 0
      - 26,393
      - 0
      - 0
    * - Home interface
-     - 54,589
+     - 55,070
      - 8,508
      - 0
      - 54,630
      - 8,508
      - 0
    * - Line buffer
-     - 216,535
+     - 214,620
      - 15,159
      - 16
      - 65,512
      - 6,995
      - 16
    * - of which the integer ALU
-     - 22,177
+     - 21,024
      - 0
      - 0
      - 21,295
@@ -1167,8 +1167,8 @@ them (see Monitors).
      - --
      - --
    * - Accumulate manager
-     - 49,521
-     - 4,758
+     - 43,251
+     - 4,204
      - 32
      - --
      - --
@@ -1181,8 +1181,8 @@ them (see Monitors).
      - 1,723
      - 3
    * - Monitors
-     - 32,588
-     - 4,120
+     - 32,887
+     - 4,172
      - 1
      - 33,080
      - 4,172
@@ -1195,39 +1195,40 @@ them (see Monitors).
      - 2,494
      - 9
    * - Registers
-     - 10,966
+     - 11,061
      - 1,745
      - 0
      - 2,996
      - 424
      - 0
    * - Total
-     - 657,708
-     - 65,199
+     - 653,149
+     - 64,697
      - 70
      - 406,445
      - 50,795
      - 38
 
-The worst setup slack is -916 ps in variant F and +286 ps in variant I.
-In variant F every failing path starts at the accumulate manager's frame
-injection flop and runs through the line buffer and the tracker pick, into
-the accumulate manager's pass select and partial RAM address (-916 ps), the
-monitor queue (-212 ps) and the slot holds (-160 ps). In variant I the worst
-paths start at the release pick register of the home interface and run
-through the line buffer's bank block and the tracker pick into the slot LRU,
-the line RAM read enable and the tracker's slot state. The monitor no longer
-shows among them. Hold at the fast corner is -2 ps on flops that drive a RAM
-macro pin directly. It is left to hold repair in layout, because the clocks
-are still ideal here.
+The worst setup slack is -804 ps in variant F and +286 ps in variant I.
+Before the accumulate manager registered the tracker issue, variant F missed
+by 916 ps on paths that started at the manager's frame injection flop and ran
+through the line buffer and the tracker pick back into the manager. Those
+paths are gone. The ten worst paths of variant F now stay inside the
+manager's slot table. They start at the registered line slot of the issue
+(``slot_rd_q``) and run through the accumulate slot lookup, the partial
+choice and the frame decision into the slot holds sent to the trackers and
+the home interface (-804 ps and -782 ps), the slot keys and FTZ bits (-721
+ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps).
+The fix is to split the lookup in RD from the decisions that use it, which
+is not done yet.
 
-The variant F figure comes from the design before two later changes, and the
-variant I figure from the design before the second. The accumulate manager
-now registers the tracker issue and looks it up in RD (see Adds), so the pass
-select, the partial RAM address and the slot holds no longer hang behind the
-pick. The release read's bank block now stops only the picked tracker, which
-takes the line buffer's release accept off the front of the age search in
-both variants.
+In variant I the worst paths start at the release pick register of the home
+interface and run through the line buffer's bank block and the tracker pick
+into the slot LRU, the line RAM read enable and the tracker's slot state.
+That run came before the late bank block, which takes the release accept off
+the front of the age search. Hold at the fast corner is -2 ps on flops that
+drive a RAM macro pin directly. It is left to hold repair in layout, because
+the clocks are still ideal here.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to

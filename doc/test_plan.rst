@@ -984,20 +984,12 @@ with its reason per row. A line that no test reaches gets a test. We exclude
 only lines that no legal input can reach, such as a defensive default, and
 say why.
 
-The figures below come from ``make coverage`` over every run of the test
-list in both variants and every unit testbench (the accuracy run of ``make
-test`` was not included). The binaries were built before the cover points
-waited for reset, so a point can carry a false hit from the first clock edge
-of a run, and hit counts of one or two are not proof. The target fails on
-nine cover points below their minimum: underflow under eight pairs of format
-and rounding mode (FP16 with RDN and RMM, FP32 with RTZ, RDN and RMM, FP64
-with RTZ, RDN and RMM), and ``c_timeout_ahead_of_last_arrival``.
-``fp_underflow_modes`` and ``bar_timeout_frame_sweep`` were added for these
-points. Their own runs reach all nine (every ``underflow_by_mode`` bin 6
-times in ``fp_underflow_modes.F``, the barrier point 16 times in each
-variant of ``bar_timeout_frame_sweep``, read with ``verilator_coverage``
-from the run files), but ``make coverage`` has not been run over the whole
-list since.
+The figures below come from the ``make coverage`` step of one run of
+``.ci/run`` on a clean clone, over every run of the test list in both
+variants and every unit testbench (the accuracy run of ``make test`` was not
+included). Every cover point reached its minimum in that run, including the
+underflow bins of every format and rounding mode (``fp_underflow_modes``) and
+``c_timeout_ahead_of_last_arrival`` (``bar_timeout_frame_sweep``).
 
 .. list-table::
    :header-rows: 1
@@ -1007,8 +999,8 @@ list since.
      - Lines
      - Branches
    * - Accumulate manager
-     - 345 of 351
-     - 163 of 164
+     - 355 of 365
+     - 156 of 158
    * - Barrier
      - 98 of 98
      - 44 of 44
@@ -1028,11 +1020,11 @@ list since.
      - 100 of 100
      - 30 of 30
    * - Line buffer
-     - 168 of 168
+     - 164 of 164
      - 100 of 100
    * - Monitor
-     - 104 of 104
-     - 60 of 60
+     - 94 of 94
+     - 64 of 64
    * - Primitives
      - 15 of 15
      - 28 of 28
@@ -1043,11 +1035,11 @@ list since.
      - 12 of 12
      - none
    * - Tracker
-     - 153 of 153
+     - 159 of 159
      - 66 of 66
    * - Total
-     - 1,645 of 1,654 (99.5%)
-     - 901 of 904 (99.7%)
+     - 1,647 of 1,660 (99.2%)
+     - 898 of 902 (99.6%)
 
 Verilator counts the statement lines of procedural blocks, so continuous
 assignments have no line of their own. The three ingress lines not reached
@@ -1372,5 +1364,8 @@ The run of ``make regress`` took 24 minutes on a loaded machine. Of its 300
 runs, 299 passed. ``mix_random_all`` at seed 1007 in variant F failed its
 shape check, because every lane-wise FMINNUM and FMAXNUM store of the seed
 met a poisoned chunk and was answered ST_ERR_POISON, as the model expects.
-The seed is now a line of ``dv/tests/mix_tests.txt`` and a listed known
-issue.
+The seed is now a line of ``dv/tests/mix_tests.txt``. That run was made on
+the design before the registered accumulate issue and the late bank block.
+On the design after them, the same seed executes both forms and passes in
+``make test``, so it is no longer a known issue. ``make regress`` has not
+been rerun on that design.

@@ -139,23 +139,27 @@ accuracy figure comes from `make accuracy`.
 | median BF16 error, direct adds over accumulate mode, 10,000 reductions of 64 to 4,096 terms | at least 4 | 82.5 (20.6 and 0.25 ulp) | `make accuracy` |
 | the same on 512 reductions | at least 4 | 89.0 | `make test` |
 
+`make coverage` counts 99.2% of the RTL's lines and 99.6% of its branches
+over both variants, with every unit above 90% and every cover point of the
+test plan at its minimum. `make formal` passes five proofs, two of them
+unbounded and three bounded at the depths the test plan gives.
+
 Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
 the area script of ABC, slow corner, ideal clocks, before placement) of the
-whole block gave these figures. The variant F run used the design before the
-last two changes to the monitor enqueue, and the variant I run includes them.
-The variant I run shared the machine with other builds (load average 30 to
-46), which explains its run time. The table by unit is in the architecture
-document.
+whole block gave these figures. The table by unit and the worst paths are in
+the architecture document.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
-| F | 657,708 | 65,199 | 70 | 102,099 µm² | -916 ps | 36 min |
+| F | 653,149 | 64,697 | 70 | 101,517 µm² | -804 ps | 75 min |
 | I | 406,445 | 50,795 | 38 | 66,940 µm² | +286 ps | 87 min |
 
-The variant F run came before the registered accumulate issue and the late
-bank block, and the variant I run came before the late bank block (see known
-issues). Variant F did not meet its clock. Variant I met it with the 250 ps
-kept for wires, by 36 ps. No placement or routing has been run.
+The variant F run includes the registered accumulate issue and the late bank
+block, and the variant I run came before the late bank block. Both runs
+shared the machine with other builds, which explains their run times.
+Variant F misses its clock by 804 ps (see known issues). Variant I meets it
+with the 250 ps kept for wires, by 36 ps. No placement or routing of the
+whole block has been run.
 
 ## Layout runs
 
@@ -193,7 +197,7 @@ known in each of the 2,000 cycles after reset.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F missed the 2.5 ns clock before placement by 916 ps in the last run of `make synth SYN_VARIANT=F`. Every failing path started at the accumulate manager's frame injection flop and ran through the line buffer and the tracker pick into the accumulate manager's pass select and partial RAM address (-916 ps), the monitor queue (-212 ps) and the slot holds (-160 ps) | The accumulate manager now registers the tracker issue, and the release read's bank block stops only the picked tracker, which takes these paths apart in the RTL. `make synth` has not been run on that change, so the synthesis figures above are from the design before it |
+| Variant F misses the 2.5 ns clock before placement by 804 ps (`make synth SYN_VARIANT=F`). The ten worst paths stay inside the accumulate manager's slot table, from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The registered issue removed the loop through the tracker pick (-916 ps before). Splitting the lookup in RD from the decisions that use it is the next step and has not been tried. Variant I has not been synthesized since the late bank block |
 | `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
@@ -206,10 +210,8 @@ known in each of the 2,000 cycles after reset.
 | Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
-| `make coverage` fails on nine cover points below their minimum (underflow under eight pairs of format and rounding mode, and a barrier timeout one stage ahead of its last arrival). Lines (99.5%) and branches (99.7%) pass in every unit | The measuring build predates the reset guard of the cover points, so hit counts of one or two may be false |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
-| `mix_random_all` at seed 1007 (variant F, found by `make regress`) fails its shape check: no lane-wise FMINNUM or FMAXNUM store form executed | All five such requests of the seed meet poisoned chunks and are answered ST_ERR_POISON, which the model expects. The mix draws these forms too rarely to be sure of one execution under grant poison |
 | The message model lets the other agent work on one line only, and the pipeline model has two byte groups per line but no READ or error ops | Larger models ran past five minutes |
 | An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
