@@ -864,7 +864,7 @@ testbench here.
      - ``fl_monitor_table.sv``
      - control
      - ``unit.monitor``
-     - Killed
+     - Killed by ``a_compare_after_pop`` (see below)
    * - M28
      - ``fl_monitor_table.sv``
      - datapath
@@ -918,6 +918,15 @@ those minutes went to baseline builds whose C++ was not yet in the cache.
 
 Survivors
 ---------
+
+M27 resets the compare stage's valid flop to 1, so the table compares one
+op of unknown content in the first cycle after reset. After the monitor
+began registering the tracker's request, the unit tests no longer saw that
+op, and M27 survived a run of ``.ci/run``. Any entry or wake it makes is one
+the specification allows (a spurious wake), so the checker
+``fl_monitor_table_chk`` now asserts that the compare stage holds an op only
+in the cycle after a pop and never in the first cycle after reset
+(``a_compare_after_pop``), which kills it in ``unit.monitor``.
 
 A row that survives its test gets a new test or an equivalence proof, and
 at most two rows may be waived, each with its reason in
@@ -1228,6 +1237,16 @@ depends on 63 pinned trackers leaving exactly one free.
 
 What was run
 ============
+
+One run of ``.ci/run`` on a clean clone with an empty HOME, on the 8-core
+machine while a variant F synthesis shared it, took 34.6 minutes (17.3 of
+them in ``make mutants``). In it ``make test`` passed 448 runs with none
+failed and no known failures, ``check_log.py`` found no mismatch in 687,730
+FP results from 293 logs, ``make coverage`` and ``make formal`` passed, and
+``make mutants`` killed 27 rows, proved M32 equivalent, waived M29 and saw
+M27 survive. The checker that now kills M27 was added after that run. The
+table below is older and counts the runs of an earlier list. ``.ci/run``
+has not been timed on a 2-core machine.
 
 The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with

@@ -18,6 +18,8 @@ rtl/chk/fl_lb_long_pipe_chk.sv
 rtl/chk/fl_lb_long_pipe_bind.sv
 rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
+rtl/chk/fl_monitor_table_chk.sv
+rtl/chk/fl_monitor_table_bind.sv
 rtl/chk/fl_acc_manager_chk.sv
 rtl/chk/fl_acc_manager_bind.sv
 rtl/chk/fl_ingress_retry_proof_chk.sv

@@ -7,4 +7,6 @@ rtl/fl_monitor_table.sv
 rtl/fl_monitor.sv
 rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
+rtl/chk/fl_monitor_table_chk.sv
+rtl/chk/fl_monitor_table_bind.sv
 dv/unit/monitor/fl_monitor_tb.sv
