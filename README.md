@@ -49,8 +49,10 @@ target on ASAP7) and one active-low reset.
 | `dv/fpref/` | Checks of the C FP reference against softfloatpy and exact rationals |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Top-level testbench, reference model and tests |
 | `dv/mutants/` | Planted-fault table and its scripts |
+| `dv/coverage/`, `dv/regress/`, `dv/gls/` | Coverage report and exclusions, the long random regression, gate-level reset checks |
+| `formal/` | SymbiYosys proofs and their harnesses |
 | `model/` | Murphi models |
-| `syn/` | OpenROAD flow configuration for ASAP7 |
+| `syn/` | OpenROAD flow configuration for ASAP7, synthesis and layout runs |
 
 ## Building and testing
 
