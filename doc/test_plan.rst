@@ -1244,8 +1244,10 @@ them in ``make mutants``). In it ``make test`` passed 448 runs with none
 failed and no known failures, ``check_log.py`` found no mismatch in 687,730
 FP results from 293 logs, ``make coverage`` and ``make formal`` passed, and
 ``make mutants`` killed 27 rows, proved M32 equivalent, waived M29 and saw
-M27 survive. The checker that now kills M27 was added after that run. The
-table below is older and counts the runs of an earlier list. ``.ci/run``
+M27 survive. The checker that now kills M27 was added after that run, and
+a second run on a clean clone then passed every step in 31.6 minutes (16.1
+of them in ``make mutants``, with 28 rows killed, M32 proved and M29
+waived) on the machine alone. The table below is older and counts the runs of an earlier list. ``.ci/run``
 has not been timed on a 2-core machine.
 
 The top-level binaries were built with
