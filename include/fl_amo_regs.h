@@ -2,31 +2,31 @@
 #ifndef FL_AMO_REGS_H
 #define FL_AMO_REGS_H
 
-/* Offsets */
-#define FL_AMO_ID_OFFSET             0x000u
-#define FL_AMO_VERSION_OFFSET        0x004u
-#define FL_AMO_FEATURES_OFFSET       0x008u
-#define FL_AMO_CTRL_OFFSET           0x010u
-#define FL_AMO_FTZ_OFFSET            0x014u
-#define FL_AMO_DRAIN_FLAGS_OFFSET    0x018u
-#define FL_AMO_STICKY_SEL_OFFSET     0x020u
-#define FL_AMO_STICKY_OFFSET         0x024u
-#define FL_AMO_ERR_STATUS_OFFSET     0x030u
-#define FL_AMO_ERR_INFO_OFFSET       0x034u
-#define FL_AMO_ERR_LINE_LO_OFFSET    0x038u
-#define FL_AMO_ERR_LINE_HI_OFFSET    0x03Cu
-#define FL_AMO_ERR_COUNT_OFFSET      0x040u
-#define FL_AMO_IRQ_ENABLE_OFFSET     0x044u
-#define FL_AMO_CNT_COMMIT_OFFSET     0x080u
-#define FL_AMO_CNT_RETRY_OFFSET      0x084u
-#define FL_AMO_CNT_ACQUIRE_OFFSET    0x088u
-#define FL_AMO_CNT_RECALL_OFFSET     0x08Cu
-#define FL_AMO_CNT_EVICT_OFFSET      0x090u
-#define FL_AMO_CNT_NOTICE_OFFSET     0x094u
-#define FL_AMO_CNT_DRAIN_OFFSET      0x098u
-#define FL_AMO_CNT_BAR_WAKE_OFFSET   0x09Cu
-#define FL_AMO_CNT_MON_WAKE_OFFSET   0x0A0u
-#define FL_AMO_CNT_BROADCAST_OFFSET  0x0A4u
+/* Offsets and access types */
+#define FL_AMO_ID_OFFSET             0x000u  /* RO */
+#define FL_AMO_VERSION_OFFSET        0x004u  /* RO */
+#define FL_AMO_FEATURES_OFFSET       0x008u  /* RO */
+#define FL_AMO_CTRL_OFFSET           0x010u  /* RW */
+#define FL_AMO_FTZ_OFFSET            0x014u  /* RW */
+#define FL_AMO_DRAIN_FLAGS_OFFSET    0x018u  /* RW1C */
+#define FL_AMO_STICKY_SEL_OFFSET     0x020u  /* RW */
+#define FL_AMO_STICKY_OFFSET         0x024u  /* RW1C */
+#define FL_AMO_ERR_STATUS_OFFSET     0x030u  /* RW1C */
+#define FL_AMO_ERR_INFO_OFFSET       0x034u  /* RO */
+#define FL_AMO_ERR_LINE_LO_OFFSET    0x038u  /* RO */
+#define FL_AMO_ERR_LINE_HI_OFFSET    0x03Cu  /* RO */
+#define FL_AMO_ERR_COUNT_OFFSET      0x040u  /* RO */
+#define FL_AMO_IRQ_ENABLE_OFFSET     0x044u  /* RW */
+#define FL_AMO_CNT_COMMIT_OFFSET     0x080u  /* RO */
+#define FL_AMO_CNT_RETRY_OFFSET      0x084u  /* RO */
+#define FL_AMO_CNT_ACQUIRE_OFFSET    0x088u  /* RO */
+#define FL_AMO_CNT_RECALL_OFFSET     0x08Cu  /* RO */
+#define FL_AMO_CNT_EVICT_OFFSET      0x090u  /* RO */
+#define FL_AMO_CNT_NOTICE_OFFSET     0x094u  /* RO */
+#define FL_AMO_CNT_DRAIN_OFFSET      0x098u  /* RO */
+#define FL_AMO_CNT_BAR_WAKE_OFFSET   0x09Cu  /* RO */
+#define FL_AMO_CNT_MON_WAKE_OFFSET   0x0A0u  /* RO */
+#define FL_AMO_CNT_BROADCAST_OFFSET  0x0A4u  /* RO */
 
 /* Identification */
 #define FL_AMO_ID_VALUE      0x464C414Du
@@ -41,6 +41,8 @@
 #define FL_AMO_FEATURES_BARRIER_MASK   0x00000004u
 #define FL_AMO_FEATURES_MONITOR_SHIFT  3u
 #define FL_AMO_FEATURES_MONITOR_MASK   0x00000008u
+#define FL_AMO_FEATURES_VARIANT_F      0x0000000Fu
+#define FL_AMO_FEATURES_VARIANT_I      0x0000000Cu
 
 /* CTRL */
 #define FL_AMO_CTRL_HOLD_WINDOW_SHIFT 0u
@@ -58,7 +60,7 @@
 #define FL_AMO_FTZ_BF16_MASK  0x00000008u
 #define FL_AMO_FTZ_RESET      0x00000000u
 
-/* FP flags in DRAIN_FLAGS and STICKY */
+/* FP flags in DRAIN_FLAGS and STICKY, write 1 to clear */
 #define FL_AMO_FLAG_INEXACT_SHIFT   0u
 #define FL_AMO_FLAG_INEXACT_MASK    0x00000001u
 #define FL_AMO_FLAG_UNDERFLOW_SHIFT 1u
