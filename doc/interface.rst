@@ -643,10 +643,11 @@ after it was applied. Requests without ``ordered`` have no order among
 themselves or against the stream, apart from the same-line rule.
 
 Responses from the execute pipeline leave RSP in WB order, which for one line
-and for one ordered stream is commit order. Responses made at ingress
-(refusals and RETRY) leave in the order ingress decided them, so a requester
-sees its RETRY flits in the order of its requests. They, barrier and monitor
-responses and CREDIT flits can leave between pipeline responses at any point.
+and for one ordered stream is commit order. Barrier and monitor requests are
+answered from the pipeline too. Responses made at ingress (refusals, poisoned
+operands and RETRY) leave in the order ingress decided them, so a requester
+sees its RETRY flits in the order of its requests. They and CREDIT flits can
+leave between pipeline responses at any point.
 
 Where requests meet
 -------------------
