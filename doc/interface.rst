@@ -763,6 +763,8 @@ decrements ``owed[R]``, reserves a tracker, and sends R to the tail of the
 queue if it is still owed. Requesters are therefore served in the order they
 first got RETRY, one credit per turn, and a requester owed several credits
 goes round again behind the others. At most one grant is made per cycle.
+Grants wait for RSP in a short queue, and while three grants are waiting no
+new grant is made, so a tracker can stay free while RSP credits are withheld.
 
 A grant leaves on RSP as the ``credit_grant`` bit of a COMP or RETRY flit to
 the same requester when one is leaving, and otherwise as a CREDIT flit of its
