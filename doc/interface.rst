@@ -1283,16 +1283,20 @@ Protocol models
 The ownership, recall and retry-credit rules of this section and of Retry
 and credit grants are model-checked in Murphi. The document Protocol models
 says what the models contain and leave out, and lists the counterexamples
-found by switching single rules off. Each of them is a directed test: a grant
-ack arriving after the release, one acquire id used for two grants, a recall
+found by switching single rules off. The message model gives a grant ack
+arriving after the release, one acquire id used for two grants, a recall
 before the first operation, an ordered request passing its retried
 predecessor, a not-held ack overtaking the writeback, RETRY flits reaching
 the requester out of order, and a credit grant riding on a flit to another
 requester. The pipeline model adds same-line operations one to three cycles
 apart, two writebacks due in one cycle, an ordered integer operation behind
 an ordered FP one, a recall in the cycle an operation issues to its line
-(RACK_DATA must carry that operation's result), and a release read sharing a
-RAM bank with an issue.
+(RACK_DATA must carry that operation's result), a release read sharing a RAM
+bank with an issue, an integer operation on other bytes overtaking an FP
+operation on its line, FP issues keeping an integer operation from its WB
+cycle, and an accumulate add reading its partial while the previous add of
+that partial writes it. Every one of them but the last is a directed test,
+and the test plan names each.
 
 
 Errors
