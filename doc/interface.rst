@@ -1254,11 +1254,11 @@ held by egress when the fabric stops returning RSP credits. After 8 cycles the
 recall goes ahead and the request acquires the line again. An eviction waits
 for as long as it takes.
 
-Home-write notices need no answer. The unit accepts a notice whenever it is
-out of reset and in every state of the line, including a line it holds,
-because a notice sent before a grant can arrive after it. Notices never hold
-B. A recall may be held on B only while
-the unit's queue of not-held acknowledges is full.
+Home-write notices need no answer. The unit accepts a notice from the second
+cycle after reset on, in every state of the line and including a line it
+holds, because a notice sent before a grant can arrive after it. Notices
+never hold B. A recall may be held on B only while the unit's queue of
+not-held acknowledges is full.
 
 Recall bound
 ------------
@@ -1386,17 +1386,18 @@ line it still believes the unit owns.
    * - ``home_a_valid_o``, ``home_c_valid_o``, ``home_e_valid_o``
      - 0
    * - ``home_b_ready_o``, ``home_d_ready_o``
-     - 0
+     - 0, and also in the first cycle after reset
    * - ``apb_pready_o``
      - 0, so an access started in reset waits. ``apb_prdata_o`` and
        ``apb_pslverr_o`` are 0.
    * - ``irq_o``
      - 0
 
-In the first cycle after reset the unit starts its REQ and DAT credit
-pulses, accepts APB accesses and home-write notices, and answers a recall
-with RACK_NOTHELD. The barrier store is then cleared in 256 cycles, during
-which barrier requests wait.
+In the first cycle after reset the unit starts its REQ and DAT credit pulses
+and accepts APB accesses. B and D are taken from the second cycle on, and a
+recall of a line the unit does not hold is then answered with RACK_NOTHELD.
+The barrier store is then cleared in 256 cycles, during which barrier
+requests wait.
 
 Registers
 =========
