@@ -1407,7 +1407,8 @@ The registers are on APB4 with 12-bit byte addresses and 32-bit data.
 returned for an unmapped or unaligned address, a write to a read-only
 register, or a write with ``apb_pstrb_i`` other than 0xF. Such a write
 changes nothing, and such a read returns 0. Unused bits read 0 and writes to
-them are ignored. RW1C bits are cleared by writing 1.
+them are ignored. RW1C bits are cleared by writing 1. Every register field
+whose reset value the table does not give is 0 after reset.
 
 A read returns the register as it stands in its access cycle, and a write
 takes effect at the clock edge that ends the access cycle. Reads and writes
