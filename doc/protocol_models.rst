@@ -472,11 +472,8 @@ Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is
-hit. In the message model the cover points include a recall that waits for
-the first op, a recall that turns a queued eviction into its ack, a recall
-that finds the line gone, a release crossing a recall, a grant waiting for a
-free slot, a grant error, a resend using a reserved tracker and an ordered
-request retried behind its own requester's retry.
+hit. The message model has two cover points, a grant that waits for a free
+slot and two retried requests owed at once.
 
 The counterexample runs use one thread and stop at the first error.
 
