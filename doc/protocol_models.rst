@@ -273,6 +273,12 @@ Behind an FP op (DR-15)           An integer or FP op issues at least four cycle
 Integer op held for its WB slot   When an integer op could issue but for its WB slot, no FP op
 (DR-17)                           issues in that cycle, neither a tracker nor an op of the burst
                                   (``INT_WAIT_STOPS_FP``).
+Short turn                        In the cycle after an integer op was held for its WB slot,
+                                  no FP op issues while an integer op can go, so older FP and
+                                  accumulate ops cannot take the freed cycle (``SHORT_TURN``).
+Behind an accumulate add          Accumulate adds of a line issue back to back, and every other
+                                  op issues at least four cycles after the youngest accumulate
+                                  add of its line (``ACC_HOLDS_OTHERS``).
 Ordered writeback                 IS holds an ordered op until its writeback cycle falls after
                                   that of the youngest in-flight ordered op.
 Recall                            The slot stops taking issues from the cycle after the recall.
@@ -295,17 +301,18 @@ The properties checked are these.
 Property                                    How it is checked
 =========================================== ===============================================================
 Exactly once, in issue order                At WB the whole line image equals the sequential reference in
-                                            both byte groups, and ops of one line commit in acceptance
-                                            order.
+                                            both byte groups, an accumulate add's partial equals its
+                                            replay, and ops of one line commit in acceptance order.
 One writeback per cycle                     At most one op is in WB in any cycle, and the reservation vector
                                             matches the pipeline.
 Ordered commits                             Ordered ops commit in acceptance order.
 Recall                                      The release read finds no issued op of its line in flight, and
                                             it reads the value that includes every issued op.
 RAM ports                                   A release read and an RD never read one bank in the same cycle.
-Integer op wait (DR-17)                     A counter in the state counts the cycles in a row in which an
-                                            integer op is held only for its WB slot. An invariant keeps it
-                                            at three or less (``WAIT_BOUND``).
+Integer op wait (DR-17)                     A counter in the state counts the cycles from an integer op's
+                                            first hold for its WB slot until an integer op issues, leaving
+                                            out cycles lost to a release read. An invariant keeps it at
+                                            three or less (``WAIT_BOUND``).
 Deadlock freedom                            A counter in the state counts the cycles in a row in which work
                                             waits and no op issues, no slot is released and no slot moves
                                             on. An invariant keeps it at 12 or less (``STALL_BOUND``). The
@@ -322,8 +329,11 @@ Cover points show that integer ops issue back to back on one line, that an
 integer op takes an FP result four cycles after the FP op issued, that an FP
 op and an integer op on one line and different bytes are in flight together,
 that an ordered integer op is held behind an ordered FP op, that an integer
-op is held for its WB slot for all three cycles of the bound, and that
-release reads happen.
+op is held for its WB slot for all three cycles of the bound, and that a
+short op goes ahead of an older long op after such a hold. Others show
+accumulate adds back to back on one line, an add taking the last add of its
+partial from WB and from the landed register at F1, and release reads, also
+while an op waits.
 
 Left out of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
