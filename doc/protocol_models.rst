@@ -7,7 +7,7 @@ small Murphi model before their RTL is written. The models are run with rumur
 at the smallest size at which requests collide. Each model has a few rules
 that can be switched off, and every switch gives a counterexample that shows
 why the rule is there. Those counterexamples are listed below as step lists,
-and each one is a directed test for the top-level testbench.
+and each one but P10 is a directed test for the top-level testbench.
 
 Message model
 -------------
@@ -466,6 +466,8 @@ it** (``F1_TAKES_LANDED`` false).
    old row. E's F1 at cycle 7 must take A's result from the landed register,
    or A's add is lost.
 
+No directed test has been written for P10 yet.
+
 Results
 -------
 
@@ -511,7 +513,10 @@ P9   ``INT_WAIT_STOPS_FP``                          186,053 an integer op held f
 
 The pipeline counterexamples took between 0.2 s (P7) and 54 s (P3) each.
 P8 took 17 s and P9 39 s. These nine were found before partial reads moved
-to RD and were not run again since. P10 took 145 s on the current model.
+to RD and were not run again since. The invariant that P9 breaks has since
+been renamed "a short op issues within the bound of its first hold". P10
+took 145 s on the current model. No counterexample run is recorded for
+``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
 
 We also ran the message model with credits granted only in the step in which
 a tracker frees, instead of whenever a free unreserved tracker exists. It
