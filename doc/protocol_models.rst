@@ -357,6 +357,10 @@ Left out of the pipeline model
   minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
+* The narrower stop of the trackers. They keep long ops out of IS for a held
+  short op only when the two cycles before also issued long ops or injected
+  passes, because otherwise one of the next three WB cycles is already free.
+  The model stops long issue in every such cycle.
 * Two banks. With one bank the model exercises every port conflict between
   the two slots.
 * More than three trackers. With four trackers, the earlier version of this
