@@ -534,6 +534,8 @@ rumur comes from the Debian package ``rumur``. Each model is turned into C,
 compiled and run from the repository root. The verifier exits with a nonzero
 status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
+``make model`` runs the commands below and stops a verifier that runs past
+five minutes, which fails the target.
 
 .. code-block:: sh
 
