@@ -1120,8 +1120,8 @@ MON_DISARM(L) removes R's entry for L if there is one and is answered ST_OK.
 A lookup for line L runs after every operation that commits on L with ST_OK
 or ST_CAS_FAIL (atomics, accumulate adds, READ and DRAIN), after every drain
 of L that takes a ``cidx`` without a response, and after every home-write
-notice for L. It sends one monitor wake with ``line`` L to every requester that has an
-entry for L and frees those entries. A lookup that finds its set overflowed
+notice for L. It sends one monitor wake with ``line`` L to every requester
+that has an entry for L and frees those entries. A lookup that finds its set overflowed
 sends a broadcast wake to all 256 requesters and then clears the set's stored
 entries and overflow flag.
 
