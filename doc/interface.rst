@@ -643,10 +643,11 @@ after it was applied. Requests without ``ordered`` have no order among
 themselves or against the stream, apart from the same-line rule.
 
 Responses from the execute pipeline leave RSP in WB order, which for one line
-and for one ordered stream is commit order. Responses made at ingress
-(refusals and RETRY) leave in the order ingress decided them, so a requester
-sees its RETRY flits in the order of its requests. They, barrier and monitor
-responses and CREDIT flits can leave between pipeline responses at any point.
+and for one ordered stream is commit order. Barrier and monitor requests are
+answered from the pipeline too. Responses made at ingress (refusals, poisoned
+operands and RETRY) leave in the order ingress decided them, so a requester
+sees its RETRY flits in the order of its requests. They and CREDIT flits can
+leave between pipeline responses at any point.
 
 Where requests meet
 -------------------
@@ -762,6 +763,8 @@ decrements ``owed[R]``, reserves a tracker, and sends R to the tail of the
 queue if it is still owed. Requesters are therefore served in the order they
 first got RETRY, one credit per turn, and a requester owed several credits
 goes round again behind the others. At most one grant is made per cycle.
+Grants wait for RSP in a short queue, and while three grants are waiting no
+new grant is made, so a tracker can stay free while RSP credits are withheld.
 
 A grant leaves on RSP as the ``credit_grant`` bit of a COMP or RETRY flit to
 the same requester when one is leaving, and otherwise as a CREDIT flit of its
@@ -1115,9 +1118,10 @@ R already watches L. If no way is free, the set's overflow flag is set.
 MON_DISARM(L) removes R's entry for L if there is one and is answered ST_OK.
 
 A lookup for line L runs after every operation that commits on L with ST_OK
-or ST_CAS_FAIL (atomics, accumulate adds, READ and DRAIN) and after every
-home-write notice for L. It sends one monitor wake with ``line`` L to every requester that has an
-entry for L and frees those entries. A lookup that finds its set overflowed
+or ST_CAS_FAIL (atomics, accumulate adds, READ and DRAIN), after every drain
+of L that takes a ``cidx`` without a response, and after every home-write
+notice for L. It sends one monitor wake with ``line`` L to every requester
+that has an entry for L and frees those entries. A lookup that finds its set overflowed
 sends a broadcast wake to all 256 requesters and then clears the set's stored
 entries and overflow flag.
 
@@ -1250,11 +1254,11 @@ held by egress when the fabric stops returning RSP credits. After 8 cycles the
 recall goes ahead and the request acquires the line again. An eviction waits
 for as long as it takes.
 
-Home-write notices need no answer. The unit accepts a notice whenever it is
-out of reset and in every state of the line, including a line it holds,
-because a notice sent before a grant can arrive after it. Notices never hold
-B. A recall may be held on B only while
-the unit's queue of not-held acknowledges is full.
+Home-write notices need no answer. The unit accepts a notice from the second
+cycle after reset on, in every state of the line and including a line it
+holds, because a notice sent before a grant can arrive after it. Notices
+never hold B. A recall may be held on B only while the unit's queue of
+not-held acknowledges is full.
 
 Recall bound
 ------------
@@ -1279,16 +1283,20 @@ Protocol models
 The ownership, recall and retry-credit rules of this section and of Retry
 and credit grants are model-checked in Murphi. The document Protocol models
 says what the models contain and leave out, and lists the counterexamples
-found by switching single rules off. Each of them is a directed test: a grant
-ack arriving after the release, one acquire id used for two grants, a recall
+found by switching single rules off. The message model gives a grant ack
+arriving after the release, one acquire id used for two grants, a recall
 before the first operation, an ordered request passing its retried
 predecessor, a not-held ack overtaking the writeback, RETRY flits reaching
 the requester out of order, and a credit grant riding on a flit to another
 requester. The pipeline model adds same-line operations one to three cycles
 apart, two writebacks due in one cycle, an ordered integer operation behind
 an ordered FP one, a recall in the cycle an operation issues to its line
-(RACK_DATA must carry that operation's result), and a release read sharing a
-RAM bank with an issue.
+(RACK_DATA must carry that operation's result), a release read sharing a RAM
+bank with an issue, an integer operation on other bytes overtaking an FP
+operation on its line, FP issues keeping an integer operation from its WB
+cycle, and an accumulate add reading its partial while the previous add of
+that partial writes it. Every one of them but the last is a directed test,
+and the test plan names each.
 
 
 Errors
@@ -1378,17 +1386,18 @@ line it still believes the unit owns.
    * - ``home_a_valid_o``, ``home_c_valid_o``, ``home_e_valid_o``
      - 0
    * - ``home_b_ready_o``, ``home_d_ready_o``
-     - 0
+     - 0, and also in the first cycle after reset
    * - ``apb_pready_o``
      - 0, so an access started in reset waits. ``apb_prdata_o`` and
        ``apb_pslverr_o`` are 0.
    * - ``irq_o``
      - 0
 
-In the first cycle after reset the unit starts its REQ and DAT credit
-pulses, accepts APB accesses and home-write notices, and answers a recall
-with RACK_NOTHELD. The barrier store is then cleared in 256 cycles, during
-which barrier requests wait.
+In the first cycle after reset the unit starts its REQ and DAT credit pulses
+and accepts APB accesses. B and D are taken from the second cycle on, and a
+recall of a line the unit does not hold is then answered with RACK_NOTHELD.
+The barrier store is then cleared in 256 cycles, during which barrier
+requests wait.
 
 Registers
 =========
@@ -1398,7 +1407,8 @@ The registers are on APB4 with 12-bit byte addresses and 32-bit data.
 returned for an unmapped or unaligned address, a write to a read-only
 register, or a write with ``apb_pstrb_i`` other than 0xF. Such a write
 changes nothing, and such a read returns 0. Unused bits read 0 and writes to
-them are ignored. RW1C bits are cleared by writing 1.
+them are ignored. RW1C bits are cleared by writing 1. Every register field
+whose reset value the table does not give is 0 after reset.
 
 A read returns the register as it stands in its access cycle, and a write
 takes effect at the clock edge that ends the access cycle. Reads and writes

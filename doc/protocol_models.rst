@@ -7,7 +7,7 @@ small Murphi model before their RTL is written. The models are run with rumur
 at the smallest size at which requests collide. Each model has a few rules
 that can be switched off, and every switch gives a counterexample that shows
 why the rule is there. Those counterexamples are listed below as step lists,
-and each one is a directed test for the top-level testbench.
+and each one but P10 is a directed test for the top-level testbench.
 
 Message model
 -------------
@@ -273,6 +273,12 @@ Behind an FP op (DR-15)           An integer or FP op issues at least four cycle
 Integer op held for its WB slot   When an integer op could issue but for its WB slot, no FP op
 (DR-17)                           issues in that cycle, neither a tracker nor an op of the burst
                                   (``INT_WAIT_STOPS_FP``).
+Short turn                        In the cycle after an integer op was held for its WB slot,
+                                  no FP op issues while an integer op can go, so older FP and
+                                  accumulate ops cannot take the freed cycle (``SHORT_TURN``).
+Behind an accumulate add          Accumulate adds of a line issue back to back, and every other
+                                  op issues at least four cycles after the youngest accumulate
+                                  add of its line (``ACC_HOLDS_OTHERS``).
 Ordered writeback                 IS holds an ordered op until its writeback cycle falls after
                                   that of the youngest in-flight ordered op.
 Recall                            The slot stops taking issues from the cycle after the recall.
@@ -295,17 +301,18 @@ The properties checked are these.
 Property                                    How it is checked
 =========================================== ===============================================================
 Exactly once, in issue order                At WB the whole line image equals the sequential reference in
-                                            both byte groups, and ops of one line commit in acceptance
-                                            order.
+                                            both byte groups, an accumulate add's partial equals its
+                                            replay, and ops of one line commit in acceptance order.
 One writeback per cycle                     At most one op is in WB in any cycle, and the reservation vector
                                             matches the pipeline.
 Ordered commits                             Ordered ops commit in acceptance order.
 Recall                                      The release read finds no issued op of its line in flight, and
                                             it reads the value that includes every issued op.
 RAM ports                                   A release read and an RD never read one bank in the same cycle.
-Integer op wait (DR-17)                     A counter in the state counts the cycles in a row in which an
-                                            integer op is held only for its WB slot. An invariant keeps it
-                                            at three or less (``WAIT_BOUND``).
+Integer op wait (DR-17)                     A counter in the state counts the cycles from an integer op's
+                                            first hold for its WB slot until an integer op issues, leaving
+                                            out cycles lost to a release read. An invariant keeps it at
+                                            three or less (``WAIT_BOUND``).
 Deadlock freedom                            A counter in the state counts the cycles in a row in which work
                                             waits and no op issues, no slot is released and no slot moves
                                             on. An invariant keeps it at 12 or less (``STALL_BOUND``). The
@@ -322,8 +329,11 @@ Cover points show that integer ops issue back to back on one line, that an
 integer op takes an FP result four cycles after the FP op issued, that an FP
 op and an integer op on one line and different bytes are in flight together,
 that an ordered integer op is held behind an ordered FP op, that an integer
-op is held for its WB slot for all three cycles of the bound, and that
-release reads happen.
+op is held for its WB slot for all three cycles of the bound, and that a
+short op goes ahead of an older long op after such a hold. Others show
+accumulate adds back to back on one line, an add taking the last add of its
+partial from WB and from the landed register at F1, and release reads, also
+while an op waits.
 
 Left out of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,6 +357,10 @@ Left out of the pipeline model
   minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
+* The narrower stop of the trackers. They keep long ops out of IS for a held
+  short op only when the two cycles before also issued long ops or injected
+  passes, because otherwise one of the next three WB cycles is already free.
+  The model stops long issue in every such cycle.
 * Two banks. With one bank the model exercises every port conflict between
   the two slots.
 * More than three trackers. With four trackers, the earlier version of this
@@ -456,6 +470,8 @@ it** (``F1_TAKES_LANDED`` false).
    old row. E's F1 at cycle 7 must take A's result from the landed register,
    or A's add is lost.
 
+No directed test has been written for P10 yet.
+
 Results
 -------
 
@@ -472,11 +488,8 @@ Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is
-hit. In the message model the cover points include a recall that waits for
-the first op, a recall that turns a queued eviction into its ack, a recall
-that finds the line gone, a release crossing a recall, a grant waiting for a
-free slot, a grant error, a resend using a reserved tracker and an ordered
-request retried behind its own requester's retry.
+hit. The message model has two cover points, a grant that waits for a free
+slot and two retried requests owed at once.
 
 The counterexample runs use one thread and stop at the first error.
 
@@ -504,7 +517,10 @@ P9   ``INT_WAIT_STOPS_FP``                          186,053 an integer op held f
 
 The pipeline counterexamples took between 0.2 s (P7) and 54 s (P3) each.
 P8 took 17 s and P9 39 s. These nine were found before partial reads moved
-to RD and were not run again since. P10 took 145 s on the current model.
+to RD and were not run again since. The invariant that P9 breaks has since
+been renamed "a short op issues within the bound of its first hold". P10
+took 145 s on the current model. No counterexample run is recorded for
+``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
 
 We also ran the message model with credits granted only in the step in which
 a tracker frees, instead of whenever a free unreserved tracker exists. It
@@ -518,6 +534,8 @@ rumur comes from the Debian package ``rumur``. Each model is turned into C,
 compiled and run from the repository root. The verifier exits with a nonzero
 status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
+``make model`` runs the commands below and stops a verifier that runs past
+five minutes, which fails the target.
 
 .. code-block:: sh
 
