@@ -98,10 +98,11 @@ which its header is registered at ingress.
      - Work
    * - 0
      - Ingress
-     - Header registered in the header FIFO, operand beat in the beat FIFO
+     - Header registered in the header FIFO, operand beat in the beat FIFO,
+       format and poison checks
    * - 1
      - Ingress
-     - Format and poison checks, retry rules, tracker allocation. The
+     - Retry rules, tracker allocation. The
        tracker table searches its 64 entries for the tail of the line chain
        and the tail of the requester's ordered stream, and the slot table
        for an owned line.
@@ -123,9 +124,11 @@ which its header is registered at ingress.
      - Egress
      - RSP flit and DAT beat registered on the fabric
 
-The response leaves in cycle 6, two cycles inside the budget of 8. An FP
-fetch atomic runs F1 to F4 in place of EX and reaches WB six cycles after
-IS, so it leaves in cycle 9 against a budget of 12. A request that misses the
+The response leaves in cycle 6, which is 7 cycles after the request flit
+(the testbench counts from the flit, a cycle before the header is
+registered) against the budget of 8. An FP fetch atomic runs F1 to F4 in
+place of EX and reaches WB six cycles after IS, so it leaves in cycle 9, 10
+cycles after its request flit against a budget of 12. A request that misses the
 buffer becomes a chain head, sends an acquire, and issues once the grant has
 put the line in a slot.
 
@@ -236,7 +239,8 @@ do not hold an accumulate add behind an earlier accumulate add of its line,
 and every other operation still waits the four cycles behind one.
 
 Short operations also need a fair share of IS beside long ones. When a
-short operation could issue but its WB cycle is taken, no long operation
+short operation could issue but its WB cycle is taken, and the two IS cycles
+before also started long operations or accumulate passes, no long operation
 issues in that cycle, so its cycle is free at most three cycles later. In
 the first cycle after such a stall the short operations also go ahead of
 older long operations. Without this, a hot accumulate line, which always has
@@ -398,8 +402,8 @@ are retried at once so that they cannot jump the queue.
 
 Ingress keeps ``owed`` and ``unsent`` per requester and an owed queue of
 requester ids. Each cycle in which the queue is not empty and the tracker free
-count exceeds the reserved count, it grants the head requester one credit and
-reserves a tracker. The grant goes to egress, which holds one pending grant,
+count exceeds the reserved count and the two-entry grant queue has room, it
+grants the head requester one credit and reserves a tracker. The grant goes to egress, which holds one pending grant,
 puts it on the next COMP or RETRY flit to the same requester, or sends a
 CREDIT flit when none comes. The grant check runs every cycle rather than on
 a tracker freeing, so a free tracker is never left idle while credits are
@@ -421,9 +425,10 @@ Egress
 
 Egress has 16 response entries. IS reserves one for every issued operation,
 so WB never waits for egress. Fetch data is kept in the response data RAM.
-Egress arbitrates round robin among pipeline responses, ingress responses,
-standalone grants and wakes, and sends a flit only when it holds a credit for
-the channel. Pipeline responses leave in WB order, and DAT out beats follow
+Egress arbitrates round robin among pipeline responses, ingress responses
+and standalone grants on RSP. Wakes leave on SNP, where a second arbiter
+chooses between the barrier and monitor wake queues. A flit is sent only
+when egress holds a credit for its channel. Pipeline responses leave in WB order, and DAT out beats follow
 their responses in order.
 
 FP datapath and accumulate manager
@@ -984,7 +989,8 @@ lookups are dropped while it is pending, because the broadcast covers them.
 The broadcast, with line 0, enters as soon as there is room. A lookup in an
 overflowed set sends a broadcast with its line and clears the set's valid
 bits and overflow flag but not the ARM count. ARMs still queued therefore
-keep the set occupied and are written afterwards (second review, case 4).
+keep the set occupied and are written afterwards (R2-4 in the design
+review).
 Notices and commits never wait, so neither B nor WB is ever held.
 
 RAMs

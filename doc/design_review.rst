@@ -26,9 +26,10 @@ covers it.
        a cycle late, an integer op right behind an FP op on the same bytes
        and an FP op right behind an integer op fail the same way.
      - High
-     - Forwarding by tag from the EX result, the F4 result and the WB write
-       data, a RAM bypass on a row match, and integer ops behind FP ops on
-       the same bytes wait for F4
+     - The WB register is forwarded by slot into EX and F1, and RD takes
+       the WB write data or the landed register on a row match. Every op
+       behind an FP op on its line waits four cycles, whatever bytes it
+       touches (DR-15)
      - ``dr01_same_line_gaps`` (integer and READ pairs and triples at gaps
        0 to 7), ``rand_hot_lines``, ``fp_dr15_gaps`` (FP and integer pairs
        at gaps 0 to 7), ``fp_rand_hot``. Pipeline model counterexamples P1
@@ -236,7 +237,9 @@ covers it.
        holds, so integer ops and READs starve.
      - High
      - In a cycle in which a short op is held only because its WB cycle is
-       taken, no long op issues
+       taken, and the two IS cycles before started long ops or accumulate
+       passes, no long op issues. In the first cycle whose WB is free after
+       such a hold, short ops go first
      - ``fp_dr17_int_beside_fp`` (integer fetch latency beside an FP stream
        to other lines, with a bound), ``unit.tracker`` test ``fp_hot``.
        Pipeline model counterexample P9.
