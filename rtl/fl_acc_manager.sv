@@ -38,10 +38,6 @@ module fl_acc_manager
     output acc_inject_t                acc_lb_inject_o,
     input  line_data_t                 lb_acc_line_i,
     input  logic                       lb_acc_poisoned_i,
-    // Not needed since adds take their partial in RD, left for the top level
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [NUM_SLOT-1:0] lb_acc_slot_poisoned_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     output logic                       acc_lb_fp_valid_o,
     output fp_ctrl_t                   acc_lb_fp_ctrl_o,

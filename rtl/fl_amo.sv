@@ -200,7 +200,6 @@ module fl_amo
   acc_inject_t acc_lb_inject;
   line_data_t lb_acc_line;
   logic lb_acc_poisoned;
-  logic [NUM_SLOT-1:0] lb_acc_slot_poisoned;
   logic [NUM_SLOT-1:0] lb_acc_slot_busy;
   logic acc_lb_fp_valid;
   fp_ctrl_t acc_lb_fp_ctrl;
@@ -391,7 +390,6 @@ module fl_amo
     .acc_lb_inject_i       (acc_lb_inject),
     .lb_acc_line_o         (lb_acc_line),
     .lb_acc_poisoned_o     (lb_acc_poisoned),
-    .lb_acc_slot_poisoned_o(lb_acc_slot_poisoned),
     .lb_acc_slot_busy_o    (lb_acc_slot_busy),
     .acc_lb_fp_valid_i     (acc_lb_fp_valid),
     .acc_lb_fp_ctrl_i      (acc_lb_fp_ctrl),
@@ -443,7 +441,6 @@ module fl_amo
       .acc_lb_inject_o            (acc_lb_inject),
       .lb_acc_line_i              (lb_acc_line),
       .lb_acc_poisoned_i          (lb_acc_poisoned),
-      .lb_acc_slot_poisoned_i     (lb_acc_slot_poisoned),
       .lb_acc_slot_busy_i         (lb_acc_slot_busy),
       .acc_lb_fp_valid_o          (acc_lb_fp_valid),
       .acc_lb_fp_ctrl_o           (acc_lb_fp_ctrl),
@@ -463,7 +460,7 @@ module fl_amo
     // Ingress refuses accumulate adds and DRAIN in variant I
     logic unused_acc_inputs;
     assign unused_acc_inputs = ^{trk_acc_prep_valid, trk_acc_prep, trk_acc_issue_halves,
-                                 lb_acc_line, lb_acc_poisoned, lb_acc_slot_poisoned,
+                                 lb_acc_line, lb_acc_poisoned,
                                  lb_acc_slot_busy, lb_acc_fp_valid, lb_acc_fp_result,
                                  lb_acc_fp_flags, hif_acc_stop, hif_acc_recall};
     assign acc_trk_slot_mode = '0;

@@ -46,7 +46,6 @@ module fl_line_buffer
     input acc_inject_t acc_lb_inject_i,
     output line_data_t lb_acc_line_o,
     output logic lb_acc_poisoned_o,
-    output logic [NUM_SLOT-1:0] lb_acc_slot_poisoned_o,
     output logic [NUM_SLOT-1:0] lb_acc_slot_busy_o,
     input logic acc_lb_fp_valid_i,
     input fp_ctrl_t acc_lb_fp_ctrl_i,
@@ -359,12 +358,6 @@ module fl_line_buffer
   // Accumulate manager view of RD
   assign lb_acc_line_o = ram_rd_data[rd_q.slot[0]];
   assign lb_acc_poisoned_o = rd_valid_q && poisoned_rd;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLOT; s++) begin
-      lb_acc_slot_poisoned_o[s] = |slot_poison[s];
-    end
-  end
 
   // EX and F1 forwarding select
   // The op that enters WB in the next cycle is either the short op now in EX

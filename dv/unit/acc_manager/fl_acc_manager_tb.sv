@@ -125,7 +125,6 @@ module fl_acc_manager_tb;
       .acc_lb_inject_o            (inject),
       .lb_acc_line_i              (line_rd),
       .lb_acc_poisoned_i          (poisoned_rd),
-      .lb_acc_slot_poisoned_i     (NUM_SLOT'((1 << POISON_LINES) - 1)),
       .lb_acc_slot_busy_i         (slot_busy),
       .acc_lb_fp_valid_o          (fp_valid),
       .acc_lb_fp_ctrl_o           (fp_ctrl),

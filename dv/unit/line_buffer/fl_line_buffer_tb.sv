@@ -123,7 +123,6 @@ module fl_line_buffer_tb;
       .acc_lb_inject_i       (acc_lb_inject),
       .lb_acc_line_o         (lb_acc_line),
       .lb_acc_poisoned_o     (),
-      .lb_acc_slot_poisoned_o(),
       .lb_acc_slot_busy_o    (),
       .acc_lb_fp_valid_i     (acc_lb_fp_valid),
       .acc_lb_fp_ctrl_i      (acc_lb_fp_ctrl),
