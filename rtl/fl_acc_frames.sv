@@ -20,9 +20,8 @@ module fl_acc_frames
     output acc_pass_t inject_o,
     output logic      next_busy_o,
 
-    // Line slot of an open frame that adds must still keep out of
-    output logic      opening_valid_o,
-    output slot_idx_t opening_slot_o
+    // Line slots of earlier open frames that adds must still keep out of
+    output logic [NUM_SLOT-1:0] opening_slots_o
 );
 
   acc_frame_t [1:0] frame_q;
@@ -120,16 +119,17 @@ module fl_acc_frames
     end
   end
 
-  // Open frame still ahead of the partial forwarding, counted from the next
-  // state so that the hold starts in the cycle after the decision
+  // Open frames still ahead of the partial forwarding, counted for the next
+  // cycle so that the hold starts in the cycle after the decision. A new
+  // frame takes the place of the older one. The new frame itself is added by
+  // the caller, which knows its line slot before we do.
   always_comb begin
-    opening_valid_o = 1'b0;
-    opening_slot_o  = '0;
+    opening_slots_o = '0;
     for (int unsigned f = 0; f < 2; f++) begin
-      if (frame_d[f].valid && (frame_d[f].kind == FRAME_OPEN) &&
-          (frame_d[f].count < FRAME_CNT_W'(FRAME_OPEN_READY))) begin
-        opening_valid_o = 1'b1;
-        opening_slot_o  = frame_d[f].slot;
+      if (frame_q[f].valid && (frame_q[f].kind == FRAME_OPEN) &&
+          (frame_q[f].count < FRAME_CNT_W'(FRAME_OPEN_READY - 1)) &&
+          !(frame_start_i && (f[0] != latest_q))) begin
+        opening_slots_o[frame_q[f].slot] = 1'b1;
       end
     end
   end

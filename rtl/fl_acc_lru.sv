@@ -14,7 +14,6 @@ module fl_acc_lru
 
     // Victim among the candidates
     input  logic     [NUM_ACC-1:0] candidate_i,
-    output logic                   victim_valid_o,
     output acc_idx_t               victim_o
 );
 
@@ -66,7 +65,5 @@ module fl_acc_lru
       end
     end
   end
-
-  assign victim_valid_o = (oldest != '0);
 
 endmodule

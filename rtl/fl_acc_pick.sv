@@ -16,6 +16,7 @@ module fl_acc_pick
     input acc_idx_t  [NUM_SLOT-1:0] slot_acc_i,
     input acc_key_t  [NUM_SLOT-1:0] line_key_i,
     input logic      [NUM_SLOT-1:0] prep_valid_i,
+    input logic      [NUM_SLOT-1:0] add_slot_rd_i,
     input acc_prep_e [NUM_SLOT-1:0] prep_kind_i,
     input acc_key_t  [NUM_SLOT-1:0] prep_key_i,
 
@@ -24,7 +25,6 @@ module fl_acc_pick
     input slot_idx_t   [NUM_ACC-1:0] line_i,
     input logic        [NUM_ACC-1:0] live_i,
     input logic        [NUM_ACC-1:0] victim_i,
-    input logic        [NUM_ACC-1:0] add_in_rd_i,
     input line_units_t [NUM_ACC-1:0] touched_i,
 
     // Uses for the LRU order
@@ -36,14 +36,14 @@ module fl_acc_pick
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     input logic                frame_legal_i,
 
-    // Decision
-    output acc_action_e pick_action_o,
-    output slot_idx_t   pick_slot_o,
-    output acc_idx_t    pick_acc_o,
-    output acc_idx_t    free_idx_o,
-    output acc_idx_t    victim_idx_o,
-    output logic        frame_start_o,
-    output acc_frame_t  frame_o
+    // Decision, by line slot and as one action
+    output logic        [NUM_SLOT-1:0] pick_grant_o,
+    output acc_action_e [NUM_SLOT-1:0] want_o,
+    output slot_idx_t                  pick_slot_o,
+    output acc_idx_t                   free_idx_o,
+    output acc_idx_t                   victim_idx_o,
+    output logic                       frame_start_o,
+    output acc_frame_t                 frame_o
 );
 
   logic [NUM_ACC-1:0] acc_free;
@@ -59,23 +59,32 @@ module fl_acc_pick
   logic [NUM_SLOT-1:0] exec0;
   logic [NUM_SLOT-1:0] exec1;
   logic [NUM_SLOT-1:0] exec2;
+  logic [NUM_SLOT-1:0] want_open;
+  logic [NUM_SLOT-1:0][1:0] slot_halves;
   logic [NUM_SLOT-1:0] pick_request;
-  logic pick_valid;
+  logic [NUM_SLOT-1:0] pick_grant;
   slot_idx_t pick_slot;
   acc_idx_t pick_acc;
   acc_action_e pick_action;
+  acc_end_e pick_end;
+  logic [1:0] pick_halves;
+  logic pick_open;
 
   // Free slot and victim
+  // A victim must not have a request, a stop or an add in RD on its line. We
+  // test those through a decoded line rather than a mux on the line index,
+  // because the victim feeds the action pick.
   always_comb begin
+    logic [NUM_SLOT-1:0] line_blocked;
+    line_blocked = prep_valid_i | hif_acc_stop_i | add_slot_rd_i;
     free_idx = '0;
     for (int i = NUM_ACC - 1; i >= 0; i--) begin
       acc_free[i] = (state_i[i] == ACC_FREE);
       if (acc_free[i]) begin
         free_idx = ACC_W'(i);
       end
-      // An add in RD was issued last cycle and counts as a use already
-      victim_candidate[i] = (state_i[i] == ACC_RUN) && !victim_i[i] && !add_in_rd_i[i] &&
-          !prep_valid_i[line_i[i]] && !hif_acc_stop_i[line_i[i]];
+      victim_candidate[i] = (state_i[i] == ACC_RUN) && !victim_i[i] &&
+          ((line_blocked & (NUM_SLOT'(1) << line_i[i])) == '0);
     end
     free_any = (acc_free != '0);
   end
@@ -85,12 +94,16 @@ module fl_acc_pick
       .rst_ni              (rst_ni),
       .first_touch_valid_i (touch_valid_i),
       .first_touch_i       (touch_acc_i),
-      .second_touch_valid_i(frame_start_o && (pick_action == ACT_OPEN)),
+      .second_touch_valid_i(pick_open),
       .second_touch_i      (free_idx),
       .candidate_i         (victim_candidate),
-      .victim_valid_o      (victim_valid),
       .victim_o            (victim_idx_o)
   );
+
+  // The age matrix is a total order, so there is an oldest candidate
+  // whenever there is a candidate at all. Testing the candidates directly
+  // keeps the matrix off the path into the pick.
+  assign victim_valid = (victim_candidate != '0);
 
   // What each line slot wants
   always_comb begin
@@ -98,7 +111,7 @@ module fl_acc_pick
       acc_idx_t a;
       logic settled;
       a = slot_acc_i[s];
-      settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_in_rd_i[a];
+      settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_slot_rd_i[s];
       want[s] = ACT_NONE;
       want_end[s] = END_OWN;
       if (hif_acc_stop_i[s]) begin
@@ -156,6 +169,10 @@ module fl_acc_pick
         endcase
       end
       want_frame[s] = want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+      want_open[s] = (want[s] == ACT_OPEN);
+      slot_halves[s] = {
+        touched_i[a][LINE_UNITS-1:HALF_UNITS] != '0, touched_i[a][HALF_UNITS-1:0] != '0
+      };
       class0[s] = hif_acc_stop_i[s] && hif_acc_recall_i[s];
       class1[s] = hif_acc_stop_i[s] && !hif_acc_recall_i[s];
     end
@@ -187,16 +204,37 @@ module fl_acc_pick
       .rst_ni       (rst_ni),
       .req_i        (pick_request),
       .advance_i    (1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_o      (pick_grant),
       .grant_idx_o  (pick_slot),
-      .grant_valid_o(pick_valid)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_valid_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign pick_action = pick_valid ? want[pick_slot] : ACT_NONE;
-  assign pick_acc = slot_acc_i[pick_slot];
-  assign frame_start_o = pick_action inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
+  // Granted action
+  // Everything after the grant is an AND-OR over the one-hot grant of
+  // values each line slot worked out beforehand, to keep the pick short.
+  always_comb begin
+    logic [2:0] action_bits;
+    logic [1:0] end_bits;
+    action_bits = '0;
+    end_bits = '0;
+    pick_acc = '0;
+    pick_halves = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (pick_grant[s]) begin
+        action_bits |= want[s];
+        end_bits |= want_end[s];
+        pick_acc |= slot_acc_i[s];
+        pick_halves |= slot_halves[s];
+      end
+    end
+    pick_action = acc_action_e'(action_bits);
+    pick_end = acc_end_e'(end_bits);
+  end
+
+  assign pick_open = (pick_grant & want_open) != '0;
+  assign frame_start_o = (pick_grant & want_frame) != '0;
 
   // New frame
   always_comb begin
@@ -204,10 +242,8 @@ module fl_acc_pick
     frame_o.valid = frame_start_o;
     frame_o.slot = pick_slot;
     frame_o.acc = pick_acc;
-    frame_o.ending = want_end[pick_slot];
-    frame_o.halves = {
-      touched_i[pick_acc][LINE_UNITS-1:HALF_UNITS] != '0, touched_i[pick_acc][HALF_UNITS-1:0] != '0
-    };
+    frame_o.ending = pick_end;
+    frame_o.halves = pick_halves;
     frame_o.count = FRAME_CNT_W'(1);
     unique case (pick_action)
       ACT_COMMIT: frame_o.kind = FRAME_COMMIT;
@@ -219,9 +255,9 @@ module fl_acc_pick
     endcase
   end
 
-  assign pick_action_o = pick_action;
+  assign pick_grant_o = pick_grant;
+  assign want_o = want;
   assign pick_slot_o = pick_slot;
-  assign pick_acc_o = pick_acc;
   assign free_idx_o = free_idx;
 
 endmodule

@@ -1,9 +1,9 @@
 // Control of the accumulate slots. We keep the binding of line slots to
-// accumulate slots, register the tracker issue at IS and pick the partial of
-// every add in RD, decide one action per cycle among the requests of stopped
-// slots, trackers and opening victims, and run the frames that inject opening,
-// combine and commit passes at IS two cycles after their decision. The ends of
-// frames and adds come back from WB.
+// accumulate slots and their records, decide one action per cycle among the
+// requests of stopped slots, trackers and opening victims, and run the frames
+// that inject opening, combine and commit passes at IS two cycles after their
+// decision. The tracker issue and the passes in RD, and the holds, are in
+// their own modules. The ends of frames and adds come back from WB.
 module fl_acc_slots
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -97,10 +97,6 @@ module fl_acc_slots
   acc_prep_e [NUM_SLOT-1:0] prep_kind_d;
   acc_key_t [NUM_SLOT-1:0] prep_key_q;
   acc_key_t [NUM_SLOT-1:0] prep_key_d;
-  logic [NUM_SLOT-1:0] hold_q;
-  logic [NUM_SLOT-1:0] hold_d;
-  logic [NUM_SLOT-1:0] hif_hold_q;
-  logic [NUM_SLOT-1:0] hif_hold_d;
 
   // Accumulate slot records
   acc_state_e [NUM_ACC-1:0] state_q;
@@ -130,160 +126,65 @@ module fl_acc_slots
   carrier_t carrier_ex_q, carrier_wb_q;
   fp_flags_t add_flags_q;
 
-  // Tracker issue, registered at IS
-  logic issue_add;
-  logic issue_two;
-  logic add_rd_q;
-  logic two_rd_q;
-  logic read_rd_q;
-  logic drain_rd_q;
-  slot_idx_t slot_rd_q;
-  logic half_rd_q;
-  logic [NUM_SLOT-1:0] read_slot_rd_q;
-  logic [NUM_SLOT-1:0] drain_slot_rd_q;
-  logic second_is_q;
-
-  // Passes in RD
-  logic frame_rd_valid_q;
-  acc_pass_t frame_rd_q;
-  logic second_rd_q;
-  acc_pass_t first_pass_q;
+  // Tracker issue and passes in RD
+  logic add_rd;
   acc_idx_t acc_rd;
-  acc_pass_t trk_pass_rd;
+  logic [NUM_SLOT-1:0] add_slot_rd;
+  logic [NUM_SLOT-1:0] read_slot_rd;
+  logic [NUM_SLOT-1:0] drain_slot_rd;
+  logic [NUM_SLOT-1:0] read_taken;
+  logic [NUM_SLOT-1:0] drain_taken;
   logic rd_add;
   logic issue_read;
   logic issue_drain;
-  logic [NUM_ACC-1:0] add_in_rd;
 
   // Decision
   logic frame_legal;
-  acc_action_e pick_action;
+  logic [NUM_SLOT-1:0] pick_grant;
+  acc_action_e [NUM_SLOT-1:0] want;
   slot_idx_t pick_slot;
-  acc_idx_t pick_acc;
   acc_idx_t free_idx;
   acc_idx_t victim_idx;
   logic frame_start;
   acc_frame_t frame_new;
-  logic opening_valid;
-  slot_idx_t opening_slot;
+  logic [NUM_SLOT-1:0] opening_slots;
 
-  // Tracker issue at IS
-  // The pick is the deepest logic of the unit, so its issue goes straight
-  // into flops here and every lookup waits for RD. An accumulate add only
-  // issues to a line in accumulate mode with its key, so the opcode alone
-  // marks it.
-  assign issue_add = trk_acc_issue_valid_i && trk_acc_issue_acc_i &&
-      (trk_acc_issue_opcode_i == OP_FADD);
-  assign issue_two = issue_add && (trk_acc_issue_halves_i == 2'b11);
+  fl_acc_issue u_issue (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .trk_acc_issue_valid_i (trk_acc_issue_valid_i),
+      .trk_acc_issue_slot_i  (trk_acc_issue_slot_i),
+      .trk_acc_issue_opcode_i(trk_acc_issue_opcode_i),
+      .trk_acc_issue_acc_i   (trk_acc_issue_acc_i),
+      .trk_acc_issue_halves_i(trk_acc_issue_halves_i),
+      .frame_inject_valid_i  (frame_inject_valid_q),
+      .frame_inject_i        (frame_inject_q),
+      .slot_acc_i            (slot_acc_q),
+      .partial_i             (partial_q),
+      .inject_valid_o        (inject_valid_o),
+      .inject_pass_o         (inject_pass_o),
+      .rd_valid_o            (rd_valid_o),
+      .rd_pass_o             (rd_pass_o),
+      .add_rd_o              (add_rd),
+      .acc_rd_o              (acc_rd),
+      .add_slot_rd_o         (add_slot_rd),
+      .read_slot_rd_o        (read_slot_rd),
+      .drain_slot_rd_o       (drain_slot_rd)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      add_rd_q <= 1'b0;
-      two_rd_q <= 1'b0;
-      read_rd_q <= 1'b0;
-      drain_rd_q <= 1'b0;
-      slot_rd_q <= '0;
-      half_rd_q <= 1'b0;
-      read_slot_rd_q <= '0;
-      drain_slot_rd_q <= '0;
-      second_is_q <= 1'b0;
-    end else begin
-      add_rd_q   <= issue_add;
-      two_rd_q   <= issue_two;
-      read_rd_q  <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_READ);
-      drain_rd_q <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_DRAIN);
-      if (trk_acc_issue_valid_i) begin
-        slot_rd_q <= trk_acc_issue_slot_i;
-        half_rd_q <= !trk_acc_issue_halves_i[0];
-      end
-      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-        read_slot_rd_q[s] <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_READ) &&
-            (trk_acc_issue_slot_i == SLOT_W'(s));
-        drain_slot_rd_q[s] <= trk_acc_issue_valid_i && (trk_acc_issue_opcode_i == OP_DRAIN) &&
-            (trk_acc_issue_slot_i == SLOT_W'(s));
-      end
-      second_is_q <= issue_two;
-    end
-  end
-
-  // Injection at IS: a frame pass, or half 1 of the two-pass add issued last cycle
-  assign inject_valid_o = frame_inject_valid_q || second_is_q;
-
-  always_comb begin
-    inject_pass_o = frame_inject_q;
-    if (second_is_q) begin
-      inject_pass_o = '0;
-      inject_pass_o.kind = PASS_ADD;
-      inject_pass_o.slot = slot_rd_q;
-      inject_pass_o.half = 1'b1;
-      inject_pass_o.second_of_two = 1'b1;
-    end
-  end
-
-  // IS to RD
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_rd_valid_q <= 1'b0;
-      frame_rd_q <= '0;
-      second_rd_q <= 1'b0;
-    end else begin
-      frame_rd_valid_q <= frame_inject_valid_q;
-      if (frame_inject_valid_q) begin
-        frame_rd_q <= frame_inject_q;
-      end
-      second_rd_q <= second_is_q;
-    end
-  end
-
-  // RD: the registered issue takes its accumulate slot and partial
-  assign acc_rd = slot_acc_q[slot_rd_q];
-
-  always_comb begin
-    trk_pass_rd = '0;
-    trk_pass_rd.kind = PASS_ADD;
-    trk_pass_rd.acc = acc_rd;
-    trk_pass_rd.slot = slot_rd_q;
-    trk_pass_rd.half = half_rd_q;
-    trk_pass_rd.partial = partial_q[slot_rd_q];
-    trk_pass_rd.first_of_two = two_rd_q;
-  end
-
-  // Half 1 of a two-pass add keeps what its first pass resolved
-  always_ff @(posedge clk_i) begin
-    if (add_rd_q) begin
-      first_pass_q <= trk_pass_rd;
-    end
-  end
-
-  always_comb begin
-    rd_valid_o = frame_rd_valid_q || second_rd_q || add_rd_q;
-    rd_pass_o  = trk_pass_rd;
-    if (frame_rd_valid_q) begin
-      rd_pass_o = frame_rd_q;
-    end else if (second_rd_q) begin
-      rd_pass_o = first_pass_q;
-      rd_pass_o.half = 1'b1;
-      rd_pass_o.first_of_two = 1'b0;
-      rd_pass_o.second_of_two = 1'b1;
-    end
-  end
-
+  // READ and DRAIN in RD take the snapshot and the kept flags of their slot
   assign rd_add = rd_valid_o && (rd_pass_o.kind == PASS_ADD);
-  assign issue_read = read_rd_q && snap_q[slot_rd_q];
-  assign issue_drain = drain_rd_q && carry_q[slot_rd_q];
-
-  always_comb begin
-    for (int unsigned a = 0; a < NUM_ACC; a++) begin
-      add_in_rd[a] = rd_add && (rd_pass_o.acc == ACC_W'(a));
-    end
-  end
+  assign read_taken = read_slot_rd & snap_q;
+  assign drain_taken = drain_slot_rd & carry_q;
+  assign issue_read = (read_taken != '0);
+  assign issue_drain = (drain_taken != '0);
 
   fl_acc_pick u_pick (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .mode_i            (mode_q),
-      .carry_i           (carry_q & ~drain_slot_rd_q),
-      .snap_i            (snap_q & ~read_slot_rd_q),
+      .carry_i           (carry_q & ~drain_slot_rd),
+      .snap_i            (snap_q & ~read_slot_rd),
       .slot_acc_i        (slot_acc_q),
       .line_key_i        (line_key_q),
       .prep_valid_i      (prep_valid_q),
@@ -293,17 +194,17 @@ module fl_acc_slots
       .line_i            (line_q),
       .live_i            (live_q),
       .victim_i          (victim_q),
-      .add_in_rd_i       (add_in_rd),
+      .add_slot_rd_i     (add_slot_rd),
       .touched_i         (touched_q),
-      .touch_valid_i     (add_rd_q),
+      .touch_valid_i     (add_rd),
       .touch_acc_i       (acc_rd),
       .hif_acc_stop_i    (hif_acc_stop_i),
       .hif_acc_recall_i  (hif_acc_recall_i),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
       .frame_legal_i     (frame_legal),
-      .pick_action_o     (pick_action),
+      .pick_grant_o      (pick_grant),
+      .want_o            (want),
       .pick_slot_o       (pick_slot),
-      .pick_acc_o        (pick_acc),
       .free_idx_o        (free_idx),
       .victim_idx_o      (victim_idx),
       .frame_start_o     (frame_start),
@@ -319,8 +220,7 @@ module fl_acc_slots
       .inject_valid_o (frame_inject_valid_q),
       .inject_o       (frame_inject_q),
       .next_busy_o    (acc_trk_next_busy_o),
-      .opening_valid_o(opening_valid),
-      .opening_slot_o (opening_slot)
+      .opening_slots_o(opening_slots)
   );
 
   assign acc_trk_is_busy_o = inject_valid_o;
@@ -337,6 +237,42 @@ module fl_acc_slots
   assign wb_last = wb_valid_i && wb_pass_i.last;
   assign wb_acc = wb_pass_i.acc;
   assign wb_total = combine_flags_q[wb_acc] | wb_flags_i;
+
+  // The action of this cycle, by line slot and by accumulate slot
+  logic [NUM_SLOT-1:0] grant_combine;
+  logic [NUM_SLOT-1:0] grant_discard;
+  logic [NUM_SLOT-1:0] grant_open;
+  logic [NUM_SLOT-1:0] grant_victim;
+  logic [NUM_SLOT-1:0] prep_keep;
+  logic [NUM_ACC-1:0] combine_acc;
+  logic [NUM_ACC-1:0] discard_acc;
+  logic [NUM_ACC-1:0] open_acc;
+  logic [NUM_ACC-1:0] victim_acc;
+  acc_key_t pick_key;
+
+  always_comb begin
+    combine_acc = '0;
+    discard_acc = '0;
+    pick_key = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      grant_combine[s] = pick_grant[s] && (want[s] inside {ACT_COMBINE, ACT_COMMIT});
+      grant_discard[s] = pick_grant[s] && (want[s] == ACT_DISCARD);
+      grant_open[s] = pick_grant[s] && (want[s] == ACT_OPEN);
+      grant_victim[s] = pick_grant[s] && (want[s] == ACT_VICTIM);
+      prep_keep[s] = prep_valid_q[s] && (prep_kind_q[s] == PREP_OPEN) && !hif_acc_stop_i[s];
+      for (int unsigned a = 0; a < NUM_ACC; a++) begin
+        combine_acc[a] |= grant_combine[s] && (slot_acc_q[s] == ACC_W'(a));
+        discard_acc[a] |= grant_discard[s] && (slot_acc_q[s] == ACC_W'(a));
+      end
+      if (pick_grant[s]) begin
+        pick_key |= prep_key_q[s];
+      end
+    end
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      open_acc[a]   = (grant_open != '0) && (free_idx == ACC_W'(a));
+      victim_acc[a] = (grant_victim != '0) && (victim_idx == ACC_W'(a));
+    end
+  end
 
   // Next state
   always_comb begin
@@ -376,11 +312,9 @@ module fl_acc_slots
     end
 
     // Carriers in RD
-    if (issue_read) begin
-      snap_d[slot_rd_q] = 1'b0;
-    end
+    snap_d  = snap_d & ~read_taken;
+    carry_d = carry_d & ~drain_taken;
     if (issue_drain) begin
-      carry_d[slot_rd_q] = 1'b0;
       state_d[acc_rd] = ACC_FREE;
     end
 
@@ -427,74 +361,77 @@ module fl_acc_slots
       prep_key_d[trk_acc_prep_i.slot]   = trk_acc_prep_i.key;
     end
 
-    // The action of this cycle
-    unique case (pick_action)
-      ACT_COMBINE, ACT_COMMIT: begin
-        state_d[pick_acc] = ACC_COMBINE;
-        combine_flags_d[pick_acc] = '0;
-        if (!(prep_valid_q[pick_slot] && (prep_kind_q[pick_slot] == PREP_OPEN) &&
-              !hif_acc_stop_i[pick_slot])) begin
-          prep_valid_d[pick_slot] = 1'b0;
-        end
-      end
-      ACT_DISCARD: begin
-        state_d[pick_acc]  = ACC_FREE;
-        mode_d[pick_slot]  = 1'b0;
-        snap_d[pick_slot]  = 1'b0;
-        victim_d[pick_acc] = 1'b0;
-        if (!(prep_valid_q[pick_slot] && (prep_kind_q[pick_slot] == PREP_OPEN) &&
-              !hif_acc_stop_i[pick_slot])) begin
-          prep_valid_d[pick_slot] = 1'b0;
-        end
-      end
-      ACT_OPEN: begin
-        state_d[free_idx] = ACC_OPEN;
-        line_d[free_idx] = pick_slot;
-        key_d[free_idx] = prep_key_q[pick_slot];
-        ftz_d[free_idx] = csr_acc_ftz_i[prep_key_q[pick_slot].fmt];
-        live_d[free_idx] = 1'b0;
-        victim_d[free_idx] = 1'b0;
-        valid_d[free_idx] = '0;
-        touched_d[free_idx] = '0;
-        mode_d[pick_slot] = 1'b1;
-        snap_d[pick_slot] = 1'b0;
-        slot_acc_d[pick_slot] = free_idx;
-        line_key_d[pick_slot] = prep_key_q[pick_slot];
-        partial_d[pick_slot] = '0;
-        prep_valid_d[pick_slot] = 1'b0;
-      end
-      ACT_VICTIM: begin
-        victim_d[victim_idx] = 1'b1;
-      end
-      ACT_CLEAR: begin
-        prep_valid_d[pick_slot] = 1'b0;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Holds, from the next state so that they start in the cycle after the cause
-  always_comb begin
-    // A request of the trackers may have come in while the slot waited for
-    // its first op after a grant. The release waits until we have cleared
-    // it, or we would open accumulate mode on a slot that is no longer owned.
+    // The action of this cycle goes last and wins
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      hold_d[s] = prep_valid_d[s];
-      hif_hold_d[s] = mode_d[s] || carry_d[s] || prep_valid_d[s];
-    end
-    if (opening_valid) begin
-      hold_d[opening_slot] = 1'b1;
+      if ((grant_combine[s] || grant_discard[s]) && !prep_keep[s]) begin
+        prep_valid_d[s] = 1'b0;
+      end
+      if (grant_discard[s]) begin
+        mode_d[s] = 1'b0;
+        snap_d[s] = 1'b0;
+      end
+      if (grant_open[s]) begin
+        mode_d[s] = 1'b1;
+        snap_d[s] = 1'b0;
+        slot_acc_d[s] = free_idx;
+        line_key_d[s] = prep_key_q[s];
+        partial_d[s] = '0;
+        prep_valid_d[s] = 1'b0;
+      end
+      if (pick_grant[s] && (want[s] == ACT_CLEAR)) begin
+        prep_valid_d[s] = 1'b0;
+      end
     end
     for (int unsigned a = 0; a < NUM_ACC; a++) begin
-      if ((state_d[a] == ACC_COMBINE) || victim_d[a]) begin
-        hold_d[line_d[a]] = 1'b1;
+      if (combine_acc[a]) begin
+        state_d[a] = ACC_COMBINE;
+        combine_flags_d[a] = '0;
       end
-      if (state_d[a] != ACC_FREE) begin
-        hif_hold_d[line_d[a]] = 1'b1;
+      if (discard_acc[a]) begin
+        state_d[a]  = ACC_FREE;
+        victim_d[a] = 1'b0;
+      end
+      if (open_acc[a]) begin
+        state_d[a] = ACC_OPEN;
+        line_d[a] = pick_slot;
+        key_d[a] = pick_key;
+        ftz_d[a] = csr_acc_ftz_i[pick_key.fmt];
+        live_d[a] = 1'b0;
+        victim_d[a] = 1'b0;
+        valid_d[a] = '0;
+        touched_d[a] = '0;
+      end
+      if (victim_acc[a]) begin
+        victim_d[a] = 1'b1;
       end
     end
   end
+
+  // Holds
+  logic [NUM_ACC-1:0] acc_hold_d;
+  logic [NUM_ACC-1:0] acc_busy_d;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      acc_hold_d[a] = (state_d[a] == ACC_COMBINE) || victim_d[a];
+      acc_busy_d[a] = (state_d[a] != ACC_FREE) && !open_acc[a];
+    end
+  end
+
+  fl_acc_holds u_holds (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mode_d_i           (mode_d),
+      .carry_d_i          (carry_d),
+      .prep_valid_d_i     (prep_valid_d),
+      .opening_slots_i    (opening_slots),
+      .open_slots_i       (grant_open),
+      .line_i             (line_q),
+      .acc_hold_d_i       (acc_hold_d),
+      .acc_busy_d_i       (acc_busy_d),
+      .acc_trk_slot_hold_o(acc_trk_slot_hold_o),
+      .acc_hif_slot_hold_o(acc_hif_slot_hold_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,8 +444,6 @@ module fl_acc_slots
       prep_valid_q <= '0;
       prep_kind_q <= '0;
       prep_key_q <= '0;
-      hold_q <= '0;
-      hif_hold_q <= '0;
       state_q <= '0;
       line_q <= '0;
       key_q <= '0;
@@ -529,8 +464,6 @@ module fl_acc_slots
       prep_valid_q <= prep_valid_d;
       prep_kind_q <= prep_kind_d;
       prep_key_q <= prep_key_d;
-      hold_q <= hold_d;
-      hif_hold_q <= hif_hold_d;
       state_q <= state_d;
       line_q <= line_d;
       key_q <= key_d;
@@ -546,9 +479,7 @@ module fl_acc_slots
 
   assign acc_trk_slot_mode_o = mode_q;
   assign acc_trk_slot_key_o = line_key_q;
-  assign acc_trk_slot_snap_o = snap_q & ~read_slot_rd_q;
-  assign acc_trk_slot_hold_o = hold_q;
-  assign acc_hif_slot_hold_o = hif_hold_q;
+  assign acc_trk_slot_snap_o = snap_q & ~read_slot_rd;
 
   assign slot_key_o = key_q;
   assign slot_ftz_o = ftz_q;

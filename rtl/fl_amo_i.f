@@ -33,6 +33,8 @@ rtl/fl_fp_widen.sv
 rtl/fl_acc_lru.sv
 rtl/fl_acc_frames.sv
 rtl/fl_acc_pick.sv
+rtl/fl_acc_issue.sv
+rtl/fl_acc_holds.sv
 rtl/fl_acc_slots.sv
 rtl/fl_acc_datapath.sv
 rtl/fl_acc_manager.sv

@@ -30,13 +30,19 @@ module fl_acc_manager_chk
     input fp_flags_t                  acc_csr_drain_flags_o,
 
     // Internal state
-    input acc_idx_t  [NUM_SLOT-1:0] slot_acc_q,
-    input logic                     rd_valid,
-    input acc_pass_t                rd_pass,
-    input logic                     wb_valid,
-    input acc_pass_t                wb_pass,
-    input logic                     f1_valid_q,
-    input acc_pass_t                f1_pass
+    input acc_idx_t   [NUM_SLOT-1:0] slot_acc_q,
+    input logic       [NUM_SLOT-1:0] carry_q,
+    input acc_state_e [ NUM_ACC-1:0] state_q,
+    input slot_idx_t  [ NUM_ACC-1:0] line_q,
+    input logic       [NUM_SLOT-1:0] add_slot_rd,
+    input logic       [ NUM_ACC-1:0] lru_candidate,
+    input logic       [ NUM_ACC-1:0] lru_oldest,
+    input logic                      rd_valid,
+    input acc_pass_t                 rd_pass,
+    input logic                      wb_valid,
+    input acc_pass_t                 wb_pass,
+    input logic                      f1_valid_q,
+    input acc_pass_t                 f1_pass
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -93,6 +99,40 @@ module fl_acc_manager_chk
 
   a_bind_unique :
   assert property (!bind_clash);
+
+  // The pick and the holds work by line slot and rely on these bindings
+  logic bind_back_clash;
+  logic live_line_clash;
+
+  always_comb begin
+    bind_back_clash = 1'b0;
+    live_line_clash = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if ((acc_trk_slot_mode_o[s] || carry_q[s]) && (line_q[slot_acc_q[s]] != SLOT_W'(s))) begin
+        bind_back_clash = 1'b1;
+      end
+    end
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      for (int unsigned b = a + 1; b < NUM_ACC; b++) begin
+        if ((state_q[a] != ACC_FREE) && (state_q[b] != ACC_FREE) && (line_q[a] == line_q[b])) begin
+          live_line_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_bind_back :
+  assert property (!bind_back_clash);
+
+  a_one_live_slot_per_line :
+  assert property (!live_line_clash);
+
+  a_add_slot_in_rd :
+  assert property (add_slot_rd == (rd_valid && (rd_pass.kind == PASS_ADD) ?
+                                   (NUM_SLOT'(1) << rd_pass.slot) : '0));
+
+  a_lru_has_oldest :
+  assert property ((lru_candidate != '0) |-> (lru_oldest != '0));
 
   a_release_waits :
   assert property ((acc_trk_slot_mode_o & ~acc_hif_slot_hold_o) == '0);

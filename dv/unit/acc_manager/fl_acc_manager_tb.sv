@@ -568,9 +568,10 @@ module fl_acc_manager_tb;
           if (wb.line_mask[b]) ram[wb.slot][8*b+:8] <= wb.line_data[8*b+:8];
         end
       end
-      if ($test$plusargs("trace") && u_dut.u_slots.pick_action != 0) begin
+      if ($test$plusargs("trace") && u_dut.u_slots.u_pick.pick_action != 0) begin
         $display("%0d action %0d slot %0d acc %0d end %0d prep %b kind %0d", cycle,
-                 u_dut.u_slots.pick_action, u_dut.u_slots.pick_slot, u_dut.u_slots.pick_acc,
+                 u_dut.u_slots.u_pick.pick_action, u_dut.u_slots.pick_slot,
+                 u_dut.u_slots.u_pick.pick_acc,
                  u_dut.u_slots.u_pick.want_end[u_dut.u_slots.pick_slot],
                  u_dut.u_slots.prep_valid_q[u_dut.u_slots.pick_slot],
                  u_dut.u_slots.prep_kind_q[u_dut.u_slots.pick_slot]);
