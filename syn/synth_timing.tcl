@@ -62,6 +62,15 @@ set setup_bc [sta::worst_slack -max -corner BC]
 set hold_bc [sta::worst_slack -min -corner BC]
 set hold_wc [sta::worst_slack -min -corner WC]
 
+# A unit run times its inputs against the port budget of the SDC, which is
+# far more than its partners' flops take, so we also give the worst path
+# between the unit's own flops.
+set flop_wc "none"
+foreach path [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 1 -scenes WC] {
+  set flop_wc [format "%.1f ps" [get_property $path slack]]
+}
+
 set out [open $report w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "cells [lindex $total 0]"
@@ -71,6 +80,7 @@ puts $out [format "worst setup slack WC %.1f ps" $setup_wc]
 puts $out [format "worst setup slack BC %.1f ps" $setup_bc]
 puts $out [format "worst hold slack BC %.1f ps" $hold_bc]
 puts $out [format "worst hold slack WC %.1f ps" $hold_wc]
+puts $out "worst setup slack WC between flops $flop_wc"
 puts $out $reset_worst
 
 # Unit table
