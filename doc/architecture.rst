@@ -595,6 +595,12 @@ writes no partial. The next add of the line, issued one cycle later, takes
 its partial in its own RD and always sees the right ``n``, so lines with
 poisoned chunks also run one add per cycle.
 
+The lookup in RD feeds only the pass and the bits it sets. The action
+decision of the same cycle must also know which line slot has an add in RD
+(see Frames). It reads that from a flag per line slot, registered at IS from
+the issue's line slot, so no decision waits for the lookup. The half 1 pass
+of a two-pass add sets the flag of its first pass's line slot.
+
 Each pass sets the valid and touched bits of the units it adds and the live
 bit in RD. Add n + 4 goes to the same partial and issues four cycles later at
 the earliest, and it reads the valid bits in its own RD, four cycles after
@@ -712,6 +718,18 @@ robin within a class. While a frame of a higher class waits, no lower class
 frame starts. Actions that need no pass (freeing a slot that is not live,
 choosing a victim, dropping a request that is no longer needed) are decided
 in the same way but need no frame slot.
+
+The decision has to fit one cycle together with the state changes it causes
+and the holds, which come from the next state. So every line slot works out
+its own action from flops before the round-robin grant, and after the grant
+each record takes its new value through an AND-OR over the one-hot grant
+rather than through a mux on the granted index. A victim needs no request,
+stop or add in RD on its line. We test that on the decoded line of each
+accumulate slot. Whether there is a victim at all comes from the candidates
+directly, because the LRU age matrix is a total order and always has an
+oldest candidate. The holds use the line of each accumulate slot before the
+decision. Only an opening changes that line, and an opening accumulate slot
+holds its line slot through the mode bit and the open frame instead.
 
 Events
 ------
@@ -850,9 +868,9 @@ accumulate mode.
    * - ``lb_acc_poisoned_i``
      - RD
      - The request in RD is answered ST_ERR_POISON
-   * - ``lb_acc_slot_poisoned_i[s]``, ``lb_acc_slot_busy_i[s]``
+   * - ``lb_acc_slot_busy_i[s]``
      - flop
-     - The line has a poisoned chunk. An operation is in flight on *s*.
+     - An operation is in flight on *s*
    * - ``acc_lb_fp_valid_o`` and the lane inputs
      - F1
      - An accumulate pass is in F1. The line buffer takes ``a``, ``b``,
@@ -1213,14 +1231,43 @@ The worst setup slack is -804 ps in variant F and +286 ps in variant I.
 Before the accumulate manager registered the tracker issue, variant F missed
 by 916 ps on paths that started at the manager's frame injection flop and ran
 through the line buffer and the tracker pick back into the manager. Those
-paths are gone. The ten worst paths of variant F now stay inside the
-manager's slot table. They start at the registered line slot of the issue
-(``slot_rd_q``) and run through the accumulate slot lookup, the partial
-choice and the frame decision into the slot holds sent to the trackers and
-the home interface (-804 ps and -782 ps), the slot keys and FTZ bits (-721
-ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps).
-The fix is to split the lookup in RD from the decisions that use it, which
-is not done yet.
+paths are gone. In that run the ten worst paths of variant F stayed inside
+the manager's slot table. They started at the registered line slot of the
+issue (``slot_rd_q``) and ran through the accumulate slot lookup, the
+partial choice and the frame decision into the slot holds sent to the
+trackers and the home interface (-804 ps and -782 ps), the slot keys and FTZ
+bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits
+(-688 ps).
+
+The action decision no longer waits for the slot lookup of RD (see
+Frames), and the manager was synthesized on its own before and after that change with ``make
+synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``. The whole block has not
+been synthesized again since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Manager
+     - Cells
+     - Flops
+     - Worst slack between flops
+     - Worst slack from an input
+   * - Before the change
+     - 42,522
+     - 4,206
+     - -485.5 ps, ``slot_rd_q`` to the tracker holds
+     - -498.0 ps, ``hif_acc_stop_i`` to the tracker holds
+   * - After the change
+     - 43,759
+     - 4,229
+     - +353.7 ps, ``line_q`` through the victim choice to the tracker holds
+     - -23.0 ps, ``hif_acc_stop_i`` to the tracker holds
+
+The SDC gives every input 500 ps of the partner's cycle, so the input
+figure is pessimistic for ``hif_acc_stop_i``. In the block that signal is a
+compare of the home interface's slot state flops, and the logic behind it in
+the manager takes about 2.0 ns. Whether that path keeps 250 ps in the whole
+block will only show in the next full run.
 
 In variant I the worst paths start at the release pick register of the home
 interface and run through the line buffer's bank block and the tracker pick

@@ -163,6 +163,14 @@ Variant F misses its clock by 804 ps (see known issues). Variant I meets it
 with the 250 ps kept for wires, by 36 ps. No placement or routing of the
 whole block has been run.
 
+The accumulate manager has since taken the slot lookup of RD out of its
+action decision. Synthesized alone (`make synth SYN_DESIGN=fl_acc_manager
+SYN_VARIANT=F`), its worst path between flops went from -485.5 ps to +353.7
+ps. Its worst path from an input, timed with the SDC's 500 ps port budget,
+went from -498.0 ps to -23.0 ps (`hif_acc_stop_i`, which the home interface
+drives from its slot state flops). The whole block has not been synthesized
+since that change.
+
 ## Layout runs
 
 The block is far too large to route whole on this machine, so `make pnr`
@@ -199,7 +207,7 @@ known in each of the 2,000 cycles after reset.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F misses the 2.5 ns clock before placement by 804 ps (`make synth SYN_VARIANT=F`). The ten worst paths stay inside the accumulate manager's slot table, from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The registered issue removed the loop through the tracker pick (-916 ps before). Splitting the lookup in RD from the decisions that use it is the next step and has not been tried. Variant I has not been synthesized since the late bank block |
+| Variant F missed the 2.5 ns clock before placement by 804 ps in its last whole-block run (`make synth SYN_VARIANT=F`), on paths inside the accumulate manager's slot table from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The decision no longer waits for that lookup, and the manager alone now has +353.7 ps between flops, but the whole block has not been synthesized since. Variant I has not been synthesized since the late bank block |
 | `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
