@@ -1250,6 +1250,16 @@ of them in ``make mutants``, with 28 rows killed, M32 proved and M29
 waived) on the machine alone. The table below is older and counts the runs of an earlier list. ``.ci/run``
 has not been timed on a 2-core machine.
 
+The accumulate decision was restructured after those runs, and ``.ci/run``
+has not been run since. For that change we ran ``make lint``, ``make
+elab``, ``unit.acc_manager`` and ``unit.line_buffer`` with all their seeds,
+the 55 variant F runs of the accumulate, FP and DR-21 to DR-25 tests, the
+27 variant I runs of the accumulate and FP tests, the BF16 accuracy draw of ``make test`` (512 reductions), and rows M29 and M30
+of ``make mutants`` (``dv/mutants/run.py --id M29 --id M30``), with every
+run passing, M30 killed and M29 waived as before. The manager's own trace
+of actions and F1 passes (``+trace`` in ``unit.acc_manager``) is the same
+cycle for cycle as before the change on all three seeds.
+
 The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
 their Makefile targets, and the whole list was run with
