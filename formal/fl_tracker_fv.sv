@@ -307,6 +307,47 @@ module fl_tracker_fv
         (!slot_owned[issue.slot] || (slot_line_q[issue.slot] != line_q[issue_idx]));
   end
 
+  // Events the depth must reach
+  // A tracker records that an older tracker of its line, or of its ordered
+  // stream, was freed while it waited, so freeing it completes the pair.
+  logic [NUM_TRK-1:0] line_pred_freed_q;
+  logic [NUM_TRK-1:0] stream_pred_freed_q;
+  logic [NUM_TRK-1:0] freed_once_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      line_pred_freed_q <= '0;
+      stream_pred_freed_q <= '0;
+      freed_once_q <= '0;
+    end else begin
+      if (free_valid) begin
+        freed_once_q[free_idx] <= 1'b1;
+        for (int unsigned b = 0; b < NUM_TRK; b++) begin
+          if (valid_q[b] && older_q[b][free_idx] && (trk_idx_t'(b) != free_idx)) begin
+            if (!lineless_q[b] && !lineless_q[free_idx] && (line_q[b] == line_q[free_idx])) begin
+              line_pred_freed_q[b] <= 1'b1;
+            end
+            if (ordered_q[b] && ordered_q[free_idx] && (rid_q[b] == rid_q[free_idx])) begin
+              stream_pred_freed_q[b] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (alloc_valid_i) begin
+        line_pred_freed_q[alloc_idx] <= 1'b0;
+        stream_pred_freed_q[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      tracker_cover_line_pair : cover (free_valid && line_pred_freed_q[free_idx]);
+      tracker_cover_stream_pair : cover (free_valid && stream_pred_freed_q[free_idx]);
+      tracker_cover_realloc : cover (alloc_valid_i && freed_once_q[alloc_idx]);
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_ni) begin

@@ -1,9 +1,15 @@
+[tasks]
+proof
+cover
+
 [options]
-mode bmc
+proof: mode bmc
+cover: mode cover
 depth 9
 
 [engines]
-abc bmc3
+proof: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D FL_FORMAL_SIZES fl_pkg.sv fl_acc_pkg.sv fl_trk_pkg.sv fl_ram_1r1w.sv fl_trk_search.sv fl_trk_pick.sv fl_trk_acquire.sv fl_tracker.sv fl_tracker_fv.sv --top fl_tracker_fv
