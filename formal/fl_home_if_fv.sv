@@ -285,6 +285,77 @@ module fl_home_if_fv
     recall_late = (recall_age_q > AGE_W'(RECALL_LIMIT));
   end
 
+  // Events the depth must reach
+  // One pass of the watched line through acquire, grant, recall and
+  // release, each cover on the cycle of its event. A second acquire of the
+  // line comes at step 13 at the earliest, beyond the depth of the proof.
+  typedef enum logic [2:0] {
+    TRIP_IDLE     = 3'd0,
+    TRIP_ACQUIRED = 3'd1,
+    TRIP_GRANTED  = 3'd2,
+    TRIP_RECALLED = 3'd3,
+    TRIP_RELEASED = 3'd4
+  } trip_e;
+
+  trip_e trip_q;
+  trip_e trip_next;
+  logic a_watch;
+  logic d_watch;
+  logic b_watch;
+  logic c_watch;
+
+  assign a_watch = a_valid && a_ready_i && (a.line == watch_line_q);
+  assign d_watch = d_fire && !d_i.err && (acq_line_q[d_i.id] == watch_line_q);
+  assign b_watch = b_fire && (b_i.kind == HB_RECALL) && (b_i.line == watch_line_q);
+  assign c_watch = c_release && (c.line == watch_line_q);
+
+  always_comb begin
+    trip_next = trip_q;
+    unique case (trip_q)
+      TRIP_IDLE: begin
+        if (a_watch) begin
+          trip_next = TRIP_ACQUIRED;
+        end
+      end
+      TRIP_ACQUIRED: begin
+        if (d_watch) begin
+          trip_next = TRIP_GRANTED;
+        end
+      end
+      TRIP_GRANTED: begin
+        if (b_watch) begin
+          trip_next = TRIP_RECALLED;
+        end
+      end
+      TRIP_RECALLED: begin
+        if (c_watch) begin
+          trip_next = TRIP_RELEASED;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trip_q <= TRIP_IDLE;
+    end else begin
+      trip_q <= trip_next;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifndef FL_RECALL_BOUND
+      home_cover_acquire : cover ((trip_q == TRIP_IDLE) && (trip_next == TRIP_ACQUIRED));
+      home_cover_grant : cover ((trip_q == TRIP_ACQUIRED) && (trip_next == TRIP_GRANTED));
+      home_cover_recall : cover ((trip_q == TRIP_GRANTED) && (trip_next == TRIP_RECALLED));
+      home_cover_release : cover ((trip_q == TRIP_RECALLED) && (trip_next == TRIP_RELEASED));
+`endif
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_ni) begin
