@@ -68,7 +68,11 @@ package fl_pkg;
   localparam int unsigned OUT_CREDIT_W = 6;
 
   // Egress response entries reserved at issue
+`ifdef FL_FORMAL_SIZES
+  localparam int unsigned EGR_ENTRIES = 4;
+`else
   localparam int unsigned EGR_ENTRIES = 16;
+`endif
 
   // Retry bookkeeping
   localparam int unsigned RETRY_CNT_W = 8;
