@@ -39,6 +39,7 @@ module fl_home_if_fv
   // drain holds a slot and C is always ready, so only the interface's own
   // waits remain. RECALL_LIMIT is the bound proved for them.
   localparam int unsigned RECALL_LIMIT = 24;
+  localparam int unsigned FIRST_OP_WAIT = 8;
 
   logic rst_ni;
   logic init_q = 1'b1;
@@ -345,9 +346,41 @@ module fl_home_if_fv
     end
   end
 
+  // Slots filled and not yet touched by an op
+  logic [NUM_SLOT-1:0] untouched_q;
+  logic recall_first_op;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      untouched_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        if (fill_valid && (fill.slot == slot_idx_t'(s))) begin
+          untouched_q[s] <= 1'b1;
+        end else if (touch_valid_i && (touch_slot_i == slot_idx_t'(s))) begin
+          untouched_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    recall_first_op = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (b_fire && (b_i.kind == HB_RECALL) && slot_owned[s] && (slot_line[s] == b_i.line) &&
+          untouched_q[s] && slot_waiting_i[s]) begin
+        recall_first_op = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
-`ifndef FL_RECALL_BOUND
+`ifdef FL_RECALL_BOUND
+      home_cover_recall_first_op : cover (recall_first_op);
+      home_cover_recall_late_ack : cover (c_rack && (c.line == watch_line_q) &&
+                                          (recall_age_q >= AGE_W'(FIRST_OP_WAIT)));
+`else
       home_cover_acquire : cover ((trip_q == TRIP_IDLE) && (trip_next == TRIP_ACQUIRED));
       home_cover_grant : cover ((trip_q == TRIP_ACQUIRED) && (trip_next == TRIP_GRANTED));
       home_cover_recall : cover ((trip_q == TRIP_GRANTED) && (trip_next == TRIP_RECALLED));

@@ -1,9 +1,15 @@
+[tasks]
+proof
+cover
+
 [options]
-mode bmc
+proof: mode bmc
+cover: mode cover
 depth 32
 
 [engines]
-abc bmc3
+proof: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D FL_FORMAL_SIZES -D FL_RECALL_BOUND fl_pkg.sv fl_fifo.sv fl_arb_rr.sv fl_home_acq.sv fl_home_lru.sv fl_home_rack_order.sv fl_home_release.sv fl_home_if.sv fl_home_if_fv.sv --top fl_home_if_fv
