@@ -447,4 +447,74 @@ module fl_egress_chk
                              || (mon_egr_wake_valid_i && egr_mon_wake_ready_o)
   ));
 
+  // Proof twins
+  // The same waits and bounds as the egress proof, counted from the ports.
+  // A flit in the output flop has spent its credit but is not yet seen,
+  // and a fetch beat read from the data RAM two cycles, so these
+  // outstanding counts make sure the unit holds a credit.
+  localparam int unsigned RSP_WAIT_LIMIT = 3;
+  localparam int unsigned DAT_WAIT_LIMIT = EGR_ENTRIES + 3;
+  localparam int unsigned GRANT_WAIT_LIMIT = 4;
+  localparam int unsigned WAKE_WAIT_LIMIT = 2;
+
+  count_t reserved_q;
+  count_t fill_count_q;
+  count_t rsp_seen_q;
+  logic bar_flight_q;
+  logic mon_flight_q;
+  logic snp_bar;
+  logic snp_mon;
+  count_t rsp_wait_q;
+  count_t dat_wait_q;
+  count_t grant_wait_q;
+  count_t bar_wait_q;
+  count_t mon_wait_q;
+
+  assign snp_bar = egr_fab_snp_valid_o && (egr_fab_snp_flit_o.kind == WAKE_BARRIER);
+  assign snp_mon = egr_fab_snp_valid_o && (egr_fab_snp_flit_o.kind != WAKE_BARRIER);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      fill_count_q <= '0;
+      rsp_seen_q <= '0;
+      bar_flight_q <= 1'b0;
+      mon_flight_q <= 1'b0;
+      rsp_wait_q <= '0;
+      dat_wait_q <= '0;
+      grant_wait_q <= '0;
+      bar_wait_q <= '0;
+      mon_wait_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + count_t'(trk_egr_reserve_i) - count_t'(pipe_out_q);
+      fill_count_q <= fill_count_q + count_t'(lb_egr_rsp_valid_i);
+      rsp_seen_q <= rsp_seen_q + count_t'(pipe_out_q);
+      bar_flight_q <= bar_egr_wake_valid_i && egr_bar_wake_ready_o;
+      mon_flight_q <= mon_egr_wake_valid_i && egr_mon_wake_ready_o;
+      rsp_wait_q <= ((fill_count_q != rsp_seen_q) && !pipe_out_q && (rsp_fabric_credit_q >= 2))
+          ? rsp_wait_q + 1'b1 : '0;
+      dat_wait_q <= (dat_head_valid && !egr_fab_dato_valid_o && (dato_fabric_credit_q >= 3))
+          ? dat_wait_q + 1'b1 : '0;
+      grant_wait_q <= ((grant_count_q != '0) && !grant_out && (rsp_fabric_credit_q >= 2))
+          ? grant_wait_q + 1'b1 : '0;
+      bar_wait_q <= ((bar_egr_wake_valid_i || bar_flight_q) && !snp_bar
+                     && (snp_fabric_credit_q >= 2)) ? bar_wait_q + 1'b1 : '0;
+      mon_wait_q <= ((mon_egr_wake_valid_i || mon_flight_q) && !snp_mon
+                     && (snp_fabric_credit_q >= 2)) ? mon_wait_q + 1'b1 : '0;
+    end
+  end
+
+  a_egress_rsp_wait :
+  assert property (rsp_wait_q <= count_t'(RSP_WAIT_LIMIT));
+  a_egress_dato_wait :
+  assert property (dat_wait_q <= count_t'(DAT_WAIT_LIMIT));
+  a_egress_reserve_room :
+  assert property (reserved_q <= count_t'(EGR_ENTRIES + 1));
+  a_egress_grant_wait :
+  assert property (grant_wait_q <= count_t'(GRANT_WAIT_LIMIT));
+  a_egress_bar_wake_wait :
+  assert property (bar_wait_q <= count_t'(WAKE_WAIT_LIMIT));
+  a_egress_mon_wake_wait :
+  assert property (mon_wait_q <= count_t'(WAKE_WAIT_LIMIT));
+
 endmodule
