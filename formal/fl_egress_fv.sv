@@ -33,6 +33,7 @@ module fl_egress_fv
   localparam int unsigned CREDIT_LIMIT = 63;
   localparam int unsigned WAKE_QUEUE = 4;
   localparam int unsigned GRANT_QUEUE = 4;
+  localparam int unsigned GRANT_QUEUE_W = $clog2(GRANT_QUEUE);
   localparam int unsigned BEAT_QUEUE = 8;
   localparam int unsigned BEAT_QUEUE_W = $clog2(BEAT_QUEUE);
 
@@ -95,12 +96,12 @@ module fl_egress_fv
   seq_t ingress_out_q;
 
   assign ingress_valid = ingress_held_q || ingress_new_i;
-  assign ingress_rsp = ingress_held_q ? ingress_held_rsp_q : ingress_rsp_i;
+  assign ingress_rsp   = ingress_held_q ? ingress_held_rsp_q : ingress_rsp_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ingress_held_q <= 1'b0;
-      ingress_in_q <= '0;
+      ingress_in_q   <= '0;
     end else begin
       ingress_held_q <= ingress_valid && !ingress_ready;
       if (ingress_valid && ingress_ready) begin
@@ -119,7 +120,7 @@ module fl_egress_fv
   req_id_t grant_rid;
 
   assign grant_valid = grant_held_q || grant_new_i;
-  assign grant_rid = grant_held_q ? grant_held_rid_q : grant_rid_i;
+  assign grant_rid   = grant_held_q ? grant_held_rid_q : grant_rid_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -159,8 +160,8 @@ module fl_egress_fv
     bar_wake.kind = WAKE_BARRIER;
     bar_wake.targets = NUM_REQ'(bar_pop_q);
     mon_wake = '0;
-    mon_wake.kind = mon_broadcast_q[mon_pop_q[$clog2(WAKE_QUEUE)-1:0]] ? WAKE_BROADCAST
-        : WAKE_MONITOR;
+    mon_wake.kind = mon_broadcast_q[mon_pop_q[$clog2(WAKE_QUEUE)-1:0]] ? WAKE_BROADCAST :
+        WAKE_MONITOR;
     mon_wake.targets = NUM_REQ'(mon_pop_q);
   end
 
@@ -238,8 +239,8 @@ module fl_egress_fv
   // the rest of each flit out of the proof.
   count_t reserved_q;
   count_t unfilled_q;
-  seq_t fill_q;
-  seq_t rsp_out_q;
+  seq_t   fill_q;
+  seq_t   rsp_out_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -296,16 +297,16 @@ module fl_egress_fv
   end
 
   // Credit grants taken and not yet seen on RSP
-  logic [$clog2(GRANT_QUEUE):0] grant_wr_q;
-  logic [$clog2(GRANT_QUEUE):0] grant_rd_q;
+  logic [GRANT_QUEUE_W:0] grant_wr_q;
+  logic [GRANT_QUEUE_W:0] grant_rd_q;
   req_id_t grant_rid_q[GRANT_QUEUE];
   logic grant_pending;
   req_id_t grant_head_rid;
   logic grant_out;
-  logic [$clog2(GRANT_QUEUE):0] grant_used;
+  logic [GRANT_QUEUE_W:0] grant_used;
 
   assign grant_pending = (grant_wr_q != grant_rd_q);
-  assign grant_head_rid = grant_rid_q[grant_rd_q[$clog2(GRANT_QUEUE)-1:0]];
+  assign grant_head_rid = grant_rid_q[grant_rd_q[GRANT_QUEUE_W-1:0]];
   assign grant_out = rsp_valid && rsp_flit.credit_grant;
   assign grant_used = grant_wr_q - grant_rd_q;
 
@@ -322,7 +323,7 @@ module fl_egress_fv
       end
     end
     if (grant_valid && grant_ready) begin
-      grant_rid_q[grant_wr_q[$clog2(GRANT_QUEUE)-1:0]] <= grant_rid;
+      grant_rid_q[grant_wr_q[GRANT_QUEUE_W-1:0]] <= grant_rid;
     end
   end
 
@@ -360,11 +361,11 @@ module fl_egress_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rsp_wait_q <= '0;
-      dat_wait_q <= '0;
+      rsp_wait_q   <= '0;
+      dat_wait_q   <= '0;
       grant_wait_q <= '0;
-      bar_wait_q <= '0;
-      mon_wait_q <= '0;
+      bar_wait_q   <= '0;
+      mon_wait_q   <= '0;
     end else begin
       rsp_wait_q <= ((fill_q != rsp_out_q) && !rsp_pipe && (rsp_outstanding_q >= 2))
           ? rsp_wait_q + 1'b1 : '0;
@@ -423,12 +424,14 @@ module fl_egress_fv
   always_comb begin
     if (rst_ni) begin
       // One response per reserved op, in fill order, within a bound
-      egress_rsp_once : assert (!rsp_pipe || ((fill_q != rsp_out_q)
-          && (seq_t'(rsp_flit.txn) == rsp_out_q)));
+      egress_rsp_once :
+      assert (!rsp_pipe || ((fill_q != rsp_out_q) && (seq_t'(rsp_flit.txn) == rsp_out_q)));
       egress_rsp_wait : assert (rsp_wait_q <= count_t'(RSP_WAIT_LIMIT));
-      egress_ingress_once : assert (!rsp_ingress || ((ingress_in_q != ingress_out_q)
+      egress_ingress_once :
+      assert (!rsp_ingress || ((ingress_in_q != ingress_out_q)
           && (seq_t'(rsp_flit.txn) == ingress_out_q)));
-      egress_dato_once : assert (!dato_valid || (beat_pending
+      egress_dato_once :
+      assert (!dato_valid || (beat_pending
           && (dato_flit.data[SEQ_W:0] == {beat_second_q, beat_head_seq})
           && (dato_flit.last == beat_head_last)));
       egress_dato_wait : assert (dat_wait_q <= count_t'(DAT_WAIT_LIMIT));
@@ -438,19 +441,19 @@ module fl_egress_fv
       egress_beat_room : assert (!beat_push || (beat_used < (BEAT_QUEUE_W + 1)'(BEAT_QUEUE)));
 
       // Credit grants
-      egress_grant_rid : assert (!grant_out || (grant_pending
-          && (rsp_flit.rid == grant_head_rid)));
-      egress_grant_form : assert (!rsp_valid || (rsp_flit.kind != RSP_CREDIT)
+      egress_grant_rid : assert (!grant_out || (grant_pending && (rsp_flit.rid == grant_head_rid)));
+      egress_grant_form :
+      assert (!rsp_valid || (rsp_flit.kind != RSP_CREDIT)
           || (rsp_flit.credit_grant && (rsp_flit.txn == '0) && (rsp_flit.beats == '0)));
-      egress_grant_room : assert (!(grant_valid && grant_ready)
-          || (grant_used < ($clog2(GRANT_QUEUE) + 1)'(GRANT_QUEUE)));
+      egress_grant_room :
+      assert (!(grant_valid && grant_ready) || (grant_used < (GRANT_QUEUE_W + 1)'(GRANT_QUEUE)));
       egress_grant_wait : assert (grant_wait_q <= count_t'(GRANT_WAIT_LIMIT));
 
       // Wakes
-      egress_bar_wake_once : assert (!snp_bar || ((bar_push_q != bar_out_q)
-          && (snp_flit.targets == NUM_REQ'(bar_out_q))));
-      egress_mon_wake_once : assert (!snp_mon || ((mon_push_q != mon_out_q)
-          && (snp_flit.targets == NUM_REQ'(mon_out_q))));
+      egress_bar_wake_once :
+      assert (!snp_bar || ((bar_push_q != bar_out_q) && (snp_flit.targets == NUM_REQ'(bar_out_q))));
+      egress_mon_wake_once :
+      assert (!snp_mon || ((mon_push_q != mon_out_q) && (snp_flit.targets == NUM_REQ'(mon_out_q))));
       egress_bar_wake_wait : assert (bar_wait_q <= count_t'(WAKE_WAIT_LIMIT));
       egress_mon_wake_wait : assert (mon_wait_q <= count_t'(WAKE_WAIT_LIMIT));
     end

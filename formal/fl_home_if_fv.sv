@@ -300,10 +300,10 @@ module fl_home_if_fv
 
   trip_e trip_q;
   trip_e trip_next;
-  logic a_watch;
-  logic d_watch;
-  logic b_watch;
-  logic c_watch;
+  logic  a_watch;
+  logic  d_watch;
+  logic  b_watch;
+  logic  c_watch;
 
   assign a_watch = a_valid && a_ready_i && (a.line == watch_line_q);
   assign d_watch = d_fire && !d_i.err && (acq_line_q[d_i.id] == watch_line_q);
@@ -378,8 +378,8 @@ module fl_home_if_fv
     if (rst_ni) begin
 `ifdef FL_RECALL_BOUND
       home_cover_recall_first_op : cover (recall_first_op);
-      home_cover_recall_late_ack : cover (c_rack && (c.line == watch_line_q) &&
-                                          (recall_age_q >= AGE_W'(FIRST_OP_WAIT)));
+      home_cover_recall_late_ack :
+      cover (c_rack && (c.line == watch_line_q) && (recall_age_q >= AGE_W'(FIRST_OP_WAIT)));
 `else
       home_cover_acquire : cover ((trip_q == TRIP_IDLE) && (trip_next == TRIP_ACQUIRED));
       home_cover_grant : cover ((trip_q == TRIP_ACQUIRED) && (trip_next == TRIP_GRANTED));

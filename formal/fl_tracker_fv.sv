@@ -334,7 +334,7 @@ module fl_tracker_fv
         end
       end
       if (alloc_valid_i) begin
-        line_pred_freed_q[alloc_idx] <= 1'b0;
+        line_pred_freed_q[alloc_idx]   <= 1'b0;
         stream_pred_freed_q[alloc_idx] <= 1'b0;
       end
     end

@@ -460,10 +460,10 @@ module fl_egress_chk
   count_t reserved_q;
   count_t fill_count_q;
   count_t rsp_seen_q;
-  logic bar_flight_q;
-  logic mon_flight_q;
-  logic snp_bar;
-  logic snp_mon;
+  logic   bar_flight_q;
+  logic   mon_flight_q;
+  logic   snp_bar;
+  logic   snp_mon;
   count_t rsp_wait_q;
   count_t dat_wait_q;
   count_t grant_wait_q;
@@ -475,16 +475,16 @@ module fl_egress_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= '0;
+      reserved_q   <= '0;
       fill_count_q <= '0;
-      rsp_seen_q <= '0;
+      rsp_seen_q   <= '0;
       bar_flight_q <= 1'b0;
       mon_flight_q <= 1'b0;
-      rsp_wait_q <= '0;
-      dat_wait_q <= '0;
+      rsp_wait_q   <= '0;
+      dat_wait_q   <= '0;
       grant_wait_q <= '0;
-      bar_wait_q <= '0;
-      mon_wait_q <= '0;
+      bar_wait_q   <= '0;
+      mon_wait_q   <= '0;
     end else begin
       reserved_q <= reserved_q + count_t'(trk_egr_reserve_i) - count_t'(pipe_out_q);
       fill_count_q <= fill_count_q + count_t'(lb_egr_rsp_valid_i);
