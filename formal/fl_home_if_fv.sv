@@ -205,6 +205,23 @@ module fl_home_if_fv
     end
   end
 
+  // Cycles since an op last touched each slot. An op is in flight from
+  // its touch at IS until its WB at most FP_WB_DEPTH cycles later.
+  localparam int unsigned TOUCH_AGE_W = 3;
+  logic [TOUCH_AGE_W-1:0] touch_age_q[NUM_SLOT];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (!rst_ni) begin
+        touch_age_q[s] <= '1;
+      end else if (touch_valid_i && (touch_slot_i == slot_idx_t'(s))) begin
+        touch_age_q[s] <= '0;
+      end else if (touch_age_q[s] != '1) begin
+        touch_age_q[s] <= touch_age_q[s] + 1'b1;
+      end
+    end
+  end
+
   // Environment
   // Trackers send one acquire per id and per line and none for a line they
   // own. The home grants only what it received on A and recalls only a line
@@ -218,7 +235,10 @@ module fl_home_if_fv
     assume (init_q || (watch_line_i == watch_line_q));
 `ifdef FL_RECALL_BOUND
     assume (c_ready_i && rd_ready_i);
-    assume ((slot_busy_i == '0) && (acc_hold_i == '0));
+    assume (acc_hold_i == '0);
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      assume (!slot_busy_i[s] || (touch_age_q[s] < TOUCH_AGE_W'(FP_WB_DEPTH)));
+    end
 `endif
   end
 
@@ -349,6 +369,7 @@ module fl_home_if_fv
   // Slots filled and not yet touched by an op
   logic [NUM_SLOT-1:0] untouched_q;
   logic recall_first_op;
+  logic recall_in_flight;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -360,6 +381,16 @@ module fl_home_if_fv
         end else if (touch_valid_i && (touch_slot_i == slot_idx_t'(s))) begin
           untouched_q[s] <= 1'b0;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    recall_in_flight = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (b_fire && (b_i.kind == HB_RECALL) && slot_owned[s] && (slot_line[s] == b_i.line) &&
+          slot_busy_i[s]) begin
+        recall_in_flight = 1'b1;
       end
     end
   end
@@ -378,6 +409,7 @@ module fl_home_if_fv
     if (rst_ni) begin
 `ifdef FL_RECALL_BOUND
       home_cover_recall_first_op : cover (recall_first_op);
+      home_cover_recall_in_flight : cover (recall_in_flight);
       home_cover_recall_late_ack :
       cover (c_rack && (c.line == watch_line_q) && (recall_age_q >= AGE_W'(FIRST_OP_WAIT)));
 `else
