@@ -497,12 +497,17 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs in ``formal/``. Each proof has a
 harness that wraps one unit, drives its inputs under the assumptions listed
 below and keeps its own model of the unit's bookkeeping (owed counts, credits
-with the fabric, tracker ages, lines the home counts as granted). The target
-prints one line per proof with its result, engine, depth and run time, and
-fails on anything but a pass, including a proof stopped at the 600-second
-time-out. The harnesses are built with ``FL_FORMAL_SIZES``, which sets 4
-trackers, 2 line slots, 2 accumulate slots, 2 barriers, 8 monitors, 4
-requesters and an 8-bit physical address, so four line addresses. Only the
+with the fabric, tracker ages, lines the home counts as granted). Each
+bounded proof file also holds a cover task at the same depth, run on the
+same harness, which passes only if every cover statement of the harness is
+reached within that depth. The covers name the events the proof is about,
+so a passing cover run shows that the depth gets there. The target prints
+one line per task (``tracker.proof``, ``tracker.cover``) with its result,
+engine, depth and run time, and fails on anything but a pass, including a
+task stopped at the 600-second time-out. The harnesses are built with
+``FL_FORMAL_SIZES``, which sets 4 trackers, 2 line slots, 2 accumulate
+slots, 2 barriers, 8 monitors, 4 requesters, 4 egress entries and an 8-bit
+physical address, so four line addresses. Only the
 proved units elaborate at these sizes. The line buffer takes its RAM row
 from the slot bits above bit 0, which two slots do not have, and the
 registers read 32 bits of a line address, so the whole block needs
@@ -517,6 +522,22 @@ mixed, accumulate recall and barrier tests) on a build made before
 ``a_home_recall_clear`` was added. With that twin as well, the 18 runs of
 the recall, eviction, random and mixed tests among them passed again.
 Variant I and the rest of the list were not run with the twins.
+
+The egress twins are in ``rtl/chk/fl_egress_chk.sv``. Its older assertions
+on response order, fetch data order, grants and wakes already state the
+ordering properties of the egress proof, and the ``a_egress_*`` assertions
+add the proof's waits and its bound on reserved entries. They count as the
+harness does, except that a pipeline response is told from an ingress
+response by the unit's pick (``pipe_take``), because real flits carry no
+harness numbers. With them in, ``int_scalar``, ``err_cases``,
+``rand_backpressure`` (seeds 1 and 2), ``rand_dato_starved`` (seeds 1 and
+2), ``mon_full_queue``, ``mon_snp_credit_return``,
+``bar_many_participants`` and ``sync_rand`` passed in variant F. Variant I
+was not run with them. Four faults planted by hand in a copy of
+``fl_egress.sv`` (an entry offered when all four are in use, a CREDIT flit
+sent to the requester of the ingress response, a monitor wake taken without
+an SNP credit, and a two-beat fetch whose first beat is marked last) each
+failed the egress proof within 8 steps.
 
 .. list-table::
    :header-rows: 1
@@ -619,12 +640,12 @@ Variant I and the rest of the list were not run with the twins.
      - depth 12
      - (same run)
      - ``a_home_held_granted``
-   * - A recall is acknowledged within 24 cycles when C is ready and
-       nothing holds a slot
+   * - A recall is acknowledged within 24 cycles when C is ready and no
+       accumulate drain holds a slot, with ops still in flight
      - ``fl_home_if``
      - abc bmc3
      - depth 32
-     - 15 s
+     - 66 s
      - ``a_home_recall_clear``
    * - Every RACK answers an open recall
      - ``fl_home_if``
@@ -632,35 +653,151 @@ Variant I and the rest of the list were not run with the twins.
      - none
      - none
      - ``a_home_rack_for_recall``
+   * - Every op reserved at IS and filled at WB leaves RSP exactly once, in
+       fill order, and with RSP credits held waits at most 3 cycles
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - 8 s
+     - ``a_pipe_rsp_out``, ``a_egress_rsp_wait``
+   * - Every ingress response leaves RSP once, in order
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_ingress_rsp_out``
+   * - Fetch data beats leave in fill order with the right ``last`` bit,
+       and with DAT out credits held wait at most EGR_ENTRIES + 3 cycles
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_dato_ordered``, ``a_egress_dato_wait``
+   * - Reserved responses not yet seen on RSP never exceed EGR_ENTRIES + 1
+       (the entries and the output flop)
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_egress_reserve_room``, ``a_beat_no_overflow``
+   * - A flit with ``credit_grant`` goes to the requester of the oldest grant
+       taken and not yet sent, a CREDIT flit has the fixed form, and with
+       RSP credits held a grant waits at most 4 cycles
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_grant_flit_rid``, ``a_credit_flit_form``, ``a_grant_room``,
+       ``a_egress_grant_wait``
+   * - Every wake that enters a barrier or monitor queue while it has room
+       leaves SNP once, in queue order, and with SNP credits held waits at
+       most 2 cycles
+     - ``fl_egress``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_bar_wake_out``, ``a_mon_wake_out``, ``a_snp_source``,
+       ``a_egress_bar_wake_wait``, ``a_egress_mon_wake_wait``
 
-The times come from one ``make formal FORMAL_JOBS=2`` run on the shared
-8-core machine at a load average of about 20, which took 2 minutes 20
-seconds and 2 minutes 25 seconds of CPU time. At a load of 40 the same
-proofs took 4 minutes 12 seconds with ``FORMAL_JOBS=3``, and at a load of
-44 a run with ``FORMAL_JOBS=2`` stopped ``ingress_retry`` and ``tracker`` at
-the 600-second time-out, so the target failed as it should.
+The proof times in the table come from one ``make formal FORMAL_JOBS=2``
+run on the shared 8-core machine at a load average of about 20, which took
+2 minutes 20 seconds and 2 minutes 25 seconds of CPU time. At a load of 40
+the same proofs took 4 minutes 12 seconds with ``FORMAL_JOBS=3``, and at a
+load of 44 a run with ``FORMAL_JOBS=2`` stopped ``ingress_retry`` and
+``tracker`` at the 600-second time-out, so the target failed as it should.
+The times of the egress and recall bound proofs and of the cover tasks
+come from a later ``make formal FORMAL_JOBS=1`` run at a load of about 25,
+in which all ten tasks passed in 6 minutes 3 seconds and 3 minutes 51
+seconds of CPU time. In that run the cover tasks took 28 s (``tracker``),
+5 s (``home_if``), 17 s (``home_recall``) and 4 s (``egress``), the egress
+proof 8 s, and the recall bound proof 66 s (48 s of CPU time), where it
+took 6 s in an earlier run of the same kind, before it let ops stay in
+flight. Together these add about 2 minutes of CPU
+time to the target.
 
 A bounded proof at depth *k* shows that no trace of *k* cycles from reset
 breaks the property. The tracker and home interface proofs are bounded
 because abc pdr ran 10 to 15 minutes on each without an answer, and
-k-induction, tried on the home interface, fails without invariants on its
-queues. Their depths
-are what fits in the run time of CI, and they reach less than we would
-like. A deliberately failing check showed how far each one gets. At depth 9 the
-tracker proof reaches a tracker that is freed at WB and allocated again, in
-its last cycle. At depth 12 the home interface proof reaches a release on C,
-also in its last cycle, so the RACK rule is left to its twin in simulation.
-At depth 32 the recall bound covers recalls taken up to cycle 6, right
-after the first grants, with room in the trace for the 8-cycle wait for a
-first op.
+k-induction fails without invariants on their chains and queues. The
+egress proof is bounded because abc pdr had proved 6 of its 15 assertions
+after 10 minutes. Their depths are what fits in the run time of CI.
 
-The 24-cycle limit of the recall proof covers the home interface alone. It
-was chosen above the interface's own waits and is not shown to be tight.
-RECALL_BOUND (80 cycles) also has to cover ops in flight and accumulate
-drains. The twin ``a_home_recall_clear`` applies the 24 cycles to
-every recall whose wait saw C and the release read ready and no slot busy
-or held, and the full bound is checked by the home model and
-``a_recall_bound``.
+The cover runs show how far each depth gets. The table gives the step at
+which each cover is first reached, counted from the reset cycle as step 0,
+so a cover reached at step *n* needs depth *n* + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Proof
+     - Cover
+     - First reached
+   * - ``tracker`` (depth 9)
+     - ``tracker_cover_line_pair``, ``tracker_cover_stream_pair``,
+       ``tracker_cover_realloc``
+     - Step 8. Two ops to one line are both issued and freed, two ops of
+       one ordered stream likewise, and a freed tracker is allocated again,
+       each in the last cycle of the proof
+   * - ``home_if`` (depth 12)
+     - ``home_cover_acquire``, ``home_cover_grant``,
+       ``home_cover_recall``, ``home_cover_release``
+     - Steps 3, 4, 5 and 11 for the acquire on A, its grant, a recall of
+       the line and the release on C
+   * - ``home_if`` (depth 12)
+     - A second acquire of the same line
+     - Not reached. A cover run at depth 14 first reached it at step 13,
+       but the proof at depth 14 took 282 s of CPU time against 52 s at
+       depth 12, so the proof stays at 12 and this cover is not in the
+       harness
+   * - ``home_recall`` (depth 32)
+     - ``home_cover_recall_first_op``, ``home_cover_recall_in_flight``,
+       ``home_cover_recall_late_ack``
+     - Steps 5, 6 and 14. A recall arrives at a slot that trackers wait on
+       before its first op, a recall arrives while the slot's ops are still
+       in flight, and the watched line's recall is acknowledged after at
+       least 8 cycles
+   * - ``egress`` (depth 12)
+     - ``egress_cover_grant_alone``, ``egress_cover_grant_rides``,
+       ``egress_cover_two_beats``, ``egress_cover_wakes``,
+       ``egress_cover_full``, ``egress_cover_wake_limit``,
+       ``egress_cover_reuse``, ``egress_cover_rsp_wait``,
+       ``egress_cover_grant_limit``, ``egress_cover_dato_wait``
+     - Steps 3 (a CREDIT flit, a grant riding on a pipeline response), 4
+       (a two-beat fetch, a barrier wake while a monitor wake waits), 5
+       (all four entries reserved, a wake at its 2-cycle limit), 6 (an
+       entry reused, a response waiting 2 cycles), 7 (a grant at its
+       4-cycle limit) and 8 (fetch data waiting 2 cycles)
+
+The egress depth does not reach a response waiting its full 3 cycles or
+fetch data waiting behind entries without data for EGR_ENTRIES + 3 cycles,
+so those two limits are upper bounds that the proof does not show to be
+tight. A cover run found no wait of 3 cycles for either up to step 13.
+
+We tried the tracker proof unbounded with k-induction (smtbmc yices). With
+no invariants the induction step fails at once on the free tracker count.
+We then added invariants that tie the tracker's state to the harness model:
+valid and issued bits, line, requester and ordered bits, the age order,
+each line chain link pointing to an older unissued tracker of its line, no
+head with an older unissued tracker of its line, the WB frees of the harness
+holding each issued tracker once, and the slot and acquire links. The
+induction step then failed on the stream order property, and with that
+property assumed, on issue once and on the line of the issued op. Closing it
+needs invariants on the stream links, on the issue history that keeps a
+short op behind a long op of its stream from reaching WB first, and on the
+pick's own state. Each attempt took under 3 minutes, and we stopped after
+these three, so the tracker proof stays bounded at depth 9.
+
+The 24-cycle limit of the recall proof covers the home interface and ops
+in flight, but no accumulate drain. It was chosen above the interface's own
+waits and is not shown to be tight. RECALL_BOUND (80 cycles) also has to
+cover accumulate drains. An op in flight keeps its slot busy from the cycle
+after it touched the slot until its WB, so the harness lets a slot be busy
+only within FP_WB_DEPTH (6) cycles of a touch. The twin
+``a_home_recall_clear`` applies the 24 cycles to every recall whose wait saw
+C and the release read ready and no slot busy or held, which is narrower
+than the proof since ops in flight were added to it, and the full bound is
+checked by the home model and ``a_recall_bound``.
 
 The harnesses assume the following of their environment.
 
@@ -694,8 +831,19 @@ The harnesses assume the following of their environment.
        data returns two cycles after the read. The home grants only acquires
        it received on A and recalls only a line it granted and has not seen
        released, once until the ack. For the recall bound (``FL_RECALL_BOUND``)
-       C and the release read are always ready, no op is in flight and no
-       accumulate drain holds a slot.
+       C and the release read are always ready, no accumulate drain holds a
+       slot, and a slot is busy only within 6 cycles (FP_WB_DEPTH) of an op
+       that touched it.
+   * - ``fl_egress_fv``
+     - The tracker reserves an entry only while ``egr_trk_rsp_avail_o`` is
+       high, and WB fills only reserved entries, with COMP responses of at
+       most two beats. Ingress responses, credit grants and wakes are held
+       until taken. Wakes enter a four-entry barrier or monitor queue only
+       while it has room. The fabric never lets the unit hold more than 63
+       credits on a channel. The harness numbers pipeline responses, ingress
+       responses and wakes in fields that egress passes through (the low
+       bits of ``txn``, bit 0 of ``epoch``, the low bits of each fetch beat
+       and ``targets``), so only those bits of a flit are checked.
 
 The assumptions on the tracker's WB frees and the home's recall rules are
 checked in simulation by ``a_tracker_free_once``, by the home model of the

@@ -67,7 +67,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
-| `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes, one result line per proof with its engine and depth. The test plan lists the properties |
+| `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI) |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
@@ -143,8 +143,10 @@ accuracy figure comes from `make accuracy`.
 
 `make coverage` counts 99.2% of the RTL's lines and 99.6% of its branches
 over both variants, with every unit above 90% and every cover point of the
-test plan at its minimum. `make formal` passes five proofs, two of them
-unbounded and three bounded at the depths the test plan gives.
+test plan at its minimum. `make formal` passes six proofs, two of them
+unbounded and four bounded at the depths the test plan gives, and a cover
+run beside each bounded proof that shows which of its events the depth
+reaches.
 
 Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
 the area script of ABC, slow corner, ideal clocks, before placement) of the
@@ -209,7 +211,9 @@ known in each of the 2,000 cycles after reset.
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 6 CPU-minutes each |
 | `.ci/run` takes 31.6 minutes on the 8-core machine (16.1 of them in `make mutants`), against the aim of 30, and has not been timed on a 2-core machine | Every mutant of a top-level test still builds a whole top |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
-| The tracker order, home ownership and recall bound proofs are bounded (depths 9, 12 and 32), the recall acknowledge rule is checked in simulation only, and no proof covers one response per issued op in egress | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs without an answer, k-induction needs invariants on the chains and queues, and the home interface run reaches a release on C only in its last cycle |
+| The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
+| The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
+| The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
