@@ -532,8 +532,8 @@ response by the unit's pick (``pipe_take``), because real flits carry no
 harness numbers. With them in, ``int_scalar``, ``err_cases``,
 ``rand_backpressure`` (seeds 1 and 2), ``rand_dato_starved`` (seeds 1 and
 2), ``mon_full_queue``, ``mon_snp_credit_return``,
-``bar_many_participants`` and ``sync_rand`` passed in variant F. Variant I
-was not run with them. Four faults planted by hand in a copy of
+``bar_many_participants`` and ``sync_rand`` passed in both variants. Four
+faults planted by hand in a copy of
 ``fl_egress.sv`` (an entry offered when all four are in use, a CREDIT flit
 sent to the requester of the ingress response, a monitor wake taken without
 an SNP credit, and a two-beat fetch whose first beat is marked last) each
