@@ -712,8 +712,7 @@ seconds of CPU time. In that run the cover tasks took 28 s (``tracker``),
 5 s (``home_if``), 17 s (``home_recall``) and 4 s (``egress``), the egress
 proof 8 s, and the recall bound proof 66 s (48 s of CPU time), where it
 took 6 s in an earlier run of the same kind, before it let ops stay in
-flight. Together these add about 2 minutes of CPU
-time to the target.
+flight. Together these add about 80 s of CPU time to the target.
 
 A bounded proof at depth *k* shows that no trace of *k* cycles from reset
 breaks the property. The tracker and home interface proofs are bounded
