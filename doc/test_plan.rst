@@ -794,9 +794,15 @@ cover accumulate drains. An op in flight keeps its slot busy from the cycle
 after it touched the slot until its WB, so the harness lets a slot be busy
 only within FP_WB_DEPTH (6) cycles of a touch. The twin
 ``a_home_recall_clear`` applies the 24 cycles to every recall whose wait saw
-C and the release read ready and no slot busy or held, which is narrower
-than the proof since ops in flight were added to it, and the full bound is
-checked by the home model and ``a_recall_bound``.
+C and the release read ready, no slot held, and every busy slot touched by
+an op at most FP_WB_DEPTH cycles earlier, as the proof assumes. The full
+bound is checked by the home model and ``a_recall_bound``. With the twin in
+this form, ``rand_backpressure``, ``rand_dato_starved``, ``rand_traffic``,
+``rand_home100``, ``rand_hot_lines``, ``fp_rand_backpressure``,
+``acc_rand_mix``, ``recall_mid_chain``, ``recall_not_held``,
+``dr12_recall_vs_evict``, ``acc_recall_sweep``, ``acc_recall_eight``,
+``dr22_first_add_recall``, ``evict_pressure`` and ``int_scalar`` (seed 1
+each) passed in variant F.
 
 The harnesses assume the following of their environment.
 

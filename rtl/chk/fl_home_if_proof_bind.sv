@@ -17,5 +17,7 @@ bind fl_home_if fl_home_if_proof_chk u_home_if_proof_chk (
     .is_free             (is_free),
     .lb_hif_rd_ready_i   (lb_hif_rd_ready_i),
     .lb_hif_slot_busy_i  (lb_hif_slot_busy_i),
+    .lb_hif_touch_valid_i(lb_hif_touch_valid_i),
+    .lb_hif_touch_slot_i (lb_hif_touch_slot_i),
     .acc_hif_slot_hold_i (acc_hif_slot_hold_i)
 );

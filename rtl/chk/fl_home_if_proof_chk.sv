@@ -21,12 +21,15 @@ module fl_home_if_proof_chk
     input logic [NUM_SLOT-1:0] is_free,
     input logic lb_hif_rd_ready_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
+    input logic lb_hif_touch_valid_i,
+    input slot_idx_t lb_hif_touch_slot_i,
     input logic [NUM_SLOT-1:0] acc_hif_slot_hold_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // The recall bound proved for a home interface whose C and release read
-  // are always ready and whose slots nothing holds
+  // are always ready and whose slots no accumulate drain holds. A slot may
+  // be busy only with ops that touched it at most FP_WB_DEPTH cycles ago.
   localparam int unsigned RECALL_CLEAR_LIMIT = 24;
 
   // Lines the home has granted and not yet seen released, and open recalls
@@ -46,8 +49,32 @@ module fl_home_if_proof_chk
   logic stray_holder;
   logic clear;
   logic recall_late;
+  int touch_age_q[NUM_SLOT];
+  logic [NUM_SLOT-1:0] slot_clear;
 
-  assign clear = home_hif_c_ready_i && lb_hif_rd_ready_i && (lb_hif_slot_busy_i == '0) &&
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        touch_age_q[s] <= FP_WB_DEPTH;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        if (lb_hif_touch_valid_i && (lb_hif_touch_slot_i == slot_idx_t'(s))) begin
+          touch_age_q[s] <= 0;
+        end else if (touch_age_q[s] < FP_WB_DEPTH) begin
+          touch_age_q[s] <= touch_age_q[s] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      slot_clear[s] = !lb_hif_slot_busy_i[s] || (touch_age_q[s] < FP_WB_DEPTH);
+    end
+  end
+
+  assign clear = home_hif_c_ready_i && lb_hif_rd_ready_i && (slot_clear == '1) &&
       (acc_hif_slot_hold_i == '0);
 
   assign d_fire = home_hif_d_valid_i && hif_home_d_ready_o;
