@@ -802,7 +802,7 @@ this form, ``rand_backpressure``, ``rand_dato_starved``, ``rand_traffic``,
 ``acc_rand_mix``, ``recall_mid_chain``, ``recall_not_held``,
 ``dr12_recall_vs_evict``, ``acc_recall_sweep``, ``acc_recall_eight``,
 ``dr22_first_add_recall``, ``evict_pressure`` and ``int_scalar`` (seed 1
-each) passed in variant F.
+each) passed in variant F. Variant I was not run with it.
 
 The harnesses assume the following of their environment.
 
