@@ -39,6 +39,7 @@ module fl_home_if_fv
   // drain holds a slot and C is always ready, so only the interface's own
   // waits remain. RECALL_LIMIT is the bound proved for them.
   localparam int unsigned RECALL_LIMIT = 24;
+  localparam int unsigned FIRST_OP_WAIT = 8;
 
   logic rst_ni;
   logic init_q = 1'b1;
@@ -204,6 +205,23 @@ module fl_home_if_fv
     end
   end
 
+  // Cycles since an op last touched each slot. An op is in flight from
+  // its touch at IS until its WB at most FP_WB_DEPTH cycles later.
+  localparam int unsigned TOUCH_AGE_W = 3;
+  logic [TOUCH_AGE_W-1:0] touch_age_q[NUM_SLOT];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (!rst_ni) begin
+        touch_age_q[s] <= '1;
+      end else if (touch_valid_i && (touch_slot_i == slot_idx_t'(s))) begin
+        touch_age_q[s] <= '0;
+      end else if (touch_age_q[s] != '1) begin
+        touch_age_q[s] <= touch_age_q[s] + 1'b1;
+      end
+    end
+  end
+
   // Environment
   // Trackers send one acquire per id and per line and none for a line they
   // own. The home grants only what it received on A and recalls only a line
@@ -217,7 +235,10 @@ module fl_home_if_fv
     assume (init_q || (watch_line_i == watch_line_q));
 `ifdef FL_RECALL_BOUND
     assume (c_ready_i && rd_ready_i);
-    assume ((slot_busy_i == '0) && (acc_hold_i == '0));
+    assume (acc_hold_i == '0);
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      assume (!slot_busy_i[s] || (touch_age_q[s] < TOUCH_AGE_W'(FP_WB_DEPTH)));
+    end
 `endif
   end
 
@@ -283,6 +304,121 @@ module fl_home_if_fv
       end
     end
     recall_late = (recall_age_q > AGE_W'(RECALL_LIMIT));
+  end
+
+  // Events the depth must reach
+  // One pass of the watched line through acquire, grant, recall and
+  // release, each cover on the cycle of its event. A second acquire of the
+  // line comes at step 13 at the earliest, beyond the depth of the proof.
+  typedef enum logic [2:0] {
+    TRIP_IDLE     = 3'd0,
+    TRIP_ACQUIRED = 3'd1,
+    TRIP_GRANTED  = 3'd2,
+    TRIP_RECALLED = 3'd3,
+    TRIP_RELEASED = 3'd4
+  } trip_e;
+
+  trip_e trip_q;
+  trip_e trip_next;
+  logic  a_watch;
+  logic  d_watch;
+  logic  b_watch;
+  logic  c_watch;
+
+  assign a_watch = a_valid && a_ready_i && (a.line == watch_line_q);
+  assign d_watch = d_fire && !d_i.err && (acq_line_q[d_i.id] == watch_line_q);
+  assign b_watch = b_fire && (b_i.kind == HB_RECALL) && (b_i.line == watch_line_q);
+  assign c_watch = c_release && (c.line == watch_line_q);
+
+  always_comb begin
+    trip_next = trip_q;
+    unique case (trip_q)
+      TRIP_IDLE: begin
+        if (a_watch) begin
+          trip_next = TRIP_ACQUIRED;
+        end
+      end
+      TRIP_ACQUIRED: begin
+        if (d_watch) begin
+          trip_next = TRIP_GRANTED;
+        end
+      end
+      TRIP_GRANTED: begin
+        if (b_watch) begin
+          trip_next = TRIP_RECALLED;
+        end
+      end
+      TRIP_RECALLED: begin
+        if (c_watch) begin
+          trip_next = TRIP_RELEASED;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trip_q <= TRIP_IDLE;
+    end else begin
+      trip_q <= trip_next;
+    end
+  end
+
+  // Slots filled and not yet touched by an op
+  logic [NUM_SLOT-1:0] untouched_q;
+  logic recall_first_op;
+  logic recall_in_flight;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      untouched_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        if (fill_valid && (fill.slot == slot_idx_t'(s))) begin
+          untouched_q[s] <= 1'b1;
+        end else if (touch_valid_i && (touch_slot_i == slot_idx_t'(s))) begin
+          untouched_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    recall_in_flight = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (b_fire && (b_i.kind == HB_RECALL) && slot_owned[s] && (slot_line[s] == b_i.line) &&
+          slot_busy_i[s]) begin
+        recall_in_flight = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    recall_first_op = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (b_fire && (b_i.kind == HB_RECALL) && slot_owned[s] && (slot_line[s] == b_i.line) &&
+          untouched_q[s] && slot_waiting_i[s]) begin
+        recall_first_op = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifdef FL_RECALL_BOUND
+      home_cover_recall_first_op : cover (recall_first_op);
+      home_cover_recall_in_flight : cover (recall_in_flight);
+      home_cover_recall_late_ack :
+      cover (c_rack && (c.line == watch_line_q) && (recall_age_q >= AGE_W'(FIRST_OP_WAIT)));
+`else
+      home_cover_acquire : cover ((trip_q == TRIP_IDLE) && (trip_next == TRIP_ACQUIRED));
+      home_cover_grant : cover ((trip_q == TRIP_ACQUIRED) && (trip_next == TRIP_GRANTED));
+      home_cover_recall : cover ((trip_q == TRIP_GRANTED) && (trip_next == TRIP_RECALLED));
+      home_cover_release : cover ((trip_q == TRIP_RECALLED) && (trip_next == TRIP_RELEASED));
+`endif
+    end
   end
 
   // Properties
