@@ -24,6 +24,7 @@ def main():
     out = build / "regress"
     (out / "logs").mkdir(parents=True, exist_ok=True)
     (out / "fplog").mkdir(exist_ok=True)
+    (out / "cov").mkdir(exist_ok=True)
 
     rows = run_tests.read_list(ROOT / args.list)
     if not rows:
@@ -36,7 +37,7 @@ def main():
                 label = f"{name}.{variant}.s{seed}"
                 binary = build / f"top_{variant.lower()}" / "Vfl_tb"
                 plusargs = [f"+test={name}", f"+seed={seed}", f"+fplog={out}/fplog/{label}.txt"]
-                todo.append((label, binary, plusargs + extra))
+                todo.append((label, binary, plusargs + extra, out / "cov"))
 
     # A known issue is listed by test name or by one run's label
     known = run_tests.known_failures()
