@@ -444,6 +444,7 @@ package fl_sync_pkg;
         fl_sync_req by_index[int];
         fl_sync_req first = null;
         bit init_closed = 1'b0;
+        bit lost_init = 1'b0;
         bit targets_ok;
         logic [NUM_REQ-1:0] targets = '0;
         string where = $sformatf("barrier %0d generation %0d", b, g & 64'hFFFF);
@@ -480,6 +481,18 @@ package fl_sync_pkg;
             end
         if (by_index.exists(0)) first = by_index[0];
         if (next != null) foreach (next.inits[i]) if (next.inits[i].info.timed_out) init_closed = 1'b1;
+
+        // An INIT still unanswered at a reset may have been applied and lost only its
+        // answer. If its header came before this generation's wake, it can have closed the
+        // generation as timed out or given it a timeout, so such a wake is allowed at any time.
+        if (cut && e.wakes.size() > 0)
+          foreach (sent[k]) begin
+            bar_init_arg_t a = sent[k].flit.arg;
+            if (sent[k].flit.opcode == OP_BAR_INIT && int'(sent[k].flit.arg[7:0]) == b &&
+                a.participants != '0 && a.participants <= 11'(MAX_PARTICIPANTS) &&
+                sent[k].t_hdr < e.wakes[0].t)
+              lost_init = 1'b1;
+          end
 
         // INIT answers naming this generation
         foreach (e.inits[i]) begin
@@ -549,7 +562,7 @@ package fl_sync_pkg;
                 longint high = first.t_rsp + longint'(timeouts[i] + 2) * TIMEOUT_UNIT + wake_slack;
                 if (timeouts[i] != 0 && w.t >= low && w.t <= high) in_window = 1'b1;
               end
-            if (!in_window && !init_closed && !(cut && first == null))
+            if (!in_window && !init_closed && !lost_init && !(cut && first == null))
               error($sformatf("%s: timed out at %0d, first arrival header %0d answer %0d, timeouts %p x 1024",
                               where, w.t, first == null ? 0 : first.t_hdr,
                               first == null ? 0 : first.t_rsp, timeouts));
