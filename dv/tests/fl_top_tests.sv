@@ -1291,16 +1291,20 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // +requests and +resets lengthen the run, and the gaps between resets grow with it
     task test_rand_reset();
       int unsigned resets = $urandom_range(1, 3);
+      int unsigned count = 4000;
       start_test();
-      random_traffic(4000, $urandom_range(2, 6), $urandom_range(8, 48), 3000, 30, 3);
+      void'($value$plusargs("requests=%d", count));
+      void'($value$plusargs("resets=%d", resets));
+      random_traffic(count, $urandom_range(2, 6), $urandom_range(8, 48), 3000, 30, 3);
       random_knobs();
       for (int i = 0; i < resets; i++) begin
-        cycles($urandom_range(300, 1500));
+        cycles($urandom_range(300, 1500) * count / 4000);
         reset_unit($urandom_range(1, 6));
       end
-      wait_idle();
+      wait_idle(longint'(200000) * count / 4000);
       finish_test();
     endtask
 
@@ -1318,13 +1322,15 @@ package fl_top_tests_pkg;
 
     // Output credits trickle back, so egress fills and issue must wait for reservations
     task test_rand_backpressure();
+      int unsigned count = 1200;
       start_test();
-      random_traffic(1200, 4, 24, 3600, 30, 3);
+      void'($value$plusargs("requests=%d", count));
+      random_traffic(count, 4, 24, 3600, 30, 3);
       random_knobs();
       env.rsp_credit_pct = $urandom_range(2, 10);
       env.dato_credit_pct = $urandom_range(2, 10);
       env.home_c_ready_pct = $urandom_range(10, 40);
-      wait_idle(350000);
+      wait_idle(longint'(350000) * count / 1200);
       finish_test();
     endtask
 
@@ -1381,13 +1387,15 @@ package fl_top_tests_pkg;
 
     // Other agents hit the lines in use all the time
     task test_rand_recall_storm();
+      int unsigned count = 3000;
       start_test();
-      random_traffic(3000, 4, 12, 4100, 30, 2);
+      void'($value$plusargs("requests=%d", count));
+      random_traffic(count, 4, 12, 4100, 30, 2);
       random_knobs();
       env.core_rate_permille = $urandom_range(100, 300);
       env.home_latency_min = 20;
       env.home_latency_max = 40;
-      wait_idle();
+      wait_idle(longint'(200000) * count / 3000);
       finish_test();
     endtask
 
