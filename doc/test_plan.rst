@@ -1320,9 +1320,10 @@ FP results against softfloatpy
 
 ``make test`` checks the FP log of every top-level run with
 ``dv/fpref/check_log.py``. The table gives the checks of one run of
-``make test`` and of one run of ``make regress``, in which no result or flag
-differed. In that run of ``make test``, 434 unit and top-level runs passed and
-the one listed known failure failed. ``sync_model_selftest`` writes no FP log
+``make test`` and of the run of ``make regress`` on commit a275856 (see
+Regression below), in which no result or flag differed. In that run of
+``make test``, 434 unit and top-level runs passed and the one listed known
+failure failed. ``sync_model_selftest`` writes no FP log
 because it replays no atomic, and the BF16 reductions of ``make accuracy``
 are not logged.
 
@@ -1335,40 +1336,40 @@ are not logged.
      - ``make regress``
    * - FP16 add in the five modes, against softfloatpy
      - 16,543
-     - 38,614
+     - 37,963
    * - FP32 add in the five modes, against softfloatpy
      - 13,586
-     - 22,842
+     - 22,802
    * - FP64 add in the five modes, against softfloatpy
      - 6,659
-     - 15,312
+     - 15,425
    * - FP16, FP32 and FP64 min and max, against softfloatpy's compares
      - 21,363
-     - 38,660
+     - 37,969
    * - Accumulate partial adds (FP32 and FP64), against softfloatpy
      - 70,098
-     - 56,049
+     - 53,159
    * - Inner adds of the combine tree (FP32 and FP64), against softfloatpy
      - 11,146
-     - 13,662
+     - 13,967
    * - Narrowing to FP32 and FP16 in the five modes, against softfloatpy and exact rationals
      - 14,590
-     - 26,067
+     - 48,932
    * - BF16 add in the five modes, against exact rationals
      - 17,681
-     - 37,505
+     - 37,627
    * - BF16 min and max, against exact rationals
      - 11,282
-     - 19,098
+     - 18,761
    * - Narrowing to BF16 in the five modes, against exact rationals
      - 17,827
-     - 23,217
+     - 23,100
    * - Widening of FP16, BF16 and FP32 elements, against exact rationals
      - 310,130
-     - 461,165
+     - 450,458
    * - All results (of which with FTZ set)
      - 540,085 (124,943)
-     - 804,325 (270,111)
+     - 809,095 (272,127)
 
 Regression
 ----------
@@ -1379,14 +1380,44 @@ over seeds 1001 to 1010, three runs at a time, and then checks their FP logs
 as ``make test`` does. Between them these tests draw home latencies from 20
 to 200 cycles, recall lines on behalf of cores, retry requesters through the
 hold window, starve the output credits and the home C channel, and reset the
-unit in mid-traffic.
+unit in mid-traffic. ``REGRESS_FIRST_SEED`` moves the range of seeds.
 
-The run of ``make regress`` took 24 minutes on a loaded machine. Of its 300
-runs, 299 passed. ``mix_random_all`` at seed 1007 in variant F failed its
-shape check, because every lane-wise FMINNUM and FMAXNUM store of the seed
-met a poisoned chunk and was answered ST_ERR_POISON, as the model expects.
-The seed is now a line of ``dv/tests/mix_tests.txt``. That run was made on
-the design before the registered accumulate issue and the late bank block.
-On the design after them, the same seed executes both forms and passes in
-``make test``, so it is no longer a known issue. ``make regress`` has not
-been rerun on that design.
+The last run was made on commit a275856, which has the registered
+accumulate issue and the late bank block, with the design and testbench
+unchanged and only ``dv/regress/regress.py`` mended to give each run its
+own coverage file. It took 17.3 minutes on the 8-core machine, which other
+builds and layout runs kept at a load of 15 to 20. Of its 300 runs, 297
+passed and 3 failed, and ``check_log.py`` found no mismatch in 809,095 FP
+results from 300 logs. None of the three failures was a fault of the
+design. Each run is now a line of the test lists and passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Run
+     - Failure
+     - Cause and fix
+   * - ``mix_random_all`` seed 1002, F
+     - Shape check: no lane-wise FMINNUM fetch executed
+     - The seed sent five such requests. One waited on a grant error and got
+       ST_ERR_HOME, and four overlapped poisoned chunks and got
+       ST_ERR_POISON, as the specification requires and the model expected.
+       The mix now sends one request of each form it never executed to a
+       clean line before the check.
+   * - ``mix_random_all`` seed 1009, F
+     - Shape check: no lane-wise FMINNUM store executed
+     - The seed sent three such requests, and all three overlapped poisoned
+       chunks and got ST_ERR_POISON. Fixed as for seed 1002.
+   * - ``mix_reset`` seed 1007, I
+     - Sync model: barrier 0 generation 0 timed out at cycle 1910 although
+       no INIT gave it a timeout
+     - A BAR_INIT sent at cycle 1705 closed the generation, which had
+       arrivals, as timed out and sent its wake. The reset at cycle 1929
+       then lost the INIT's answer. The model judged the cut era only by the
+       INITs that were answered. It now allows a timed-out wake that follows
+       the header of an INIT of the same barrier lost at the reset.
+
+An earlier run, before the two design changes, failed only
+``mix_random_all`` at seed 1007 in variant F, for the reason of seeds 1002
+and 1009 above. That seed is also a line of ``dv/tests/mix_tests.txt``.
