@@ -2,6 +2,7 @@
 REGRESS_FIRST_SEED ?= 1001
 REGRESS_SEEDS ?= 10
 REGRESS_JOBS ?= 3
+REGRESS_LIST ?= dv/regress/random_tests.txt
 
 .PHONY: regress
 
@@ -9,7 +10,7 @@ regress: $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 	rm -rf $(BUILD)/regress
 	status=0; \
 	python3 dv/regress/regress.py --build $(BUILD) --jobs $(REGRESS_JOBS) \
-	  --first-seed $(REGRESS_FIRST_SEED) --seeds $(REGRESS_SEEDS) || status=1; \
+	  --first-seed $(REGRESS_FIRST_SEED) --seeds $(REGRESS_SEEDS) --list $(REGRESS_LIST) || status=1; \
 	$(FPREF_PYTHON) dv/fpref/check_log.py --processes $(REGRESS_JOBS) $(BUILD)/regress/fplog \
 	  || status=1; \
 	exit $$status
