@@ -69,7 +69,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
 | `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes, one result line per proof with its engine and depth. The test plan lists the properties |
 | `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
-| `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt` runs long backpressure, reset and recall storm tests instead |
+| `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FP_CHECK=0` runs long integer backpressure, reset and recall storm tests instead |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 | `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check`, `make gls` and `make gls-routed` (outside CI). `make pnr-NAME` makes one run |
