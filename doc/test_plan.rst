@@ -1421,3 +1421,22 @@ design. Each run is now a line of the test lists and passes.
 An earlier run, before the two design changes, failed only
 ``mix_random_all`` at seed 1007 in variant F, for the reason of seeds 1002
 and 1009 above. That seed is also a line of ``dv/tests/mix_tests.txt``.
+
+Two probes went past the fixed seeds. ``make regress REGRESS_FIRST_SEED=2001``
+on the binaries of the run above took 17.2 minutes under the same load. All
+300 runs passed, and ``check_log.py`` found no mismatch in 828,745 FP
+results. The long list ``dv/regress/long_tests.txt`` runs
+``rand_backpressure`` at five times and ``rand_recall_storm`` at ten times
+its usual number of requests, and ``rand_reset`` at ten times with ten
+resets. It ran on the testbench with the fixes above, over seeds 3001 to
+3010 in both variants, with the commands of ``make regress
+REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FIRST_SEED=3001
+REGRESS_FP_CHECK=0``. All 60 runs passed, in 31.4 minutes. The longest
+``rand_backpressure`` run lasted 597,046 cycles (547 seconds), the longest
+``rand_reset`` run 128,071 and the longest ``rand_recall_storm`` run
+88,874. These tests are integer only, so they have no FP results to check. No probe seed was added to the test lists.
+
+After the fixes, the top-level runs of the test lists that the changes can
+reach (the mixes, the random tests, the sync and reset tests, 72 runs) were
+run again on the new binaries, and all passed with no FP mismatch. The rest
+of ``make test`` was not rerun.
