@@ -1436,7 +1436,9 @@ REGRESS_FP_CHECK=0``. All 60 runs passed, in 31.4 minutes. The longest
 ``rand_reset`` run 128,071 and the longest ``rand_recall_storm`` run
 88,874. These tests are integer only, so they have no FP results to check. No probe seed was added to the test lists.
 
-After the fixes, the top-level runs of the test lists that the changes can
-reach (the mixes, the random tests, the sync and reset tests, 72 runs) were
-run again on the new binaries, and all passed with no FP mismatch. The rest
-of ``make test`` was not rerun.
+After the fixes, 145 top-level runs of the test lists were run again on the
+new binaries. They are every run of the mix, random, sync, barrier, register
+and reset tests, which the changes can reach, and the first 29 runs of the FP
+list. All passed, and ``check_log.py`` found no mismatch in the 277,688 FP
+results of their 143 logs. The unit tests and the other top-level runs were
+not rerun.
