@@ -1437,8 +1437,9 @@ REGRESS_FP_CHECK=0``. All 60 runs passed, in 31.4 minutes. The longest
 88,874. These tests are integer only, so they have no FP results to check. No probe seed was added to the test lists.
 
 After the fixes, 145 top-level runs of the test lists were run again on the
-new binaries. They are every run of the mix, random, sync, barrier, register
-and reset tests, which the changes can reach, and the first 29 runs of the FP
-list. All passed, and ``check_log.py`` found no mismatch in the 277,688 FP
+new binaries. They are every run of the tests whose names begin with
+``mix_``, ``rand_``, ``sync_``, ``bar_`` or ``reg_``, of
+``dr13_reset_partners`` and ``reset_first_access``, which hold every use of
+the changed code, and the first 29 runs of the FP list. All passed, and ``check_log.py`` found no mismatch in the 277,688 FP
 results of their 143 logs. The unit tests and the other top-level runs were
 not rerun.
