@@ -42,12 +42,16 @@ lint:
 	@echo "lint: clean"
 
 # Simulation builds
-$(BUILD)/top_f/Vfl_tb: $(shell cat $(RTL_F) $(CHK_F) dv/tb/files.f $(COVER_F) 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+# A file list may also carry include folders (+incdir+), whose headers the
+# builds depend on as well.
+sim_sources = $(filter-out +%,$(shell cat $(1) 2>/dev/null)) \
+              $(foreach dir,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(1) 2>/dev/null))),$(wildcard $(dir)/*.svh))
+$(BUILD)/top_f/Vfl_tb: $(call sim_sources,$(RTL_F) $(CHK_F) dv/tb/files.f $(COVER_F)) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
 	+$(VERILATOR) $(VFLAGS) $(VBUILD) -f $(RTL_F) -f $(CHK_F) -f dv/tb/files.f -f $(COVER_F) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_f -o Vfl_tb
 
-$(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f $(COVER_F) 2>/dev/null) $(wildcard dv/tb/* dv/model/*)
+$(BUILD)/top_i/Vfl_tb: $(call sim_sources,$(RTL_I) $(CHK_F) dv/tb/files.f $(COVER_F)) $(wildcard dv/tb/* dv/model/*)
 	mkdir -p $(@D)
 	+$(VERILATOR) $(VFLAGS) $(VBUILD) -f $(RTL_I) -f $(CHK_F) -f dv/tb/files.f -f $(COVER_F) $(VARIANT_I) \
 	  --top-module fl_tb --Mdir $(BUILD)/top_i -o Vfl_tb
@@ -56,7 +60,7 @@ UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
 UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
 
 define unit_rule
-$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
+$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(call sim_sources,dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
 	mkdir -p $$(@D)
 	+$(VERILATOR) $(VFLAGS) $$(VBUILD) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
 	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb

@@ -1,3 +1,4 @@
++incdir+rtl/chk
 rtl/chk/fl_csr_bind.sv
 rtl/chk/fl_csr_chk.sv
 rtl/chk/fl_egress_bind.sv

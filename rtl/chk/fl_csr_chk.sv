@@ -35,20 +35,7 @@ module fl_csr_chk
     input logic irq_enable_q
 );
 
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  `include "fl_chk_enable.svh"
   logic access;
   logic write_done;
   logic mapped;
@@ -58,19 +45,9 @@ module fl_csr_chk
   logic log_clear;
   err_report_t first;
 
-  // Assertions are disabled through a flop rather than rst_ni itself,
-  // because Verilator reports a sampled async reset as SYNCASYNCNET.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q || !reset_seen_q);
+  default disable iff (!active || !reset_seen);
 
   assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign write_done = access && apb_pwrite_i && !apb_pslverr_o;

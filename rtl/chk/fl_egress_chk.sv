@@ -64,34 +64,11 @@ module fl_egress_chk
     return stripped;
   endfunction
 
-  // Assertions are disabled through a flop rather than rst_ni itself,
-  // because Verilator reports a sampled async reset as SYNCASYNCNET.
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  `include "fl_chk_enable.svh"
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q || !reset_seen_q);
+  default disable iff (!active || !reset_seen);
 
   // Fabric's view of the credits
   // Credits returned before a cycle, less flits sent before it, must be

@@ -56,20 +56,6 @@ module fl_home_if_chk
   localparam int unsigned AGE_W = 10;
   localparam int unsigned FIRST_OP_WAIT = 8;
 
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
   epoch_t epoch_q;
   line_addr_t [NUM_TRK-1:0] acq_line_q;
   logic [NUM_TRK-1:0] acq_sent_q;
@@ -89,6 +75,8 @@ module fl_home_if_chk
   logic c_held;
   slot_idx_t c_slot;
   logic free_for_d;
+
+  `include "fl_chk_enable.svh"
 
   assign a_fire = hif_home_a_valid_o && home_hif_a_ready_i;
   assign c_fire = hif_home_c_valid_o && home_hif_c_ready_i;
@@ -118,12 +106,10 @@ module fl_home_if_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
       epoch_q <= '0;
       acq_sent_q <= '0;
       held_q <= '0;
     end else begin
-      active_q <= 1'b1;
       if (hif_lb_fill_valid_o) begin
         epoch_q <= epoch_q + 1'b1;
       end
@@ -348,7 +334,7 @@ module fl_home_if_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) hif_lb_fill_valid_o |-> !fill_line_dup);
   a_grant_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && reset_seen_q && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
+    active && reset_seen && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
     |-> hif_home_d_ready_o);
 
   // Acquires
@@ -414,7 +400,7 @@ module fl_home_if_chk
   // Recalls and notices
   a_notice_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && reset_seen_q && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
+    active && reset_seen && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
   a_one_recall_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     recall_fire |-> !rec_line_pending && !rec_full);

@@ -19,30 +19,11 @@ module fl_lb_long_pipe_chk
     input logic bar_lb_rsp_valid_i
 );
 
-  logic active_q;
-
-  // Quiet until the first reset, see the line buffer checker
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  `include "fl_chk_enable.svh"
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q || !reset_seen_q); a_fp_result_in_f4 :
+  default disable iff (!active || !reset_seen); a_fp_result_in_f4 :
   assert property (fp_valid_f4_i == (HAS_FP && f4_valid_i && f4_fp_i));
 
   a_barrier_result_in_f4 :

@@ -68,34 +68,11 @@ module fl_line_buffer_chk
   ticket_t [NUM_SLOT-1:0] slot_retired_q;
   ticket_t [NUM_TRK-1:0] trk_ticket_q;
 
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  // Assertions are disabled through a flop, because Verilator reports an
-  // asynchronous reset used in disable iff as SYNCASYNCNET.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  `include "fl_chk_enable.svh"
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q || !reset_seen_q);
+  default disable iff (!active || !reset_seen);
 
   assign issue_long = is_long_op(trk_lb_issue_i.desc.opcode);
   assign issue_on_line = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home && !is_sync_op(

@@ -8,6 +8,7 @@ rtl/fl_fp_round.sv
 rtl/fl_fp_unit.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_fp_widen.sv
++incdir+rtl/chk
 rtl/chk/fl_fp_datapath_chk.sv
 rtl/chk/fl_fp_datapath_bind.sv
 dv/model/fl_fp_ref.c

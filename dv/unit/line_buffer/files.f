@@ -16,6 +16,7 @@ rtl/fl_lb_data_ram.sv
 rtl/fl_lb_response.sv
 rtl/fl_lb_wb.sv
 rtl/fl_line_buffer.sv
++incdir+rtl/chk
 rtl/chk/fl_line_buffer_chk.sv
 rtl/chk/fl_line_buffer_bind.sv
 rtl/chk/fl_lb_long_pipe_chk.sv

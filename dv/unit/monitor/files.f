@@ -5,6 +5,7 @@ rtl/prim/fl_ram_1p.sv
 rtl/fl_monitor_queue.sv
 rtl/fl_monitor_table.sv
 rtl/fl_monitor.sv
++incdir+rtl/chk
 rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
 rtl/chk/fl_monitor_table_chk.sv
