@@ -297,7 +297,11 @@ the trackers and the line buffer. D is never held for an operation to get
 ready. It is held only while no slot is free or E is not ready.
 
 To keep slots free, the home interface evicts owned lines whose issued
-operations have committed, least recently used first. A line with requests
+operations have committed, least recently used first. The LRU order takes
+each issue one cycle late, which keeps the issue off the enables of its age
+matrix. A slot touched in the cycle before is busy and never a victim, and a
+fill in the cycle before the late touch keeps its place as the more recent
+of the two, so the victims are the same as with an immediate touch. A line with requests
 still waiting can be evicted, and they acquire it again. An eviction stops
 issue to the slot, waits for its busy bit to clear, reads the line through
 the bank's read port and queues WB_DIRTY or EVICT_CLEAN on C. The busy bit
@@ -316,6 +320,12 @@ it, and the block only stops the final issue. When the tracker picked in
 that cycle needs the blocked bank, no tracker issues, even if a younger one
 on the other bank is ready. This costs one issue cycle per release read at
 most, and it keeps the block off the age search.
+
+The line RAM and operand RAM reads start from the pick, not from the issue,
+so the block stays off their enables as well. A pick that the block stops
+only reads the bank that the release read already holds, and the release
+read chooses the row, so nothing changes in RD. Likewise the tracker chains
+are updated from the pick, with the issue as the last term.
 
 A recall looks up its line in the slot table and the C queue. If the line is
 owned, it is stopped like an eviction, drained if it is in accumulate mode,

@@ -140,6 +140,7 @@ module fl_tracker_fv
       .acc_trk_next_busy_i    (acc_next_busy_i),
       .trk_acc_prep_valid_o   (prep_valid),
       .trk_acc_prep_o         (prep),
+      .trk_lb_pick_valid_o    (),
       .trk_lb_issue_valid_o   (issue_valid),
       .trk_lb_issue_o         (issue),
       .trk_lb_operand_o       (issue_operand),

@@ -118,6 +118,7 @@ module fl_amo
   logic egr_trk_rsp_avail;
   logic bar_trk_ready;
   logic mon_trk_ready;
+  logic trk_lb_pick_valid;
   logic trk_lb_issue_valid;
   issue_t trk_lb_issue;
   operand_t trk_lb_operand;
@@ -286,6 +287,7 @@ module fl_amo
     .acc_trk_next_busy_i      (acc_trk_next_busy),
     .trk_acc_prep_valid_o     (trk_acc_prep_valid),
     .trk_acc_prep_o           (trk_acc_prep),
+    .trk_lb_pick_valid_o      (trk_lb_pick_valid),
     .trk_lb_issue_valid_o     (trk_lb_issue_valid),
     .trk_lb_issue_o           (trk_lb_issue),
     .trk_lb_operand_o         (trk_lb_operand),
@@ -366,6 +368,7 @@ module fl_amo
   ) u_line_buffer (
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
+    .trk_lb_pick_valid_i   (trk_lb_pick_valid),
     .trk_lb_issue_valid_i  (trk_lb_issue_valid),
     .trk_lb_issue_i        (trk_lb_issue),
     .trk_lb_operand_i      (trk_lb_operand),

@@ -17,12 +17,30 @@ module fl_home_lru
     output slot_idx_t victim_slot_o
 );
 
+  logic touch_valid_q;
+  slot_idx_t touch_slot_q;
+  logic [NUM_SLOT-1:0] fill_last_q;
   logic [NUM_SLOT-1:0] touch_onehot;
   logic [NUM_SLOT-1:0] fill_onehot;
   logic [NUM_SLOT-1:0] older[NUM_SLOT];
   logic [NUM_SLOT-1:0] victim;
 
-  assign touch_onehot = touch_valid_i ? (NUM_SLOT'(1) << touch_slot_i) : '0;
+  // Touches land one cycle late, which keeps the issue off the enables of
+  // the matrix. The touched slot is busy in that cycle and cannot be a
+  // victim, and a fill of the cycle before stays the more recent of the two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= 1'b0;
+      touch_slot_q  <= '0;
+      fill_last_q   <= '0;
+    end else begin
+      touch_valid_q <= touch_valid_i;
+      touch_slot_q  <= touch_slot_i;
+      fill_last_q   <= fill_onehot;
+    end
+  end
+
+  assign touch_onehot = touch_valid_q ? (NUM_SLOT'(1) << touch_slot_q) : '0;
   assign fill_onehot  = fill_valid_i ? (NUM_SLOT'(1) << fill_slot_i) : '0;
 
   // Only the upper triangle is stored. older[i][j] is set when slot i was
@@ -32,10 +50,13 @@ module fl_home_lru
     assign older[i][i] = 1'b1;
     for (genvar j = i + 1; j < NUM_SLOT; j++) begin : g_col
       logic older_q;
+      logic touch_pair;
       logic update;
       logic older_d;
 
-      assign update  = fill_onehot[i] || fill_onehot[j] || touch_onehot[i] || touch_onehot[j];
+      assign touch_pair = (touch_onehot[i] && !fill_last_q[j]) ||
+          (touch_onehot[j] && !fill_last_q[i]);
+      assign update = fill_onehot[i] || fill_onehot[j] || touch_pair;
       assign older_d = fill_onehot[j] || (!fill_onehot[i] && touch_onehot[j]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin

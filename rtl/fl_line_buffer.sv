@@ -17,6 +17,7 @@ module fl_line_buffer
     input logic rst_ni,
 
     // Issue from the trackers
+    input logic trk_lb_pick_valid_i,
     input logic trk_lb_issue_valid_i,
     input issue_t trk_lb_issue_i,
     input operand_t trk_lb_operand_i,
@@ -135,6 +136,7 @@ module fl_line_buffer
 
   // IS
   logic issue_on_line_is;
+  logic issue_read_is;
   logic issue_sync_is;
   logic inject_is;
   logic inject_read_is;
@@ -220,6 +222,10 @@ module fl_line_buffer
   assign lb_hif_touch_valid_o = issue_on_line_is;
   assign lb_hif_touch_slot_o = trk_lb_issue_i.slot;
 
+  // The line read starts from the pick. A pick that the bank block stops
+  // finds its bank already read by the release, which takes the row.
+  assign issue_read_is = trk_lb_pick_valid_i && !trk_lb_issue_i.err_home && !issue_sync_is;
+
   // WB slot reservations
   // Short ops never collide with each other and nothing reserves a cycle
   // beyond a long op's, so only a long op can hold the cycle a short op needs.
@@ -257,7 +263,7 @@ module fl_line_buffer
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .port_ready_i          (port_ready_q),
-      .issue_valid_i         (issue_on_line_is),
+      .issue_valid_i         (issue_read_is),
       .issue_slot_i          (trk_lb_issue_i.slot),
       .open_valid_i          (inject_read_is),
       .open_slot_i           (acc_lb_inject_i.slot),

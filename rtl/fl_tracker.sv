@@ -49,6 +49,7 @@ module fl_tracker
     output acc_prep_t trk_acc_prep_o,
 
     // Issue to the execute pipeline
+    output logic trk_lb_pick_valid_o,
     output logic trk_lb_issue_valid_o,
     output issue_t trk_lb_issue_o,
     output operand_t trk_lb_operand_o,
@@ -137,8 +138,9 @@ module fl_tracker
   logic [NUM_TRK-1:0] prep_need;
   logic [NUM_TRK-1:0] two_pass;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic pick_valid;
+  logic [NUM_TRK-1:0] pick_onehot;
   logic issue_fire;
-  logic [NUM_TRK-1:0] issue_onehot;
   trk_idx_t issue_idx;
   logic issue_slot_valid;
   slot_idx_t issue_slot;
@@ -239,8 +241,9 @@ module fl_tracker
       .eligible_o        (eligible),
       .prep_need_o       (prep_need),
       .two_pass_o        (two_pass),
+      .pick_valid_o      (pick_valid),
+      .pick_onehot_o     (pick_onehot),
       .issue_fire_o      (issue_fire),
-      .issue_onehot_o    (issue_onehot),
       .issue_idx_o       (issue_idx),
       .issue_slot_valid_o(issue_slot_valid),
       .issue_slot_o      (issue_slot),
@@ -256,15 +259,18 @@ module fl_tracker
       .mon_rid_o         (trk_mon_rid_o)
   );
 
+  assign trk_lb_pick_valid_o  = pick_valid;
   assign trk_lb_issue_valid_o = issue_fire;
 
   // Operand RAM
+  // The read starts from the pick, because a pick that the bank block stops
+  // leaves nothing in RD to use the data.
   fl_ram_1r1w #(
       .WIDTH($bits(operand_t)),
       .DEPTH(NUM_TRK)
   ) u_operand_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (issue_fire),
+      .rd_en_i  (pick_valid),
       .rd_addr_i(issue_idx),
       .rd_data_o(trk_lb_operand_o),
       .wr_en_i  (ing_trk_alloc_valid_i),
@@ -296,15 +302,16 @@ module fl_tracker
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      chain_pred_issue[i] = chain_wait_q[i] && issue_onehot[chain_pred_q[i]];
-      stream_pred_issue[i] = stream_wait_q[i] && issue_onehot[stream_pred_q[i]];
+      chain_pred_issue[i] = chain_wait_q[i] && pick_onehot[chain_pred_q[i]] && issue_fire;
+      stream_pred_issue[i] = stream_wait_q[i] && pick_onehot[stream_pred_q[i]] && issue_fire;
       stream_pred_free[i] = stream_wait_q[i] && lb_trk_free_valid_i &&
           (stream_pred_q[i] == lb_trk_free_i);
     end
   end
 
-  assign tail_issue = (chain_hit & issue_onehot) != '0;
-  assign stream_hit_issued = (stream_hit & (issued_q | issue_onehot)) != '0;
+  assign tail_issue = ((chain_hit & pick_onehot) != '0) && issue_fire;
+  assign stream_hit_issued = ((stream_hit & issued_q) != '0) ||
+      (((stream_hit & pick_onehot) != '0) && issue_fire);
   assign stream_hit_free = (stream_hit & free_onehot) != '0;
   assign stream_hit_lineless = (stream_hit & lineless_q) != '0;
 
@@ -341,7 +348,7 @@ module fl_tracker
 
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       // Issue
-      if (issue_onehot[i]) begin
+      if (pick_onehot[i] && issue_fire) begin
         issued_d[i] = 1'b1;
         slot_valid_d[i] = 1'b0;
       end
@@ -507,7 +514,7 @@ module fl_tracker
   assign trk_ing_free_count_o = free_count_q;
 
   // Requester of a grant's acquire, for the error log
-  assign trk_hif_grant_rid_o = desc_q[hif_trk_grant_i.id].rid;
-  assign trk_hif_grant_txn_o = desc_q[hif_trk_grant_i.id].txn;
+  assign trk_hif_grant_rid_o  = desc_q[hif_trk_grant_i.id].rid;
+  assign trk_hif_grant_txn_o  = desc_q[hif_trk_grant_i.id].txn;
 
 endmodule

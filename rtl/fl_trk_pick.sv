@@ -55,8 +55,9 @@ module fl_trk_pick
     output logic [NUM_TRK-1:0] two_pass_o,
 
     // Issue
+    output logic pick_valid_o,
+    output logic [NUM_TRK-1:0] pick_onehot_o,
     output logic issue_fire_o,
-    output logic [NUM_TRK-1:0] issue_onehot_o,
     output trk_idx_t issue_idx_o,
     output logic issue_slot_valid_o,
     output slot_idx_t issue_slot_o,
@@ -255,10 +256,12 @@ module fl_trk_pick
     end
   end
 
-  assign issue_fire_o = (ready != '0) && rsp_avail_i && !acc_is_busy_i &&
-      ((pick_bank & bank_block_i) == '0);
-  assign issue_onehot_o = issue_fire_o ? pick_onehot : '0;
-  assign issue_idx_o = trk_index(pick_onehot);
+  // The bank block is the last term of the issue, so that RAM reads and
+  // tracker updates can start from the pick and take the issue late.
+  assign pick_valid_o  = (ready != '0) && rsp_avail_i && !acc_is_busy_i;
+  assign pick_onehot_o = pick_onehot;
+  assign issue_fire_o  = pick_valid_o && ((pick_bank & bank_block_i) == '0);
+  assign issue_idx_o   = trk_index(pick_onehot);
 
   // Issued tracker fields
   always_comb begin

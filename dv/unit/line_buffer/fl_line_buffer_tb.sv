@@ -98,6 +98,7 @@ module fl_line_buffer_tb;
   ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .trk_lb_pick_valid_i   (trk_lb_issue_valid),
       .trk_lb_issue_valid_i  (trk_lb_issue_valid),
       .trk_lb_issue_i        (trk_lb_issue),
       .trk_lb_operand_i      (trk_lb_operand),

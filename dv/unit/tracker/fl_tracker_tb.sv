@@ -148,6 +148,7 @@ module fl_tracker_tb;
       .trk_acc_prep_valid_o     (),
       .trk_acc_prep_o           (),
       .trk_acc_issue_halves_o   (),
+      .trk_lb_pick_valid_o      (),
       .trk_lb_issue_valid_o     (issue_valid),
       .trk_lb_issue_o           (issue),
       .trk_lb_operand_o         (operand),
