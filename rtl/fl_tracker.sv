@@ -132,12 +132,6 @@ module fl_tracker
   // Readiness and issue
   logic [NUM_TRK-1:0] head;
   logic [NUM_TRK-1:0] stream_hold;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TRK-1:0] eligible;
-  logic [NUM_TRK-1:0] prep_need;
-  logic [NUM_TRK-1:0] two_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic pick_valid;
   logic [NUM_TRK-1:0] pick_onehot;
   logic issue_fire;
@@ -238,9 +232,6 @@ module fl_tracker
       .acc_next_busy_i   (acc_trk_next_busy_i),
       .prep_valid_o      (trk_acc_prep_valid_o),
       .prep_o            (trk_acc_prep_o),
-      .eligible_o        (eligible),
-      .prep_need_o       (prep_need),
-      .two_pass_o        (two_pass),
       .pick_valid_o      (pick_valid),
       .pick_onehot_o     (pick_onehot),
       .issue_fire_o      (issue_fire),

@@ -49,11 +49,6 @@ module fl_trk_pick
     output logic prep_valid_o,
     output acc_prep_t prep_o,
 
-    // Readiness, for the checker
-    output logic [NUM_TRK-1:0] eligible_o,
-    output logic [NUM_TRK-1:0] prep_need_o,
-    output logic [NUM_TRK-1:0] two_pass_o,
-
     // Issue
     output logic pick_valid_o,
     output logic [NUM_TRK-1:0] pick_onehot_o,
@@ -95,6 +90,9 @@ module fl_trk_pick
   logic                         short_pending_q;
 
   // Readiness
+  logic           [NUM_TRK-1:0] eligible;
+  logic           [NUM_TRK-1:0] prep_need;
+  logic           [NUM_TRK-1:0] two_pass;
   logic           [NUM_TRK-1:0] depth_hold;
   logic           [NUM_TRK-1:0] slot_open;
   logic           [NUM_TRK-1:0] unit_open;
@@ -151,31 +149,31 @@ module fl_trk_pick
       end
 
       // Work the manager has to do before the head can issue
-      prep_need_o[i] = 1'b0;
-      prep_kind[i]   = PREP_DRAIN;
+      prep_need[i] = 1'b0;
+      prep_kind[i] = PREP_DRAIN;
       if (acc_add[i]) begin
-        prep_kind[i]   = PREP_OPEN;
-        prep_need_o[i] = !acc_slot_mode_i[slot_i[i]] || (acc_slot_key_i[slot_i[i]] != head_key[i]);
+        prep_kind[i] = PREP_OPEN;
+        prep_need[i] = !acc_slot_mode_i[slot_i[i]] || (acc_slot_key_i[slot_i[i]] != head_key[i]);
       end else if (desc_i[i].opcode == OP_READ) begin
-        prep_kind[i]   = PREP_SNAP;
-        prep_need_o[i] = acc_slot_mode_i[slot_i[i]] && !acc_slot_snap_i[slot_i[i]];
+        prep_kind[i] = PREP_SNAP;
+        prep_need[i] = acc_slot_mode_i[slot_i[i]] && !acc_slot_snap_i[slot_i[i]];
       end else if (desc_i[i].opcode == OP_DRAIN) begin
-        prep_kind[i]   = PREP_CARRY;
-        prep_need_o[i] = acc_slot_mode_i[slot_i[i]];
+        prep_kind[i] = PREP_CARRY;
+        prep_need[i] = acc_slot_mode_i[slot_i[i]];
       end else begin
-        prep_need_o[i] = acc_slot_mode_i[slot_i[i]];
+        prep_need[i] = acc_slot_mode_i[slot_i[i]];
       end
-      prep_need_o[i] = prep_need_o[i] && slot_valid_i[i] && !err_home_i[i] && !lineless_i[i];
+      prep_need[i] = prep_need[i] && slot_valid_i[i] && !err_home_i[i] && !lineless_i[i];
       slot_held[i] = slot_valid_i[i] && acc_slot_hold_i[slot_i[i]];
-      two_pass_o[i] = acc_add[i] && (halves_i[i] == 2'b11);
+      two_pass[i] = acc_add[i] && (halves_i[i] == 2'b11);
 
-      prep_ready[i] = head_i[i] && !stream_hold_i[i] && slot_open[i] && prep_need_o[i] &&
+      prep_ready[i] = head_i[i] && !stream_hold_i[i] && slot_open[i] && prep_need[i] &&
           !slot_held[i] && !err_home_i[i];
 
-      eligible_o[i] = head_i[i] && !stream_hold_i[i] && !depth_hold[i] && unit_open[i] &&
+      eligible[i] = head_i[i] && !stream_hold_i[i] && !depth_hold[i] && unit_open[i] &&
           (err_home_i[i] || lineless_i[i] || slot_open[i]) &&
-          (err_home_i[i] || (!prep_need_o[i] && !slot_held[i] &&
-                             !(two_pass_o[i] && acc_next_busy_i)));
+          (err_home_i[i] || (!prep_need[i] && !slot_held[i] &&
+                             !(two_pass[i] && acc_next_busy_i)));
     end
   end
 
@@ -204,7 +202,7 @@ module fl_trk_pick
   // Once a short op has been held, the first cycle whose WB is free goes to short ops
   // ahead of older long ops, or an accumulate line, which always has older adds waiting,
   // would take the free cycle back.
-  assign short_eligible = (eligible_o & ~long_i) != '0;
+  assign short_eligible = (eligible & ~long_i) != '0;
   assign short_slot_wait = !wb_free_int_i && short_eligible;
   assign long_stop = short_slot_wait && (long_recent_q == 2'b11);
   assign short_turn = short_pending_q && wb_free_int_i && short_eligible;
@@ -222,7 +220,7 @@ module fl_trk_pick
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      ready[i] = eligible_o[i] &&
+      ready[i] = eligible[i] &&
           (long_i[i] ? (wb_free_fp_i && !long_stop && !short_turn) : wb_free_int_i);
       urgent_ready[i] = ready[i] && slot_valid_i[i] && slot_urgent_i[slot_i[i]];
     end
