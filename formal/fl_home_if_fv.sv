@@ -78,7 +78,6 @@ module fl_home_if_fv
   logic count_notice;
 
   // Read data two cycles after the read
-  logic [1:0] rd_data_valid_q;
   slot_idx_t rd_data_slot_q[2];
   drain_data_t rd_data;
 
@@ -144,7 +143,6 @@ module fl_home_if_fv
       .hif_lb_rd_valid_o        (rd_valid),
       .hif_lb_rd_slot_o         (rd_slot),
       .lb_hif_rd_ready_i        (rd_ready_i),
-      .lb_hif_rd_data_valid_i   (rd_data_valid_q[1]),
       .lb_hif_rd_data_i         (rd_data),
       .lb_hif_slot_busy_i       (slot_busy_i),
       .lb_hif_slot_dirty_i      (slot_dirty_i),
@@ -173,11 +171,6 @@ module fl_home_if_fv
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rd_data_valid_q <= '0;
-    end else begin
-      rd_data_valid_q <= {rd_data_valid_q[0], rd_valid && rd_ready_i};
-    end
     rd_data_slot_q[0] <= rd_slot;
     rd_data_slot_q[1] <= rd_data_slot_q[0];
   end

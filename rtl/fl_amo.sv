@@ -166,7 +166,6 @@ module fl_amo
   logic hif_lb_rd_valid;
   slot_idx_t hif_lb_rd_slot;
   logic lb_hif_rd_ready;
-  logic lb_hif_rd_data_valid;
   drain_data_t lb_hif_rd_data;
   logic [NUM_SLOT-1:0] lb_hif_slot_busy;
   logic [NUM_SLOT-1:0] lb_hif_slot_dirty;
@@ -340,7 +339,6 @@ module fl_amo
     .hif_lb_rd_valid_o        (hif_lb_rd_valid),
     .hif_lb_rd_slot_o         (hif_lb_rd_slot),
     .lb_hif_rd_ready_i        (lb_hif_rd_ready),
-    .lb_hif_rd_data_valid_i   (lb_hif_rd_data_valid),
     .lb_hif_rd_data_i         (lb_hif_rd_data),
     .lb_hif_slot_busy_i       (lb_hif_slot_busy),
     .lb_hif_slot_dirty_i      (lb_hif_slot_dirty),
@@ -383,7 +381,6 @@ module fl_amo
     .hif_lb_rd_valid_i     (hif_lb_rd_valid),
     .hif_lb_rd_slot_i      (hif_lb_rd_slot),
     .lb_hif_rd_ready_o     (lb_hif_rd_ready),
-    .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid),
     .lb_hif_rd_data_o      (lb_hif_rd_data),
     .lb_hif_slot_busy_o    (lb_hif_slot_busy),
     .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),

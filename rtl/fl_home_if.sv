@@ -48,11 +48,6 @@ module fl_home_if
     output logic hif_lb_rd_valid_o,
     output slot_idx_t hif_lb_rd_slot_o,
     input logic lb_hif_rd_ready_i,
-    // The read data returns a fixed two cycles after the read, so its valid
-    // is only checked in the bound checker.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic lb_hif_rd_data_valid_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input drain_data_t lb_hif_rd_data_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,

@@ -20,7 +20,6 @@ module fl_lb_data_ram
     input  logic                        hif_lb_rd_valid_i,
     input  slot_idx_t                   hif_lb_rd_slot_i,
     output logic                        lb_hif_rd_ready_o,
-    output logic                        lb_hif_rd_data_valid_o,
     output drain_data_t                 lb_hif_rd_data_o,
     output logic         [NUM_BANK-1:0] lb_trk_bank_block_o,
     input  line_poison_t [NUM_SLOT-1:0] slot_poison_i,
@@ -53,7 +52,6 @@ module fl_lb_data_ram
   logic release_accept;
   logic release_valid_q;
   slot_idx_t release_slot_q;
-  logic release_data_valid_q;
   drain_data_t release_data_q;
 
   // Release read accept
@@ -131,10 +129,8 @@ module fl_lb_data_ram
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= 1'b0;
-      release_data_valid_q <= 1'b0;
     end else begin
       release_valid_q <= release_accept;
-      release_data_valid_q <= release_valid_q;
     end
   end
 
@@ -149,7 +145,6 @@ module fl_lb_data_ram
     end
   end
 
-  assign lb_hif_rd_data_valid_o = release_data_valid_q;
   assign lb_hif_rd_data_o = release_data_q;
 
 endmodule

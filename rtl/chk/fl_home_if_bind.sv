@@ -35,7 +35,6 @@ bind fl_home_if fl_home_if_chk u_home_if_chk (
     .hif_lb_rd_valid_o        (hif_lb_rd_valid_o),
     .hif_lb_rd_slot_o         (hif_lb_rd_slot_o),
     .lb_hif_rd_ready_i        (lb_hif_rd_ready_i),
-    .lb_hif_rd_data_valid_i   (lb_hif_rd_data_valid_i),
     .lb_hif_rd_data_i         (lb_hif_rd_data_i),
     .lb_hif_slot_busy_i       (lb_hif_slot_busy_i),
     .lb_hif_slot_dirty_i      (lb_hif_slot_dirty_i),

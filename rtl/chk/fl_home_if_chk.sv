@@ -37,7 +37,6 @@ module fl_home_if_chk
     input logic hif_lb_rd_valid_o,
     input slot_idx_t hif_lb_rd_slot_o,
     input logic lb_hif_rd_ready_i,
-    input logic lb_hif_rd_data_valid_i,
     input drain_data_t lb_hif_rd_data_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,
@@ -57,6 +56,7 @@ module fl_home_if_chk
   localparam int unsigned FIRST_OP_WAIT = 8;
 
   epoch_t epoch_q;
+  logic [1:0] read_due_q;
   line_addr_t [NUM_TRK-1:0] acq_line_q;
   logic [NUM_TRK-1:0] acq_sent_q;
   logic [NUM_SLOT-1:0] held_q;
@@ -191,8 +191,17 @@ module fl_home_if_chk
     end
   end
 
+  // Release read data returns two cycles after the read is accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_due_q <= '0;
+    end else begin
+      read_due_q <= {read_due_q[0], hif_lb_rd_valid_o && lb_hif_rd_ready_i};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (lb_hif_rd_data_valid_i) begin
+    if (read_due_q[1]) begin
       read_data_q[lb_hif_rd_data_i.slot]   <= lb_hif_rd_data_i.data;
       read_poison_q[lb_hif_rd_data_i.slot] <= lb_hif_rd_data_i.poison;
     end
@@ -392,8 +401,7 @@ module fl_home_if_chk
   ));
   a_read_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 lb_hif_rd_data_valid_i &&
-    (lb_hif_rd_data_i.slot == $past(
+    hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 (lb_hif_rd_data_i.slot == $past(
       hif_lb_rd_slot_o, 2
   )));
 

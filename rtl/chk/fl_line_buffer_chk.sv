@@ -19,7 +19,6 @@ module fl_line_buffer_chk
     input logic hif_lb_rd_valid_i,
     input slot_idx_t hif_lb_rd_slot_i,
     input logic lb_hif_rd_ready_i,
-    input logic lb_hif_rd_data_valid_i,
     input slot_idx_t lb_hif_rd_data_slot_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
 
@@ -219,11 +218,8 @@ module fl_line_buffer_chk
   a_release_idle_slot :
   assert property (release_accept |-> !busy_expected_q[hif_lb_rd_slot_i]);
 
-  a_release_data_timing :
-  assert property (lb_hif_rd_data_valid_i == release_due_q[1]);
-
   a_release_data_slot :
-  assert property (lb_hif_rd_data_valid_i |-> lb_hif_rd_data_slot_i == release_slot_q[1]);
+  assert property (release_due_q[1] |-> lb_hif_rd_data_slot_i == release_slot_q[1]);
 
   // Scoreboard
   a_busy_matches :

@@ -71,7 +71,6 @@ module fl_line_buffer_tb;
   logic acc_lb_fp_valid;
   fp_ctrl_t acc_lb_fp_ctrl;
   logic lb_hif_rd_ready;
-  logic lb_hif_rd_data_valid;
   drain_data_t lb_hif_rd_data;
   logic [NUM_SLOT-1:0] lb_hif_slot_busy;
   logic [NUM_SLOT-1:0] lb_hif_slot_dirty;
@@ -113,7 +112,6 @@ module fl_line_buffer_tb;
       .hif_lb_rd_valid_i     (hif_lb_rd_valid),
       .hif_lb_rd_slot_i      (hif_lb_rd_slot),
       .lb_hif_rd_ready_o     (lb_hif_rd_ready),
-      .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid),
       .lb_hif_rd_data_o      (lb_hif_rd_data),
       .lb_hif_slot_busy_o    (lb_hif_slot_busy),
       .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),
@@ -525,29 +523,23 @@ module fl_line_buffer_tb;
       end
     end
 
-    if (lb_hif_rd_data_valid === 1'b1) begin
-      if (expect_release.size() == 0) begin
-        fail("release data without a read");
-      end else begin
-        expect_release_t expected_read;
-        expected_read = expect_release.pop_front();
-        release_checked++;
-        if (expected_read.due != cycle_count || lb_hif_rd_data.slot !== expected_read.slot ||
-            lb_hif_rd_data.data !== expected_read.data ||
-            lb_hif_rd_data.poison !== expected_read.poison) begin
-          fail($sformatf(
-               "release of slot %0d wrong\n  got %h/%b\n  exp %h/%b",
-               expected_read.slot,
-               lb_hif_rd_data.data,
-               lb_hif_rd_data.poison,
-               expected_read.data,
-               expected_read.poison
-               ));
-        end
+    // Release data is due two cycles after its read, with no valid of its own
+    if (expect_release.size() != 0 && expect_release[0].due == cycle_count) begin
+      expect_release_t expected_read;
+      expected_read = expect_release.pop_front();
+      release_checked++;
+      if (lb_hif_rd_data.slot !== expected_read.slot ||
+          lb_hif_rd_data.data !== expected_read.data ||
+          lb_hif_rd_data.poison !== expected_read.poison) begin
+        fail($sformatf(
+             "release of slot %0d wrong\n  got %h/%b\n  exp %h/%b",
+             expected_read.slot,
+             lb_hif_rd_data.data,
+             lb_hif_rd_data.poison,
+             expected_read.data,
+             expected_read.poison
+             ));
       end
-    end else if (expect_release.size() != 0 && expect_release[0].due <= cycle_count) begin
-      fail($sformatf("release data of slot %0d missing", expect_release[0].slot));
-      void'(expect_release.pop_front());
     end
   endtask
 
@@ -811,7 +803,7 @@ module fl_line_buffer_tb;
     #1;
     for (int unsigned i = 0; i < cycles; i++) begin
       @(negedge clk);
-      if (lb_egr_rsp_valid !== 1'b0 || lb_hif_rd_ready !== 1'b0 || lb_hif_rd_data_valid !== 1'b0 ||
+      if (lb_egr_rsp_valid !== 1'b0 || lb_hif_rd_ready !== 1'b0 ||
           lb_hif_bank_wr_free !== '0 || lb_hif_slot_busy !== '0 || lb_trk_free_valid !== 1'b0 ||
           lb_csr_commit !== 1'b0 || lb_csr_err.valid !== 1'b0 || lb_trk_wb_free_int !== 1'b0 ||
           lb_hif_slot_dirty !== '0) begin
