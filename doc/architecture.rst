@@ -1106,8 +1106,9 @@ at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
 variant F run includes the registered accumulate issue and the late bank
-block. The variant I run includes the registered tracker request of the
-monitors (see Monitors) but came before the late bank block.
+block. The variant I run includes the late bank block but came before the
+line and operand RAM reads started from the pick and before the late touch
+of the slot LRU (see Home interface).
 
 .. list-table::
    :header-rows: 1
@@ -1124,21 +1125,21 @@ monitors (see Monitors) but came before the late bank block.
      - 81,125
      - 12,967
      - 0
-     - 80,198
+     - 80,402
      - 12,967
      - 0
    * - Tracker
      - 193,906
      - 13,638
      - 9
-     - 149,197
+     - 149,577
      - 13,510
      - 9
    * - of which the pick
      - 97,469
      - 4,144
      - 0
-     - 52,967
+     - 53,315
      - 4,144
      - 0
    * - of which the search
@@ -1152,21 +1153,21 @@ monitors (see Monitors) but came before the late bank block.
      - 55,070
      - 8,508
      - 0
-     - 54,630
+     - 56,090
      - 8,508
      - 0
    * - Line buffer
      - 214,620
      - 15,159
      - 16
-     - 65,512
+     - 66,045
      - 6,995
      - 16
    * - of which the integer ALU
      - 21,024
      - 0
      - 0
-     - 21,295
+     - 21,222
      - 0
      - 0
    * - of which the FP datapath
@@ -1194,7 +1195,7 @@ monitors (see Monitors) but came before the late bank block.
      - 32,887
      - 4,172
      - 1
-     - 33,080
+     - 33,050
      - 4,172
      - 1
    * - Egress
@@ -1215,11 +1216,11 @@ monitors (see Monitors) but came before the late bank block.
      - 653,149
      - 64,697
      - 70
-     - 406,445
+     - 408,992
      - 50,795
      - 38
 
-The worst setup slack is -804 ps in variant F and +286 ps in variant I.
+The worst setup slack is -804 ps in variant F and +493 ps in variant I.
 Before the accumulate manager registered the tracker issue, variant F missed
 by 916 ps on paths that started at the manager's frame injection flop and ran
 through the line buffer and the tracker pick back into the manager. Those
@@ -1232,11 +1233,16 @@ ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps).
 The fix is to split the lookup in RD from the decisions that use it, which
 is not done yet.
 
-In variant I the worst paths start at the release pick register of the home
-interface and run through the line buffer's bank block and the tracker pick
-into the slot LRU, the line RAM read enable and the tracker's slot state.
-That run came before the late bank block, which takes the release accept off
-the front of the age search. Hold at the fast corner is -2 ps on flops that
+In variant I the late bank block took the release pick register of the home
+interface off the front of the age search, and the worst slack went from
++286 ps to +493 ps. The worst paths now start at the trackers' ordered
+predecessor pointers and run through the depth hold, the age search and the
+issue into the slot LRU (+493 ps), the line RAM read enable (+533 ps), the
+first-op bits of the home interface (+549 ps) and the trackers' chain and slot
+state (+563 ps to +576 ps). The RAM reads from the pick and the late LRU touch
+take the issue off the first two of these, and the chain updates take it as
+their last term. ``make synth`` has not been run on that change. Hold at the
+fast corner is -2 ps on flops that
 drive a RAM macro pin directly. It is left to hold repair in layout, because
 the clocks are still ideal here.
 

@@ -154,13 +154,13 @@ the architecture document.
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
 | F | 653,149 | 64,697 | 70 | 101,517 µm² | -804 ps | 75 min |
-| I | 406,445 | 50,795 | 38 | 66,940 µm² | +286 ps | 87 min |
+| I | 408,992 | 50,795 | 38 | 67,091 µm² | +493 ps | 69 min |
 
-The variant F run includes the registered accumulate issue and the late bank
-block, and the variant I run came before the late bank block. Both runs
-shared the machine with other builds, which explains their run times.
+Both runs include the registered accumulate issue and the late bank block,
+and neither includes the RAM reads from the pick or the late LRU touch. Both
+runs shared the machine with other builds, which explains their run times.
 Variant F misses its clock by 804 ps (see known issues). Variant I meets it
-with the 250 ps kept for wires, by 36 ps. No placement or routing of the
+with the 250 ps kept for wires, by 243 ps. No placement or routing of the
 whole block has been run.
 
 ## Layout runs
@@ -199,7 +199,7 @@ known in each of the 2,000 cycles after reset.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F misses the 2.5 ns clock before placement by 804 ps (`make synth SYN_VARIANT=F`). The ten worst paths stay inside the accumulate manager's slot table, from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The registered issue removed the loop through the tracker pick (-916 ps before). Splitting the lookup in RD from the decisions that use it is the next step and has not been tried. Variant I has not been synthesized since the late bank block |
+| Variant F misses the 2.5 ns clock before placement by 804 ps (`make synth SYN_VARIANT=F`). The ten worst paths stay inside the accumulate manager's slot table, from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The registered issue removed the loop through the tracker pick (-916 ps before). Splitting the lookup in RD from the decisions that use it is the next step and has not been tried. Paths of variant F outside the manager are not among its ten worst and have not been listed |
 | `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
