@@ -301,7 +301,11 @@ the trackers and the line buffer. D is never held for an operation to get
 ready. It is held only while no slot is free or E is not ready.
 
 To keep slots free, the home interface evicts owned lines whose issued
-operations have committed, least recently used first. A line with requests
+operations have committed, least recently used first. The LRU order takes
+each issue one cycle late, which keeps the issue off the enables of its age
+matrix. A slot touched in the cycle before is busy and never a victim, and a
+fill in the cycle before the late touch keeps its place as the more recent
+of the two, so the victims are the same as with an immediate touch. A line with requests
 still waiting can be evicted, and they acquire it again. An eviction stops
 issue to the slot, waits for its busy bit to clear, reads the line through
 the bank's read port and queues WB_DIRTY or EVICT_CLEAN on C. The busy bit
@@ -320,6 +324,12 @@ it, and the block only stops the final issue. When the tracker picked in
 that cycle needs the blocked bank, no tracker issues, even if a younger one
 on the other bank is ready. This costs one issue cycle per release read at
 most, and it keeps the block off the age search.
+
+The line RAM and operand RAM reads start from the pick, not from the issue,
+so the block stays off their enables as well. A pick that the block stops
+only reads the bank that the release read already holds, and the release
+read chooses the row, so nothing changes in RD. Likewise the tracker chains
+are updated from the pick, with the issue as the last term.
 
 A recall looks up its line in the slot table and the C queue. If the line is
 owned, it is stopped like an eviction, drained if it is in accumulate mode,
@@ -1120,8 +1130,9 @@ at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
 variant F run includes the registered accumulate issue and the late bank
-block. The variant I run includes the registered tracker request of the
-monitors (see Monitors) but came before the late bank block.
+block. The variant I run includes the late bank block but came before the
+line and operand RAM reads started from the pick and before the late touch
+of the slot LRU (see Home interface).
 
 .. list-table::
    :header-rows: 1
@@ -1138,21 +1149,21 @@ monitors (see Monitors) but came before the late bank block.
      - 81,125
      - 12,967
      - 0
-     - 80,198
+     - 80,402
      - 12,967
      - 0
    * - Tracker
      - 193,906
      - 13,638
      - 9
-     - 149,197
+     - 149,577
      - 13,510
      - 9
    * - of which the pick
      - 97,469
      - 4,144
      - 0
-     - 52,967
+     - 53,315
      - 4,144
      - 0
    * - of which the search
@@ -1166,21 +1177,21 @@ monitors (see Monitors) but came before the late bank block.
      - 55,070
      - 8,508
      - 0
-     - 54,630
+     - 56,090
      - 8,508
      - 0
    * - Line buffer
      - 214,620
      - 15,159
      - 16
-     - 65,512
+     - 66,045
      - 6,995
      - 16
    * - of which the integer ALU
      - 21,024
      - 0
      - 0
-     - 21,295
+     - 21,222
      - 0
      - 0
    * - of which the FP datapath
@@ -1208,7 +1219,7 @@ monitors (see Monitors) but came before the late bank block.
      - 32,887
      - 4,172
      - 1
-     - 33,080
+     - 33,050
      - 4,172
      - 1
    * - Egress
@@ -1229,11 +1240,11 @@ monitors (see Monitors) but came before the late bank block.
      - 653,149
      - 64,697
      - 70
-     - 406,445
+     - 408,992
      - 50,795
      - 38
 
-The worst setup slack is -804 ps in variant F and +286 ps in variant I.
+The worst setup slack is -804 ps in variant F and +493 ps in variant I.
 Before the accumulate manager registered the tracker issue, variant F missed
 by 916 ps on paths that started at the manager's frame injection flop and ran
 through the line buffer and the tracker pick back into the manager. Those
@@ -1275,11 +1286,16 @@ compare of the home interface's slot state flops, and the logic behind it in
 the manager takes about 2.0 ns. Whether that path keeps 250 ps in the whole
 block will only show in the next full run.
 
-In variant I the worst paths start at the release pick register of the home
-interface and run through the line buffer's bank block and the tracker pick
-into the slot LRU, the line RAM read enable and the tracker's slot state.
-That run came before the late bank block, which takes the release accept off
-the front of the age search. Hold at the fast corner is -2 ps on flops that
+In variant I the late bank block took the release pick register of the home
+interface off the front of the age search, and the worst slack went from
++286 ps to +493 ps. The worst paths now start at the trackers' ordered
+predecessor pointers and run through the depth hold, the age search and the
+issue into the slot LRU (+493 ps), the line RAM read enable (+533 ps), the
+first-op bits of the home interface (+549 ps) and the trackers' chain and slot
+state (+563 ps to +576 ps). The RAM reads from the pick and the late LRU touch
+take the issue off the first two of these, and the chain updates take it as
+their last term. ``make synth`` has not been run on that change. Hold at the
+fast corner is -2 ps on flops that
 drive a RAM macro pin directly. It is left to hold repair in layout, because
 the clocks are still ideal here.
 

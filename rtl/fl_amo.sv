@@ -118,6 +118,7 @@ module fl_amo
   logic egr_trk_rsp_avail;
   logic bar_trk_ready;
   logic mon_trk_ready;
+  logic trk_lb_pick_valid;
   logic trk_lb_issue_valid;
   issue_t trk_lb_issue;
   operand_t trk_lb_operand;
@@ -165,7 +166,6 @@ module fl_amo
   logic hif_lb_rd_valid;
   slot_idx_t hif_lb_rd_slot;
   logic lb_hif_rd_ready;
-  logic lb_hif_rd_data_valid;
   drain_data_t lb_hif_rd_data;
   logic [NUM_SLOT-1:0] lb_hif_slot_busy;
   logic [NUM_SLOT-1:0] lb_hif_slot_dirty;
@@ -285,6 +285,7 @@ module fl_amo
     .acc_trk_next_busy_i      (acc_trk_next_busy),
     .trk_acc_prep_valid_o     (trk_acc_prep_valid),
     .trk_acc_prep_o           (trk_acc_prep),
+    .trk_lb_pick_valid_o      (trk_lb_pick_valid),
     .trk_lb_issue_valid_o     (trk_lb_issue_valid),
     .trk_lb_issue_o           (trk_lb_issue),
     .trk_lb_operand_o         (trk_lb_operand),
@@ -337,7 +338,6 @@ module fl_amo
     .hif_lb_rd_valid_o        (hif_lb_rd_valid),
     .hif_lb_rd_slot_o         (hif_lb_rd_slot),
     .lb_hif_rd_ready_i        (lb_hif_rd_ready),
-    .lb_hif_rd_data_valid_i   (lb_hif_rd_data_valid),
     .lb_hif_rd_data_i         (lb_hif_rd_data),
     .lb_hif_slot_busy_i       (lb_hif_slot_busy),
     .lb_hif_slot_dirty_i      (lb_hif_slot_dirty),
@@ -365,6 +365,7 @@ module fl_amo
   ) u_line_buffer (
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
+    .trk_lb_pick_valid_i   (trk_lb_pick_valid),
     .trk_lb_issue_valid_i  (trk_lb_issue_valid),
     .trk_lb_issue_i        (trk_lb_issue),
     .trk_lb_operand_i      (trk_lb_operand),
@@ -379,7 +380,6 @@ module fl_amo
     .hif_lb_rd_valid_i     (hif_lb_rd_valid),
     .hif_lb_rd_slot_i      (hif_lb_rd_slot),
     .lb_hif_rd_ready_o     (lb_hif_rd_ready),
-    .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid),
     .lb_hif_rd_data_o      (lb_hif_rd_data),
     .lb_hif_slot_busy_o    (lb_hif_slot_busy),
     .lb_hif_slot_dirty_o   (lb_hif_slot_dirty),

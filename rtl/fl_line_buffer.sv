@@ -17,6 +17,7 @@ module fl_line_buffer
     input logic rst_ni,
 
     // Issue from the trackers
+    input logic trk_lb_pick_valid_i,
     input logic trk_lb_issue_valid_i,
     input issue_t trk_lb_issue_i,
     input operand_t trk_lb_operand_i,
@@ -33,7 +34,6 @@ module fl_line_buffer
     input logic hif_lb_rd_valid_i,
     input slot_idx_t hif_lb_rd_slot_i,
     output logic lb_hif_rd_ready_o,
-    output logic lb_hif_rd_data_valid_o,
     output drain_data_t lb_hif_rd_data_o,
     output logic [NUM_SLOT-1:0] lb_hif_slot_busy_o,
     output logic [NUM_SLOT-1:0] lb_hif_slot_dirty_o,
@@ -134,6 +134,7 @@ module fl_line_buffer
 
   // IS
   logic issue_on_line_is;
+  logic issue_read_is;
   logic issue_sync_is;
   logic inject_is;
   logic inject_read_is;
@@ -219,6 +220,10 @@ module fl_line_buffer
   assign lb_hif_touch_valid_o = issue_on_line_is;
   assign lb_hif_touch_slot_o = trk_lb_issue_i.slot;
 
+  // The line read starts from the pick. A pick that the bank block stops
+  // finds its bank already read by the release, which takes the row.
+  assign issue_read_is = trk_lb_pick_valid_i && !trk_lb_issue_i.err_home && !issue_sync_is;
+
   // WB slot reservations
   // Short ops never collide with each other and nothing reserves a cycle
   // beyond a long op's, so only a long op can hold the cycle a short op needs.
@@ -253,29 +258,28 @@ module fl_line_buffer
 
   // Data RAM and release reads
   fl_lb_data_ram u_data_ram (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .port_ready_i          (port_ready_q),
-      .issue_valid_i         (issue_on_line_is),
-      .issue_slot_i          (trk_lb_issue_i.slot),
-      .open_valid_i          (inject_read_is),
-      .open_slot_i           (acc_lb_inject_i.slot),
-      .rd_data_o             (ram_rd_data),
-      .hif_lb_rd_valid_i     (hif_lb_rd_valid_i),
-      .hif_lb_rd_slot_i      (hif_lb_rd_slot_i),
-      .lb_hif_rd_ready_o     (lb_hif_rd_ready_o),
-      .lb_hif_rd_data_valid_o(lb_hif_rd_data_valid_o),
-      .lb_hif_rd_data_o      (lb_hif_rd_data_o),
-      .lb_trk_bank_block_o   (lb_trk_bank_block_o),
-      .slot_poison_i         (slot_poison),
-      .write_valid_i         (write_wb),
-      .write_slot_i          (write_slot_wb),
-      .write_data_i          (write_data_wb),
-      .write_mask_i          (write_mask_wb),
-      .hif_lb_fill_valid_i   (hif_lb_fill_valid_i),
-      .hif_lb_fill_slot_i    (hif_lb_fill_i.slot),
-      .hif_lb_fill_data_i    (hif_lb_fill_i.data),
-      .lb_hif_bank_wr_free_o (lb_hif_bank_wr_free_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .port_ready_i         (port_ready_q),
+      .issue_valid_i        (issue_read_is),
+      .issue_slot_i         (trk_lb_issue_i.slot),
+      .open_valid_i         (inject_read_is),
+      .open_slot_i          (acc_lb_inject_i.slot),
+      .rd_data_o            (ram_rd_data),
+      .hif_lb_rd_valid_i    (hif_lb_rd_valid_i),
+      .hif_lb_rd_slot_i     (hif_lb_rd_slot_i),
+      .lb_hif_rd_ready_o    (lb_hif_rd_ready_o),
+      .lb_hif_rd_data_o     (lb_hif_rd_data_o),
+      .lb_trk_bank_block_o  (lb_trk_bank_block_o),
+      .slot_poison_i        (slot_poison),
+      .write_valid_i        (write_wb),
+      .write_slot_i         (write_slot_wb),
+      .write_data_i         (write_data_wb),
+      .write_mask_i         (write_mask_wb),
+      .hif_lb_fill_valid_i  (hif_lb_fill_valid_i),
+      .hif_lb_fill_slot_i   (hif_lb_fill_i.slot),
+      .hif_lb_fill_data_i   (hif_lb_fill_i.data),
+      .lb_hif_bank_wr_free_o(lb_hif_bank_wr_free_o)
   );
 
   // IS to RD

@@ -37,7 +37,6 @@ module fl_home_if_chk
     input logic hif_lb_rd_valid_o,
     input slot_idx_t hif_lb_rd_slot_o,
     input logic lb_hif_rd_ready_i,
-    input logic lb_hif_rd_data_valid_i,
     input drain_data_t lb_hif_rd_data_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_dirty_i,
@@ -56,21 +55,8 @@ module fl_home_if_chk
   localparam int unsigned AGE_W = 10;
   localparam int unsigned FIRST_OP_WAIT = 8;
 
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
   epoch_t epoch_q;
+  logic [1:0] read_due_q;
   line_addr_t [NUM_TRK-1:0] acq_line_q;
   logic [NUM_TRK-1:0] acq_sent_q;
   logic [NUM_SLOT-1:0] held_q;
@@ -89,6 +75,8 @@ module fl_home_if_chk
   logic c_held;
   slot_idx_t c_slot;
   logic free_for_d;
+
+  `include "fl_chk_enable.svh"
 
   assign a_fire = hif_home_a_valid_o && home_hif_a_ready_i;
   assign c_fire = hif_home_c_valid_o && home_hif_c_ready_i;
@@ -118,12 +106,10 @@ module fl_home_if_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
       epoch_q <= '0;
       acq_sent_q <= '0;
       held_q <= '0;
     end else begin
-      active_q <= 1'b1;
       if (hif_lb_fill_valid_o) begin
         epoch_q <= epoch_q + 1'b1;
       end
@@ -205,8 +191,17 @@ module fl_home_if_chk
     end
   end
 
+  // Release read data returns two cycles after the read is accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_due_q <= '0;
+    end else begin
+      read_due_q <= {read_due_q[0], hif_lb_rd_valid_o && lb_hif_rd_ready_i};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (lb_hif_rd_data_valid_i) begin
+    if (read_due_q[1]) begin
       read_data_q[lb_hif_rd_data_i.slot]   <= lb_hif_rd_data_i.data;
       read_poison_q[lb_hif_rd_data_i.slot] <= lb_hif_rd_data_i.poison;
     end
@@ -348,7 +343,7 @@ module fl_home_if_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) hif_lb_fill_valid_o |-> !fill_line_dup);
   a_grant_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && reset_seen_q && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
+    active && reset_seen && home_hif_d_valid_i && home_hif_e_ready_i && (home_hif_d_i.err || free_for_d)
     |-> hif_home_d_ready_o);
 
   // Acquires
@@ -406,15 +401,14 @@ module fl_home_if_chk
   ));
   a_read_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 lb_hif_rd_data_valid_i &&
-    (lb_hif_rd_data_i.slot == $past(
+    hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 (lb_hif_rd_data_i.slot == $past(
       hif_lb_rd_slot_o, 2
   )));
 
   // Recalls and notices
   a_notice_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && reset_seen_q && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
+    active && reset_seen && home_hif_b_valid_i && (home_hif_b_i.kind == HB_NOTICE) |-> hif_home_b_ready_o);
   a_one_recall_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     recall_fire |-> !rec_line_pending && !rec_full);

@@ -19,7 +19,6 @@ module fl_line_buffer_chk
     input logic hif_lb_rd_valid_i,
     input slot_idx_t hif_lb_rd_slot_i,
     input logic lb_hif_rd_ready_i,
-    input logic lb_hif_rd_data_valid_i,
     input slot_idx_t lb_hif_rd_data_slot_i,
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
 
@@ -68,34 +67,11 @@ module fl_line_buffer_chk
   ticket_t [NUM_SLOT-1:0] slot_retired_q;
   ticket_t [NUM_TRK-1:0] trk_ticket_q;
 
-  logic active_q;
-
-  // Assertions wait for the first reset, because in simulation the flops
-  // hold random values until their first reset edge. The checker flop
-  // starts from a declared value, which is fine outside the design.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  // Assertions are disabled through a flop, because Verilator reports an
-  // asynchronous reset used in disable iff as SYNCASYNCNET.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  `include "fl_chk_enable.svh"
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!active_q || !reset_seen_q);
+  default disable iff (!active || !reset_seen);
 
   assign issue_long = is_long_op(trk_lb_issue_i.desc.opcode);
   assign issue_on_line = trk_lb_issue_valid_i && !trk_lb_issue_i.err_home && !is_sync_op(
@@ -242,11 +218,8 @@ module fl_line_buffer_chk
   a_release_idle_slot :
   assert property (release_accept |-> !busy_expected_q[hif_lb_rd_slot_i]);
 
-  a_release_data_timing :
-  assert property (lb_hif_rd_data_valid_i == release_due_q[1]);
-
   a_release_data_slot :
-  assert property (lb_hif_rd_data_valid_i |-> lb_hif_rd_data_slot_i == release_slot_q[1]);
+  assert property (release_due_q[1] |-> lb_hif_rd_data_slot_i == release_slot_q[1]);
 
   // Scoreboard
   a_busy_matches :

@@ -156,13 +156,13 @@ the architecture document.
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
 | F | 653,149 | 64,697 | 70 | 101,517 µm² | -804 ps | 75 min |
-| I | 406,445 | 50,795 | 38 | 66,940 µm² | +286 ps | 87 min |
+| I | 408,992 | 50,795 | 38 | 67,091 µm² | +493 ps | 69 min |
 
-The variant F run includes the registered accumulate issue and the late bank
-block, and the variant I run came before the late bank block. Both runs
-shared the machine with other builds, which explains their run times.
+Both runs include the registered accumulate issue and the late bank block,
+and neither includes the RAM reads from the pick or the late LRU touch. Both
+runs shared the machine with other builds, which explains their run times.
 Variant F misses its clock by 804 ps (see known issues). Variant I meets it
-with the 250 ps kept for wires, by 36 ps. No placement or routing of the
+with the 250 ps kept for wires, by 243 ps. No placement or routing of the
 whole block has been run.
 
 The accumulate manager has since taken the slot lookup of RD out of its
