@@ -8,10 +8,11 @@ model plays any number of requesters with ordered and unordered streams,
 link credits, backpressure and resends. The home model keeps a snoop filter
 and memory, grants with latencies from 20 to 200 cycles, recalls lines on
 behalf of a core, sends home-write notices, and can inject grant errors and
-poisoned grants. An APB master reaches the registers. Every test runs in
-variant F and variant I from random initial state with assertions on. The
-bound checkers of ``rtl/chk`` are in every top-level build and in the tracker
-and line buffer testbenches.
+poisoned grants. An APB master reaches the registers. Every test runs from
+random initial state with assertions on, in variant F and variant I unless
+it needs FP ops or accumulate mode, in which case it runs in variant F only. The
+bound checkers of ``rtl/chk`` are in every top-level build and in the unit
+testbenches named below.
 
 Expected values come from the transaction-level model in ``dv/model``, which
 was written from the Interface Specification. At the end of each test the
@@ -19,9 +20,11 @@ unit is drained, every owned line is recalled, and the model replays the
 history of every line in commit order. The replay checks each status, fetch
 data and poison, the commit sequence numbers and the data released on C.
 
-Three units have testbenches of their own, because their corner cases are
-hard to reach from the ports: the tracker, the line buffer and the integer
-ALU. They share the rules of the top-level tests and run several seeds each.
+Seven units have testbenches of their own, because their corner cases are
+hard to reach from the ports: the tracker, the line buffer, the integer ALU,
+the FP datapath, the accumulate manager, the barrier unit and the monitor
+table. They share the rules of the top-level tests and run several seeds
+each, and all but the integer ALU's bind the units' checkers.
 
 Checks in every test
 ====================
@@ -49,7 +52,7 @@ adds its own checks and cover points on top of them.
        the home's record of the line, so a release before its grant ack, a
        RACK_NOTHELD ahead of the release, or a RACK_DATA for a line already
        released is an error. Valid and payload on A and C stay stable until
-       taken. No notice is held on B. Every recall is acknowledged within
+       taken. No notice is held on B after the first three cycles out of reset. Every recall is acknowledged within
        RECALL_BOUND cycles, less the cycles C was not ready and the other
        recall acks that went first. Grant latency is drawn from 20 to 200
        cycles by default: a line among the 256 most recently acquired hits in
@@ -351,6 +354,13 @@ Design review cases
        unit first. The cycle in which the victim is chosen, and so whether
        the add was in the manager's RD at that time, is not visible at the
        ports.
+   * - DR-26
+     - ``acc_open_beside_release`` opens accumulate mode on one FP16 line
+       while the home recalls a second line, with the recall moved from 6
+       cycles before to 10 cycles after the first add. In the second round
+       the recalled line is accumulating too. The line buffer checker's
+       ``a_fill_idle_slot`` fires if passes reach a slot that is no longer
+       owned, and the replay checks the data.
 
 Protocol model counterexamples
 ==============================
@@ -426,6 +436,12 @@ test marked as mapped already had the same stimulus and checks.
      - ``fp_dr15_gaps``, ``fp_dr17_int_beside_fp``
      - FP then integer on disjoint bytes of one line at every gap, and an
        integer fetch's wait beside an FP stream.
+   * - P10
+     - none
+     - No directed test places the next add of a partial exactly five
+       cycles after the last one. The hot-line accumulate tests issue the
+       adds of a line every cycle, so that case comes up only where their
+       streams are interrupted.
    * - P6
      - ``p6_recall_at_issue``
      - A burst of 8 fetch adds to one line, with the recall moved 0 to 15
