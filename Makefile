@@ -54,9 +54,10 @@ $(BUILD)/top_i/Vfl_tb: $(shell cat $(RTL_I) $(CHK_F) dv/tb/files.f $(COVER_F) 2>
 
 UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
 UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
+UNIT_COMMON := $(wildcard dv/unit/common/*)
 
 define unit_rule
-$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
+$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(shell cat dv/unit/$(1)/files.f) dv/unit/$(1)/files.f $(UNIT_COMMON)
 	mkdir -p $$(@D)
 	+$(VERILATOR) $(VFLAGS) $$(VBUILD) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
 	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb
