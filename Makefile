@@ -85,8 +85,8 @@ $(BUILD)/unit_fp_datapath/vectors_s%.txt: dv/unit/fp_datapath/gen_vectors.py $(F
 fpref: $(FPREF_LIB)
 	@$(FPREF_PYTHON) -c "import softfloatpy" || { echo "fpref: softfloatpy missing"; exit 1; }
 	$(FPREF_PYTHON) dv/fpref/check_cases.py --lib $(abspath $(FPREF_LIB))
-	$(FPREF_PYTHON) dv/fpref/check_softfloat.py --lib $(abspath $(FPREF_LIB))
-	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB))
+	$(FPREF_PYTHON) dv/fpref/check_softfloat.py --lib $(abspath $(FPREF_LIB)) --processes $(JOBS)
+	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB)) --processes $(JOBS)
 	@echo "fpref: clean"
 
 # Unit and top-level tests, their FP results against softfloatpy, measured targets, and a

@@ -117,7 +117,7 @@ def main():
     if problems:
         return 1
 
-    # Each format's pairs are split into chunks so that two processes stay busy
+    # Each format's pairs are split into chunks so that every process stays busy
     chunks = 8
     jobs = []
     for fmt in (FP16, FP32, FP64):
