@@ -127,9 +127,10 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: clean"
 
-# Planted faults of the units whose tests pass, each run against its test
+# Planted faults of the units whose tests pass, each run against its test on a
+# copy. The tests first pass on the binaries of make bins.
 MUTANT_JOBS ?= $(JOBS)
-mutants:
+mutants: bins
 	python3 dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Murphi models of the home protocol and the execute pipeline (outside CI)

@@ -95,23 +95,23 @@ def top_variant(test, file=""):
 
 
 def test_plan(test, file=""):
-    """Binary and run arguments of a test column, for a mutant of file."""
+    """Binary in a build folder and run arguments of a test column, for a mutant of file."""
     if test.startswith("unit."):
         unit = test[len("unit."):]
-        binary = f"build/unit_{unit}/Vfl_{unit}_tb"
+        binary = f"unit_{unit}/Vfl_{unit}_tb"
         seeds = [row[0] for row in read_list(ROOT / f"dv/unit/{unit}/seeds.txt")] or ["1"]
         runs = [[f"+seed={seed}"] for seed in seeds]
         # Units with a vector generator read the vectors the Makefile writes for each seed
         if (ROOT / f"dv/unit/{unit}/gen_vectors.py").exists():
-            for run in runs:
-                run.append(f"+vectors=build/unit_{unit}/vectors_s{run[0][len('+seed='):]}.txt")
+            for run, seed in zip(runs, seeds):
+                run.append(f"+vectors={{build}}/unit_{unit}/vectors_s{seed}.txt")
         return binary, runs
     variant = top_variant(test, file)
     rows = [row for path in sorted((ROOT / "dv/tests").glob("*_tests.txt"))
             for row in read_list(path) if row[0] == test]
     runs = [[f"+test={test}", f"+seed={row[1]}"] + row[3:] for row in rows
             if variant.upper() in row[2]]
-    return f"build/top_{variant}/Vfl_tb", runs
+    return f"top_{variant}/Vfl_tb", runs
 
 
 def unit_files(copy, unit):
@@ -163,10 +163,15 @@ def make_copy(name, args):
     return copy
 
 
-def build(copy, binary, args, runs=()):
+def vectors(runs, build):
+    return [arg.split("=", 1)[1].format(build=build) for run in runs for arg in run
+            if arg.startswith("+vectors=")]
+
+
+def build(copy, binary, args, runs):
     """Returns None when the binary and its vector files are built, otherwise the reason."""
-    vectors = [arg.split("=", 1)[1] for run in runs for arg in run if arg.startswith("+vectors=")]
-    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}", binary] + vectors
+    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={args.make_jobs}",
+               f"build/{binary}"] + vectors(runs, "build")
     try:
         proc = subprocess.run(command, capture_output=True, text=True, timeout=args.build_timeout,
                               env=args.env)
@@ -178,20 +183,21 @@ def build(copy, binary, args, runs=()):
     return None
 
 
-def run_test(copy, test, binary, runs, args):
-    """Runs every seed of a test, stopping at the first failure."""
+def run_test(folder, build, test, binary, runs, args):
+    """Runs every seed of a test in folder, stopping at the first failure."""
     timed_out = unparsed = None
     for number, extra in enumerate(runs):
-        label = " ".join(extra)
-        command = [str(copy / binary), "+verilator+rand+reset+2", "+verilator+seed+1"] + extra
+        label = " ".join(extra).format(build="build")
+        command = [str(build / binary), "+verilator+rand+reset+2", "+verilator+seed+1",
+                   "+verilator+coverage+file+/dev/null"] + [arg.format(build=build) for arg in extra]
         try:
-            proc = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+            proc = subprocess.run(command, cwd=folder, capture_output=True, text=True,
                                   timeout=args.timeout)
         except subprocess.TimeoutExpired:
             timed_out = timed_out or label
             continue
         output = proc.stdout + proc.stderr
-        (copy / f"{test}.run{number}.log").write_text(output)
+        (folder / f"{test}.run{number}.log").write_text(output)
         results = [RESULT.match(line.strip()) for line in output.splitlines()]
         results = [match for match in results if match]
         failures = [f"{m.group(1)}{m.group(3)}" for m in results if m.group(2) == "FAIL"]
@@ -209,31 +215,13 @@ def run_test(copy, test, binary, runs, args):
     return "survived", f"{len(runs)} runs passed"
 
 
-def run_baseline(binary, plans, args):
-    """Builds the unchanged design once and runs each test on it."""
-    copy = make_copy("base." + pathlib.Path(binary).parent.name, args)
-    runs = [run for runs in plans.values() for run in runs]
-    share_vectors(copy, (ROOT / args.build).resolve(), runs)
-    problem = build(copy, binary, args, runs)
-    if problem:
-        return {test: ("no-build", problem) for test in plans}
-    return {test: run_test(copy, test, binary, runs, args) for test, runs in plans.items()}
-
-
-def share_vectors(copy, source, runs):
-    """Copies vector files and the FP reference from the build folder source,
-    because no RTL line changes them."""
-    vectors = [arg.split("=", 1)[1] for run in runs for arg in run if arg.startswith("+vectors=")]
-    files = [source / "fpref/libfl_fp_ref.so"] + [source / pathlib.Path(v).relative_to("build")
-                                                 for v in vectors]
-    if not vectors or not all(path.exists() for path in files):
-        return
-    # copy2 keeps the times, so make takes the copies as up to date unless a
-    # source is newer
-    for path in files:
-        target = copy / "build" / path.relative_to(source)
-        target.parent.mkdir(parents=True, exist_ok=True)
-        shutil.copy2(path, target)
+def run_baseline(test, binary, runs, args):
+    """Runs a test on the unchanged binary that make bins built."""
+    if not (args.build_root / binary).exists():
+        return "no-build", f"{args.build_root / binary} missing"
+    begin = time.monotonic()
+    verdict, detail = run_test(args.work / "baseline", args.build_root, test, binary, runs, args)
+    return verdict, f"{detail} in {time.monotonic() - begin:.0f} s"
 
 
 def run_mutant(row, args):
@@ -243,12 +231,21 @@ def run_mutant(row, args):
         return "line gone", "old text not found in the unit's files"
     note = f"{problem}, " if problem else ""
     binary, runs = test_plan(row["test"], row["file"])
-    base = args.work / ("base." + pathlib.Path(binary).parent.name)
-    share_vectors(copy, base / "build", runs)
+
+    # No RTL line changes the vectors or the FP reference, so the copy takes
+    # those of the main build. copy2 keeps their times, so make takes them as
+    # up to date.
+    names = [path.removeprefix("build/") for path in vectors(runs, "build")]
+    if names:
+        names.append("fpref/libfl_fp_ref.so")
+    for name in names:
+        (copy / "build" / name).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(args.build_root / name, copy / "build" / name)
+
     problem = build(copy, binary, args, runs)
     if problem:
         return "no-build", note + problem
-    verdict, detail = run_test(copy, row["test"], binary, runs, args)
+    verdict, detail = run_test(copy, copy / "build", row["test"], binary, runs, args)
     if verdict == "survived" and row["id"] in args.proofs:
         verdict, detail = prove(row, args)
     return verdict, note + detail
@@ -286,7 +283,8 @@ def main():
     parser.add_argument("--build", type=pathlib.Path, default=os.environ.get("BUILD", "build"),
                         help="build folder, the copies go in its mutants folder")
     args = parser.parse_args()
-    args.work = (ROOT / args.build / "mutants").resolve()
+    args.build_root = (ROOT / args.build).resolve()
+    args.work = args.build_root / "mutants"
     # A mutant changes one line, so ccache serves most of each C++ build from
     # the cache that the main build filled, the Verilator runtime included
     args.env = {name: value for name, value in os.environ.items()
@@ -314,30 +312,30 @@ def main():
         rows = [row for row in rows if row["id"] in args.id]
     if not rows:
         sys.exit("no mutant selected")
-    args.work.mkdir(parents=True, exist_ok=True)
+    (args.work / "baseline").mkdir(parents=True, exist_ok=True)
 
-    # Every test must pass on the unchanged design first, or its kills mean nothing
-    binaries = {}
+    # Every test must pass on the unchanged design, or its kills mean nothing.
+    # The rows of top-level tests go first because they take longest.
+    plans = {}
     for row in rows:
         row["binary"], runs = test_plan(row["test"], row["file"])
-        binaries.setdefault(row["binary"], {})[row["test"]] = runs
+        plans[row["test"], row["binary"]] = runs
+    rows.sort(key=lambda row: not row["binary"].startswith("top_"))
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_baseline, binary, plans, args): binary
-                   for binary, plans in binaries.items()}
-        for future in concurrent.futures.as_completed(futures):
-            binary = futures[future]
-            for test, (verdict, detail) in future.result().items():
-                good = baseline[test, binary] = verdict == "survived"
-                result = "passes" if good else f"does not pass ({verdict}, {detail})"
-                print(f"baseline  {test} on {binary} {result}", flush=True)
-
     passed = failed = waived = equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, args): row
-                   for row in rows if baseline[row["test"], row["binary"]]}
-        for row in rows:
+        checks = {pool.submit(run_baseline, *key, runs, args): key for key, runs in plans.items()}
+        futures = {pool.submit(run_mutant, row, args): row for row in rows}
+        for future in concurrent.futures.as_completed(checks):
+            test, binary = checks[future]
+            verdict, detail = future.result()
+            good = baseline[test, binary] = verdict == "survived"
+            result = f"passes ({detail})" if good else f"does not pass ({verdict}, {detail})"
+            print(f"baseline  {test} on {binary} {result}", flush=True)
+        for future, row in list(futures.items()):
             if not baseline[row["test"], row["binary"]]:
+                future.cancel()
+                del futures[future]
                 failed += 1
                 print(f"{'untested':9} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                       f"{row['test']} fails without the mutant", flush=True)
@@ -360,10 +358,6 @@ def main():
             print(f"{verdict:9} {row['id']} {row['unit']} {place} {row['test']} {detail}",
                   flush=True)
 
-    if not args.keep:
-        for binary in binaries:
-            base = "base." + pathlib.Path(binary).parent.name
-            shutil.rmtree(args.work / base / "build", ignore_errors=True)
     print(f"waived: {waived}, proved equivalent: {equivalent}")
     print(f"{passed} passed, {failed} failed in {(time.monotonic() - start) / 60:.1f} min")
     return 1 if failed else 0
