@@ -713,13 +713,17 @@ A row is killed when a run prints a FAIL line or exits with an error, and
 the testbench's cycle watchdog counts as one. A build error or a run past the
 300 s wall-clock limit is no kill.
 
-Before any row runs, the unchanged design is built and every test of the
-table must pass on it. A row that names a top-level test runs on the variant
-I testbench when the test is listed for I and the line is not in an FP or
-accumulate file, because that build is the smaller one. The planted line is
-found by its text, so a line that moved within its unit still counts. Each
-build compiles through ccache with the main build's cache, so a row
-recompiles only the few generated C++ files that its line touches.
+Every test of the table must also pass on the unchanged design. The target
+depends on ``make bins`` and runs these baselines on its binaries, alongside
+the first planted copies. A row that names a top-level test runs on the
+variant I testbench when the test is listed for I and the line is not in an
+FP or accumulate file, because that build is the smaller one. The planted
+line is found by its text, so a line that moved within its unit still
+counts. Each copy is built once for all the seeds of its row, and its C++
+compiles through ccache with the cache that ``make bins`` filled. A
+top-level row recompiles two to six of the 182 C++ files of the variant I
+testbench and takes the rest from the cache, so Verilator itself takes most
+of the build.
 
 Drawing rows
 ------------

@@ -58,7 +58,9 @@ target on ASAP7) and one active-low reset.
 
 The test command is `make test`. CI runs `.ci/run`, which installs
 softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab`, `make coverage`, `make formal` and `make mutants`.
+`make elab`, `make coverage`, `make formal` and `make mutants`. Each step
+prints one `time:` line with its elapsed seconds and the CPU seconds of its
+processes, and the run ends with its total.
 
 | target | what it does |
 |---|---|
@@ -68,7 +70,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
 | `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes, one result line per proof with its engine and depth. The test plan lists the properties |
-| `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
+| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI) |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
@@ -81,7 +83,9 @@ the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
 ccache, and rumur for `make model`. The simulation builds compile through
 ccache when it is installed, with the cache in `build/ccache`. `make -j N bins`
 shares N jobs among all the C++ compiles, and without `-j` each build runs
-`JOBS` jobs.
+`JOBS` jobs. `JOBS` defaults to the core count that `nproc` gives, and it also
+sets how many tests, FP reference checks, proofs and planted copies run at
+once.
 
 ## Features in this build
 
