@@ -749,6 +749,19 @@ module fl_line_buffer_tb;
     end
   endtask
 
+  // The simulator inlines a task at every call, so the checks and drives of
+  // a cycle run in one process that step() triggers, to build them once.
+  event step_request;
+  event step_done;
+
+  always @(step_request) begin
+    if (!in_reset) begin
+      check_outputs();
+      drive_inputs();
+    end
+    ->step_done;
+  end
+
   task automatic step();
     @(negedge clk);
     cycle_count++;
@@ -756,10 +769,8 @@ module fl_line_buffer_tb;
       $display("TEST watchdog FAIL no progress after %0d cycles", cycle_count);
       $fatal(1, "watchdog");
     end
-    if (!in_reset) begin
-      check_outputs();
-      drive_inputs();
-    end
+    ->step_request;
+    @(step_done);
   endtask
 
   function automatic logic all_done();
