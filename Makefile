@@ -58,9 +58,10 @@ $(BUILD)/top_i/Vfl_tb: $(call sim_sources,$(RTL_I) $(CHK_F) dv/tb/files.f $(COVE
 
 UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
 UNIT_BINS := $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vfl_$(u)_tb)
+UNIT_COMMON := $(wildcard dv/unit/common/*)
 
 define unit_rule
-$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(call sim_sources,dv/unit/$(1)/files.f) dv/unit/$(1)/files.f
+$(BUILD)/unit_$(1)/Vfl_$(1)_tb: $$(call sim_sources,dv/unit/$(1)/files.f) dv/unit/$(1)/files.f $(UNIT_COMMON)
 	mkdir -p $$(@D)
 	+$(VERILATOR) $(VFLAGS) $$(VBUILD) -f dv/unit/$(1)/files.f --top-module fl_$(1)_tb \
 	  --Mdir $(BUILD)/unit_$(1) -o Vfl_$(1)_tb
@@ -88,8 +89,8 @@ $(BUILD)/unit_fp_datapath/vectors_s%.txt: dv/unit/fp_datapath/gen_vectors.py $(F
 fpref: $(FPREF_LIB)
 	@$(FPREF_PYTHON) -c "import softfloatpy" || { echo "fpref: softfloatpy missing"; exit 1; }
 	$(FPREF_PYTHON) dv/fpref/check_cases.py --lib $(abspath $(FPREF_LIB))
-	$(FPREF_PYTHON) dv/fpref/check_softfloat.py --lib $(abspath $(FPREF_LIB))
-	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB))
+	$(FPREF_PYTHON) dv/fpref/check_softfloat.py --lib $(abspath $(FPREF_LIB)) --processes $(JOBS)
+	$(FPREF_PYTHON) dv/fpref/check_exact.py --lib $(abspath $(FPREF_LIB)) --processes $(JOBS)
 	@echo "fpref: clean"
 
 # Unit and top-level tests, their FP results against softfloatpy, measured targets, and a
@@ -130,9 +131,10 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: clean"
 
-# Planted faults of the units whose tests pass, each run against its test
+# Planted faults of the units whose tests pass, each run against its test on a
+# copy. The tests first pass on the binaries of make bins.
 MUTANT_JOBS ?= $(JOBS)
-mutants:
+mutants: bins
 	python3 dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Murphi models of the home protocol and the execute pipeline (outside CI)

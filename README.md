@@ -59,7 +59,9 @@ target on ASAP7) and one active-low reset.
 
 The test command is `make test`. CI runs `.ci/run`, which installs
 softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab`, `make coverage`, `make formal` and `make mutants`.
+`make elab`, `make coverage`, `make formal` and `make mutants`. Each step
+prints one `time:` line with its elapsed seconds and the CPU seconds of its
+processes, and the run ends with its total.
 
 | target | what it does |
 |---|---|
@@ -69,7 +71,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
 | `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
-| `make mutants` | Plants each fault of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
+| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
 | `make accuracy` | Runs the BF16 accuracy test of accumulate mode over 10,000 reductions (`ACCURACY_REDUCTIONS`) and checks the median error ratio against exact rationals (outside CI; `make test` runs 512 reductions) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FP_CHECK=0` runs long integer backpressure, reset and recall storm tests instead |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
@@ -83,7 +85,9 @@ the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
 ccache, and rumur for `make model`. The simulation builds compile through
 ccache when it is installed, with the cache in `build/ccache`. `make -j N bins`
 shares N jobs among all the C++ compiles, and without `-j` each build runs
-`JOBS` jobs.
+`JOBS` jobs. `JOBS` defaults to the core count that `nproc` gives, and it also
+sets how many tests, FP reference checks, proofs and planted copies run at
+once.
 
 ## Features in this build
 
