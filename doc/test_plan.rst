@@ -1545,7 +1545,18 @@ to 200 cycles, recall lines on behalf of cores, retry requesters through the
 hold window, starve the output credits and the home C channel, and reset the
 unit in mid-traffic. ``REGRESS_FIRST_SEED`` moves the range of seeds.
 
-The last run was made on commit a275856, which has the registered
+The latest run was made on commit b9fdb87, whose accumulate manager has
+its slot table split by function and the RD slot lookup taken out of its
+action decision, and whose testbench has the three fixes in the table below.
+It was built with ``JOBS=3`` and run with ``REGRESS_JOBS=3`` on six of the
+eight cores, because the other two were kept for a timing run. The 300 runs
+and the FP check took 20.0 minutes while other builds and layout runs kept
+the machine at a load of 16 to 23. All 300 runs passed, and
+``check_log.py`` found no mismatch in 809,127 FP results from 300 logs. The
+probes over seeds 2001 to 2010 and the long list described below were not
+repeated on this commit.
+
+The run before it was made on commit a275856, which has the registered
 accumulate issue and the late bank block, with the design and testbench
 unchanged and only ``dv/regress/regress.py`` mended to give each run its
 own coverage file. It took 17.3 minutes on the 8-core machine, which other
