@@ -34,10 +34,25 @@ set clk [get_clocks clk_i]
 set reset_ports [get_ports -quiet $reset_port_name]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock $clk $data_inputs
-set_input_delay -min $input_delay_min -clock $clk $data_inputs
-set_output_delay -max $output_delay_max -clock $clk [all_outputs]
-set_output_delay -min $output_delay_min -clock $clk [all_outputs]
+# The partner flops hang on the same clock tree as ours, so the port delays
+# count from the clock as it reaches one of our own flops (the first by
+# name), not from the ideal edge. Counted from the ideal edge, a 30 ps input
+# met a macro clock 300 ps down the built tree at the slow corner, and the
+# hold repair of egress ran out of buffers. Before the tree is built both
+# edges are the same. A unit without flops is timed from the virtual clock.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [list [get_full_name $pin] $pin]
+}
+set reference {}
+if { [llength $clock_pins] > 0 } {
+  set reference [list -reference_pin [lindex [lsort -index 0 $clock_pins] 0 1]]
+}
+
+set_input_delay -max $input_delay_max -clock $clk {*}$reference $data_inputs
+set_input_delay -min $input_delay_min -clock $clk {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock $clk {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock $clk {*}$reference [all_outputs]
 
 # Reset
 # At the top rst_ni may change at any time and its release goes through the
