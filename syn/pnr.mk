@@ -82,9 +82,9 @@ define gls_run
 	@grep -q '^GLS PASS' $(GLS_WORK)/$(2).log
 endef
 
-.PHONY: gls-top gls-routed $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
+.PHONY: gls-top gls-top-test gls-routed $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
 
-gls: $(addprefix gls-,$(GLS_UNITS)) gls-top
+gls: $(addprefix gls-,$(GLS_UNITS)) gls-top gls-top-test
 
 gls-routed: $(addprefix gls-routed-,$(GLS_UNITS))
 
@@ -98,3 +98,38 @@ $(addprefix gls-routed-,$(GLS_UNITS)): gls-routed-%:
 gls-top:
 	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
 	$(call gls_run,top,top_synth,$(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v)
+
+# Top-level test of the synthesized reduced top
+# Verilator cannot read the UDP tables of the platform's cell models, so
+# Yosys first rebuilds the netlist from the cell functions of the Liberty
+# files and flattens it into plain gates and flops. The testbench is built at
+# the reduced sizes to match. The netlist has lost the HAS_FP parameter that
+# the testbench sets, so it is put back into the module header.
+GLS_TEST ?= int_scalar
+GLS_TOP_NETLIST = $(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v
+GLS_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+                AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GLS_TEST_DIR = $(GLS_WORK)/top_test
+GLS_TEST_JOBS ?= 2
+GLS_VFLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+             --x-initial unique --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O0 \
+             -DFL_REDUCED_SIZES $(VARIANT_I)
+
+gls-top-test:
+	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
+	@test -s $(GLS_TOP_NETLIST) || { echo "gls: $(GLS_TOP_NETLIST) is missing"; exit 1; }
+	mkdir -p $(GLS_TEST_DIR)
+	$(YOSYS) -q -l $(GLS_TEST_DIR)/flatten.log -p "read_liberty -ignore_miss_func $(GLS_LIBERTY); \
+	  read_verilog -lib $(GLS_DIR)/macros/fake*.v; read_verilog $(GLS_TOP_NETLIST); \
+	  hierarchy -top fl_amo; flatten -noscopeinfo; opt_clean; write_verilog -noattr $(GLS_TEST_DIR)/fl_amo_gates.v"
+	sed -i 's/^module fl_amo(/module fl_amo #(parameter bit HAS_FP = 1'"'"'b0) (/' $(GLS_TEST_DIR)/fl_amo_gates.v
+	@grep -q '^module fl_amo #(parameter bit HAS_FP' $(GLS_TEST_DIR)/fl_amo_gates.v
+	$(VERILATOR) $(GLS_VFLAGS) -j $(GLS_TEST_JOBS) rtl/fl_pkg.sv -f dv/tb/files.f \
+	  $(GLS_TEST_DIR)/fl_amo_gates.v $(GLS_DIR)/macros/*.v --top-module fl_tb \
+	  --Mdir $(GLS_TEST_DIR)/obj -o Vfl_tb > $(GLS_TEST_DIR)/build.log 2>&1
+	$(GLS_TEST_DIR)/obj/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=$(GLS_TEST) +seed=1 \
+	  > $(GLS_TEST_DIR)/$(GLS_TEST).log 2>&1; status=$$?; \
+	  grep -E '^TEST' $(GLS_TEST_DIR)/$(GLS_TEST).log; \
+	  test $$status -eq 0 && grep -q '^TEST $(GLS_TEST) PASS' $(GLS_TEST_DIR)/$(GLS_TEST).log
