@@ -1289,11 +1289,145 @@ over 4,096 bits are fakeram7 and fakeregfile macros, which
 ``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
 the flow's macro placer took over 10 minutes on three macros.
 
+The port delays count from the clock as it reaches the unit's first flop by
+name (``-reference_pin``), because the neighbours of a unit sit on the same
+clock tree and launch and capture late by about the same amount. In the
+first ``egress`` run they counted from the ideal edge. After clock tree
+synthesis the tree was 190 to 400 ps deep at the slow corner, so the hold
+slack from a 30 ps input to a RAM macro was -307 ps, 3,258 endpoints failed
+hold, and the hold repair stopped at its buffer limit (RSZ-0060). With the
+reference pin the same placement had 220 hold violations of at most 16 ps
+before repair. A unit without flops (``int_alu``) is timed from the
+virtual clock as before.
+
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
 report that ``syn/pnr_report.tcl`` writes from each routed design with
-extracted parasitics. The README gives its table. Of the 14 runs only
-``barrier`` has been started, and it had not finished detailed routing when
-it was stopped (1,337 violations left, 40% into the second pass).
+extracted parasitics. The figures below come from ``make pnr-NAME`` for each
+run and ``make pnr-check``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top (sizes)
+     - Cells
+     - WNS setup WC
+     - WNS hold BC
+     - DRC
+     - Unrouted
+     - Result
+   * - ``make pnr-barrier``
+     - ``fl_barrier`` (full)
+     - 10,262
+     - +879.1 ps
+     - +3.4 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-egress``
+     - ``fl_egress`` (full)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished
+   * - ``make pnr-int_alu``
+     - ``fl_int_alu`` (full)
+     - 19,440
+     - +26.2 ps
+     - +52.8 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-fp_unit``
+     - ``fl_fp_unit`` (full)
+     - 5,647
+     - +438.4 ps
+     - +36.9 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-csr``
+     - ``fl_csr`` (full)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished
+   * - ``make pnr-ingress_credit``
+     - ``fl_ingress_credit_return`` (full)
+     - 44
+     - +1381.5 ps
+     - +34.7 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-ingress_beats``
+     - ``fl_ingress_beat_buffer`` (full)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-ingress_decode``
+     - ``fl_ingress_decode`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished
+   * - ``make pnr-ingress_retry``
+     - ``fl_ingress_retry`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-tracker``
+     - ``fl_tracker`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-home_if``
+     - ``fl_home_if`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-monitor``
+     - ``fl_monitor`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-line_buffer``
+     - ``fl_line_buffer`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-acc_manager``
+     - ``fl_acc_manager`` (reduced)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

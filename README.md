@@ -74,7 +74,7 @@ softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 | `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check`, `make gls` and `make gls-routed` (outside CI). `make pnr-NAME` makes one run |
 | `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
-| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of two units and of the reduced top. `make gls-routed` checks the two units' routed netlists |
+| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of two units and of the reduced top, and `int_scalar` on the synthesized reduced top under Verilator (`make gls-top-test`). `make gls-routed` checks the two units' routed netlists |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
 the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
@@ -176,20 +176,54 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 
 | run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|
-| barrier | fl_barrier (full) | 10,262 after placement | +845 ps at global route | +20 ps at global route | not finished | not finished | not finished |
+| `make pnr-barrier` | fl_barrier (full) | 10,262 | +879.1 ps | +3.4 ps | 0 | 0 | pass |
+| `make pnr-egress` | fl_egress (full) |  |  |  |  |  | not finished |
+| `make pnr-int_alu` | fl_int_alu (full) | 19,440 | +26.2 ps | +52.8 ps | 0 | 0 | pass |
+| `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
+| `make pnr-csr` | fl_csr (full) |  |  |  |  |  | not finished |
+| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full) |  |  |  |  |  | not made |
+| `make pnr-ingress_decode` | fl_ingress_decode (reduced) |  |  |  |  |  | not finished |
+| `make pnr-ingress_retry` | fl_ingress_retry (reduced) |  |  |  |  |  | not made |
+| `make pnr-tracker` | fl_tracker (reduced) |  |  |  |  |  | not made |
+| `make pnr-home_if` | fl_home_if (reduced) |  |  |  |  |  | not made |
+| `make pnr-monitor` | fl_monitor (reduced) |  |  |  |  |  | not made |
+| `make pnr-line_buffer` | fl_line_buffer (reduced) |  |  |  |  |  | not made |
+| `make pnr-acc_manager` | fl_acc_manager (reduced) |  |  |  |  |  | not made |
 
-The other 13 runs have not been made. `make gls` simulates synthesized
-netlists in Icarus with the platform's cell models and our RAM macro models,
-every flop starting unknown, and requires every valid, ready and credit
-output (at the top also `irq_o`, `apb_pready_o` and `apb_pslverr_o`) to be
-known in each of the 2,000 cycles after reset.
+Each figure comes from `make pnr-NAME` for its run and was read by `make
+pnr-check`. The `barrier` and `int_alu` runs were made before the port
+delays were counted from a flop of the unit (see the architecture document),
+and `int_alu` has no flops, so its constraints are unchanged. The first
+`egress` run stopped in clock tree synthesis, when hold repair reached its
+buffer limit on 3,258 input paths that the old port delays timed against an
+ideal clock edge.
 
-| netlist | control outputs | result |
+`make gls` simulates synthesized netlists in Icarus with the platform's cell
+models and our RAM macro models, every flop starting unknown, and requires
+every valid, ready and credit output (at the top also `irq_o`,
+`apb_pready_o` and `apb_pslverr_o`) to be known in each of the 2,000 cycles
+after reset. `make gls-top-test` runs one top-level test on the synthesized
+reduced top of variant I in the top-level testbench under Verilator, which
+cannot read the cell models, so Yosys first rebuilds the netlist from the
+cell functions of the Liberty files.
+
+| netlist | check | result |
 |---|---|---|
-| reduced top of variant I, synthesized (commands of `make gls-top`, run by hand) | 13 | known after reset |
-| `fl_barrier`, synthesized (commands of `make gls-barrier`, run by hand) | 4 | known after reset |
-| `fl_egress`, synthesized (`make gls-egress`) | 8 | known after reset |
-| routed netlists (`make gls-routed`) | | not run, no layout run has finished |
+| reduced top of variant I, synthesized (`make gls-top`) | 13 control outputs | known after reset |
+| reduced top of variant I, synthesized (commands of `make gls-top-test`, run by hand) | `int_scalar`, seed 1 | pass (300 responses replayed against the model) |
+| `fl_barrier`, synthesized (commands of `make gls-barrier`, run by hand) | 4 control outputs | known after reset |
+| `fl_egress`, synthesized (`make gls-egress`) | 8 control outputs | known after reset |
+| `fl_barrier`, routed (`make gls-routed-barrier`) | 4 control outputs | known after reset |
+| `fl_egress`, routed (`make gls-routed-egress`) | 8 control outputs | not run, the layout run had not finished |
+
+The same gate-level build of the reduced top also passed `int_vec`,
+`cas_sizes`, `read_sizes`, `err_cases`, `poison_operand`,
+`recall_mid_chain` and `rand_traffic`. `apb_regs` fails on it, because the
+test expects the 8-bit requester select of the full size and the reduced top
+has 16 requesters (STICKY_SEL reads 0x0f after a write of ones).
+Verilation of the flattened netlist (346,000 gates and 28,800 flops) peaks
+at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 
 ## Known issues
 
@@ -210,9 +244,9 @@ known in each of the 2,000 cycles after reset.
 | `.ci/run` takes 31.6 minutes on the 8-core machine (16.1 of them in `make mutants`), against the aim of 30, and has not been timed on a 2-core machine | Every mutant of a top-level test still builds a whole top |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | The tracker order, home ownership and recall bound proofs are bounded (depths 9, 12 and 32), the recall acknowledge rule is checked in simulation only, and no proof covers one response per issued op in egress | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs without an answer, k-induction needs invariants on the chains and queues, and the home interface run reaches a release on C only in its last cycle |
-| Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
+| Of the 14 layout runs of `make pnr`, four pass (`barrier`, `int_alu`, `fp_unit` and `ingress_credit`), `egress`, `csr` and `ingress_decode` had not finished at the time of writing, `ingress_beats`, `ingress_retry`, `tracker`, `home_if`, `monitor` and `line_buffer` have not been made, and `acc_manager` has not been made either, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` waits for RTL changes in progress |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
-| The synthesized reduced top passes the reset check but has not run a top-level test such as `int_scalar` | Its netlist, flattened for Verilator, was still growing past 2.8 GB in Verilator while the shared machine had 1 GB free, so that build was stopped |
+| `make gls-top-test` has not run to its end as a make target | Its Verilator build peaks at 4.0 GB. The binary built by hand with its commands passed `int_scalar`, but the run of the target itself was stopped during verilation when less than 7 GB was left on the shared machine |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
