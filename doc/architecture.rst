@@ -1292,13 +1292,13 @@ the flow's macro placer took over 10 minutes on three macros.
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
 clock tree and launch and capture late by about the same amount. In the
-first ``egress`` run they counted from the ideal edge. After clock tree
-synthesis the tree was 190 to 400 ps deep at the slow corner, so the hold
-slack from a 30 ps input to a RAM macro was -307 ps, 3,258 endpoints failed
-hold, and the hold repair stopped at its buffer limit (RSZ-0060). With the
-reference pin the same placement had 220 hold violations of at most 16 ps
-before repair. A unit without flops (``int_alu``) is timed from the
-virtual clock as before.
+first ``make pnr-egress`` they counted from the ideal edge. Once the
+clock tree was built, the worst hold slack (from a 30 ps input to a RAM
+macro behind the tree) was -306 ps, 3,258 endpoints failed hold, and the
+hold repair stopped at its buffer limit (RSZ-0060). With the reference
+pin the second run found 303 endpoints below the 20 ps hold margin after
+clock tree synthesis and fixed them with 364 buffers. A unit without flops
+(``int_alu``) is timed from the virtual clock as before.
 
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
 report that ``syn/pnr_report.tcl`` writes from each routed design with

@@ -196,8 +196,8 @@ pnr-check`. The `barrier` and `int_alu` runs were made before the port
 delays were counted from a flop of the unit (see the architecture document),
 and `int_alu` has no flops, so its constraints are unchanged. The first
 `egress` run stopped in clock tree synthesis, when hold repair reached its
-buffer limit on 3,258 input paths that the old port delays timed against an
-ideal clock edge.
+buffer limit on 3,258 endpoints, most of them fed by inputs that the old
+port delays timed against an ideal clock edge.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
