@@ -1350,12 +1350,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-csr``
      - ``fl_csr`` (full)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 11,570
+     - +806.2 ps
+     - +32.3 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-ingress_credit``
      - ``fl_ingress_credit_return`` (full)
      - 44
@@ -1387,7 +1387,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not finished
    * - ``make pnr-tracker``
      - ``fl_tracker`` (reduced)
      - --
