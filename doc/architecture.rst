@@ -1382,12 +1382,12 @@ run and ``make pnr-check``.
      - not finished
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 2,793
+     - +830.6 ps
+     - +26.8 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-tracker``
      - ``fl_tracker`` (reduced)
      - --
