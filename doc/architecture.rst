@@ -1371,7 +1371,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not finished
    * - ``make pnr-ingress_decode``
      - ``fl_ingress_decode`` (reduced)
      - --
