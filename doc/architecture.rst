@@ -1326,12 +1326,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-egress``
      - ``fl_egress`` (full)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 18,721
+     - +833.3 ps
+     - +5.7 ps
+     - 0
+     - 0
+     - pass, second run
    * - ``make pnr-int_alu``
      - ``fl_int_alu`` (full)
      - 19,440
