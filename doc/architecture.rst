@@ -1395,7 +1395,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not finished
    * - ``make pnr-home_if``
      - ``fl_home_if`` (reduced)
      - --

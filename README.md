@@ -185,7 +185,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-ingress_beats` | fl_ingress_beat_buffer (full) |  |  |  |  |  | not finished |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) |  |  |  |  |  | not finished |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
-| `make pnr-tracker` | fl_tracker (reduced) |  |  |  |  |  | not made |
+| `make pnr-tracker` | fl_tracker (reduced) |  |  |  |  |  | not finished |
 | `make pnr-home_if` | fl_home_if (reduced) |  |  |  |  |  | not made |
 | `make pnr-monitor` | fl_monitor (reduced) |  |  |  |  |  | not made |
 | `make pnr-line_buffer` | fl_line_buffer (reduced) |  |  |  |  |  | not made |
@@ -244,7 +244,7 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | `.ci/run` takes 31.6 minutes on the 8-core machine (16.1 of them in `make mutants`), against the aim of 30, and has not been timed on a 2-core machine | Every mutant of a top-level test still builds a whole top |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | The tracker order, home ownership and recall bound proofs are bounded (depths 9, 12 and 32), the recall acknowledge rule is checked in simulation only, and no proof covers one response per issued op in egress | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs without an answer, k-induction needs invariants on the chains and queues, and the home interface run reaches a release on C only in its last cycle |
-| Of the 14 layout runs of `make pnr`, seven pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `csr`, `ingress_credit` and `ingress_retry`), `ingress_beats` and `ingress_decode` had not finished at the time of writing, `tracker`, `home_if`, `monitor` and `line_buffer` have not been made, and `acc_manager` has not been made either, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` was held back for changes to its RTL and has not been started since they landed |
+| Of the 14 layout runs of `make pnr`, seven pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `csr`, `ingress_credit` and `ingress_retry`), `ingress_beats`, `ingress_decode` and `tracker` had not finished at the time of writing, `home_if`, `monitor` and `line_buffer` have not been made, and `acc_manager` has not been made either, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` was held back for changes to its RTL and has not been started since they landed |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | `make gls-top-test` has not run to its end as a make target | Its Verilator build peaks at 4.0 GB. The binary built by hand with its commands passed `int_scalar`, but the run of the target itself was stopped during verilation when less than 7 GB was left on the shared machine |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
