@@ -1443,12 +1443,12 @@ run and ``make pnr-check``.
      - not finished
    * - ``make pnr-ingress_decode``
      - ``fl_ingress_decode`` (reduced)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 5,843
+     - +529.4 ps
+     - +20.1 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
      - 2,793
@@ -1464,7 +1464,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not finished
+     - not finished, second run
    * - ``make pnr-home_if``
      - ``fl_home_if`` (reduced)
      - --
@@ -1497,6 +1497,10 @@ run and ``make pnr-check``.
      - --
      - --
      - not made
+
+The tracker run at 40% utilization stopped in macro placement, because the
+rows of the operand RAM macros reached past the top of the core. It now
+runs at 25%.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

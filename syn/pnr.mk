@@ -18,7 +18,7 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             ingress_decode:fl_ingress_decode:reduced:50 \
             ingress_beats:fl_ingress_beat_buffer:full:50 \
             ingress_credit:fl_ingress_credit_return:full:50 \
-            tracker:fl_tracker:reduced:40 \
+            tracker:fl_tracker:reduced:25 \
             home_if:fl_home_if:reduced:40 \
             line_buffer:fl_line_buffer:reduced:40:I \
             acc_manager:fl_acc_manager:reduced:40 \
