@@ -720,10 +720,11 @@ variant I testbench when the test is listed for I and the line is not in an
 FP or accumulate file, because that build is the smaller one. The planted
 line is found by its text, so a line that moved within its unit still
 counts. Each copy is built once for all the seeds of its row, and its C++
-compiles through ccache with the cache that ``make bins`` filled. A
-top-level row recompiles two to six of the 182 C++ files of the variant I
-testbench and takes the rest from the cache, so Verilator itself takes most
-of the build.
+compiles through ccache with the cache that ``make bins`` filled. Run one
+at a time, a top-level row recompiled one to six of the 182 C++ files of the
+variant I testbench and took the rest from the cache. Over a whole run
+ccache served 69% of the compiles, so some rows recompile far more than
+their own line needs.
 
 Drawing rows
 ------------
@@ -915,10 +916,9 @@ testbench here.
      - ``reg_err_codes``
      - Killed
 
-The last ``make mutants`` run killed 28 rows, proved M32 equivalent and
-waived M29. It took 38.8 minutes and 70 CPU-minutes with six rows at a time
-on a machine shared with other jobs (load about 30 on 8 cores). About ten of
-those minutes went to baseline builds whose C++ was not yet in the cache.
+The last ``make mutants`` run, in the 2-core CI run under "CI run time"
+below, killed 28 rows, proved M32 equivalent and waived
+M29. It took 22.5 minutes and 48 CPU-minutes with two rows at a time.
 
 Survivors
 ---------
@@ -1251,8 +1251,107 @@ FP results from 293 logs, ``make coverage`` and ``make formal`` passed, and
 M27 survive. The checker that now kills M27 was added after that run, and
 a second run on a clean clone then passed every step in 31.6 minutes (16.1
 of them in ``make mutants``, with 28 rows killed, M32 proved and M29
-waived) on the machine alone. The table below is older and counts the runs of an earlier list. ``.ci/run``
-has not been timed on a 2-core machine.
+waived) on the machine alone. The table below is older and counts the runs
+of an earlier list.
+
+CI run time
+-----------
+
+``.ci/run`` should finish within 30 minutes on 8 cores and within 90 minutes
+on 2 cores. It prints one ``time:`` line per step with the elapsed seconds
+and the CPU seconds of the step's processes, and the figures below come from
+those lines and from ``/usr/bin/time`` around the same make targets. Every
+job count follows ``nproc``, so a run under ``taskset -c 0,1`` behaves as on a
+2-core machine.
+
+The 2-core figures come from a run on a clean clone of commit bfc7662 with
+an empty HOME, under ``taskset -c 0,1`` on the shared 8-core machine while
+its other work was kept off cores 0 and 1. It passed every step in
+53.0 minutes. The first CPU column comes from the same targets run one
+after another on commit a275856, before the changes described here, with
+three jobs (``JOBS=3``, ``make -j3 bins``) at a load average of about 20.
+The 8-core column is an estimate and was not measured, because the machine was shared. It takes the 2-core CPU time
+divided by eight, or the step's longest serial part where that is longer
+(a Verilator run of a top, the BF16 accuracy run, one proof).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Step
+     - CPU, 3 jobs (s)
+     - 2 cores, elapsed (s)
+     - 2 cores, CPU (s)
+     - 8 cores, estimate (min)
+   * - Installs and venv
+     - 5
+     - 9
+     - 13
+     - 0.2
+   * - ``make lint``
+     - 27
+     - 24
+     - 24
+     - 0.4
+   * - ``make fpref``
+     - 135
+     - 40
+     - 79
+     - 0.3
+   * - ``make -j2 bins``
+     - 2,467
+     - 1,063
+     - 1,879
+     - 5
+   * - ``make test``
+     - 1,092
+     - 585
+     - 1,132
+     - 3.5
+   * - ``make elab``
+     - 34
+     - 35
+     - 35
+     - 0.6
+   * - ``make coverage``
+     - 5
+     - 5
+     - 4
+     - 0.1
+   * - ``make formal``
+     - 153
+     - 67
+     - 121
+     - 1
+   * - ``make mutants``
+     - not measured
+     - 1,352
+     - 2,856
+     - 7
+   * - Total
+     - 3,918 without ``make mutants``
+     - 3,180
+     - 6,143
+     - 18
+
+In that run ``make test`` passed 448 runs with none failed, ``make coverage``
+and ``make formal`` passed, and ``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its ccache
+line reported 1,929 hits and 872 misses in 2,801 compiles for the planted copies.
+
+The line buffer testbench used to call its per-cycle checks and drives
+through ``step()`` from 64 places, and Verilator inlines a task at every
+call, so its C++ came to 91 MB, more than the whole variant F testbench.
+The checks and drives now run in one process that ``step()`` triggers. Its
+C++ is 34 MB, its three seeds print the same counts of responses, release
+reads and cycles as before, and a planted line buffer row recompiles two or
+three files in place of about 55.
+
+Two earlier 2-core runs failed for reasons outside the project. Both had
+some of their compiles of the top-level test package terminated by a memory
+guard of another job on the machine, once in three mutant builds and once
+in ``make bins``. The first, on commit 1cda856, still shared cores 0 and 1
+with other work for its first half hour, and its steps up to
+``make formal`` took 43 minutes (``make -j2 bins`` 1,766 s).
 
 The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with

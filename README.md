@@ -211,7 +211,7 @@ known in each of the 2,000 cycles after reset.
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 6 CPU-minutes each |
-| `.ci/run` takes 31.6 minutes on the 8-core machine (16.1 of them in `make mutants`), against the aim of 30, and has not been timed on a 2-core machine | Every mutant of a top-level test still builds a whole top |
+| `.ci/run` has not been timed on 8 cores since the mutant baselines moved onto the binaries of `make bins` and the line buffer testbench shrank. It took 31.6 minutes there before, against the aim of 30, and the estimate from the CPU times of the 2-core run (53.0 minutes, 102 CPU-minutes, commit bfc7662) is about 18 | The shared machine could not be given to one 8-core run. The test plan's "CI run time" table gives the figures by step |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | The tracker order, home ownership and recall bound proofs are bounded (depths 9, 12 and 32), the recall acknowledge rule is checked in simulation only, and no proof covers one response per issued op in egress | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs without an answer, k-induction needs invariants on the chains and queues, and the home interface run reaches a release on C only in its last cycle |
 | Of the 14 layout runs of `make pnr` only `barrier` has been started, and it had not finished detailed routing at the time of writing. The rest have not been run, so `make pnr` does not pass yet | On the shared machine the `barrier` run took about 40 minutes to reach detailed routing, and its first detailed route was killed when the machine ran out of memory (6 GB peak for the router) |
