@@ -1128,11 +1128,12 @@ Area and timing
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
-because ABC takes far longer on one large module than on its pieces. The
-variant F run includes the registered accumulate issue and the late bank
-block. The variant I run includes the late bank block but came before the
-line and operand RAM reads started from the pick and before the late touch
-of the slot LRU (see Home interface).
+because ABC takes far longer on one large module than on its pieces. Both
+runs below include the registered accumulate issue and the late bank block.
+The variant F run also includes the accumulate decision without the RD
+lookup (see Frames). Neither includes the line and operand RAM reads from
+the pick or the late touch of the slot LRU (see Home interface), which came
+later.
 
 .. list-table::
    :header-rows: 1
@@ -1146,7 +1147,7 @@ of the slot LRU (see Home interface).
      - I flops
      - I macros
    * - Ingress
-     - 81,125
+     - 81,628
      - 12,967
      - 0
      - 80,402
@@ -1174,21 +1175,21 @@ of the slot LRU (see Home interface).
      - 0
      - 0
    * - Home interface
-     - 55,070
+     - 55,264
      - 8,508
      - 0
      - 56,090
      - 8,508
      - 0
    * - Line buffer
-     - 214,620
+     - 216,221
      - 15,159
      - 16
      - 66,045
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,024
+     - 22,422
      - 0
      - 0
      - 21,222
@@ -1202,8 +1203,8 @@ of the slot LRU (see Home interface).
      - --
      - --
    * - Accumulate manager
-     - 43,251
-     - 4,204
+     - 43,774
+     - 4,227
      - 32
      - --
      - --
@@ -1216,7 +1217,7 @@ of the slot LRU (see Home interface).
      - 1,723
      - 3
    * - Monitors
-     - 32,887
+     - 32,512
      - 4,172
      - 1
      - 33,050
@@ -1237,29 +1238,50 @@ of the slot LRU (see Home interface).
      - 424
      - 0
    * - Total
-     - 653,149
-     - 64,697
+     - 655,595
+     - 64,720
      - 70
      - 408,992
      - 50,795
      - 38
 
-The worst setup slack is -804 ps in variant F and +493 ps in variant I.
-Before the accumulate manager registered the tracker issue, variant F missed
-by 916 ps on paths that started at the manager's frame injection flop and ran
-through the line buffer and the tracker pick back into the manager. Those
-paths are gone. In that run the ten worst paths of variant F stayed inside
-the manager's slot table. They started at the registered line slot of the
-issue (``slot_rd_q``) and ran through the accumulate slot lookup, the
-partial choice and the frame decision into the slot holds sent to the
-trackers and the home interface (-804 ps and -782 ps), the slot keys and FTZ
-bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits
-(-688 ps).
+The worst setup slack is +56 ps in variant F and +493 ps in variant I, so
+both meet 2.5 ns before placement, but variant F keeps less than the 250 ps
+we set aside for wires. Variant F went from -916 ps to -804 ps when the
+accumulate manager registered the tracker issue, and to +56 ps when the
+manager's action decision stopped waiting for the slot lookup of RD.
 
-The action decision no longer waits for the slot lookup of RD (see
-Frames), and the manager was synthesized on its own before and after that change with ``make
-synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``. The whole block has not
-been synthesized again since.
+.. list-table:: Worst paths of variant F
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Slack
+     - Path
+   * - +56 ps
+     - Tracker ``slot_q`` through the pick's per-tracker selects of
+       accumulate slot state and the issue into the line RAM read enable
+   * - +58 ps
+     - The same start into the slot LRU of the home interface
+   * - +70 ps, +86 ps
+     - The same start into the line buffer's slot busy and in-flight counts
+   * - +84 ps
+     - The same start into the first-op bits of the home interface
+   * - +224 ps to +262 ps
+     - The same start into the manager's registered issue (``add_slot_rd``,
+       ``second_is_q``, ``read_slot_rd``), and the home interface's slot
+       state into the manager's slot holds (+235 ps)
+
+Every one of these paths runs through the tracker pick, which selects the
+owned, urgent, accumulate mode, key, snap and hold state of a line slot for
+each of the 64 trackers every cycle. That is why the pick is 97,469 cells in
+variant F against 53,315 in variant I, where the accumulate state is
+constant. The RAM reads from the pick and the late LRU touch take the issue
+off the first two endpoints, and ``make synth`` has not yet finished on that
+change. The next step is to keep that slot state per tracker, updated by
+events, so that the pick no longer selects it. It has not been tried.
+
+The manager alone was synthesized before and after the change of its
+decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
 
 .. list-table::
    :header-rows: 1
@@ -1280,24 +1302,24 @@ been synthesized again since.
      - +353.7 ps, ``line_q`` through the victim choice to the tracker holds
      - -23.0 ps, ``hif_acc_stop_i`` to the tracker holds
 
-The SDC gives every input 500 ps of the partner's cycle, so the input
-figure is pessimistic for ``hif_acc_stop_i``. In the block that signal is a
-compare of the home interface's slot state flops, and the logic behind it in
-the manager takes about 2.0 ns. Whether that path keeps 250 ps in the whole
-block will only show in the next full run.
+The SDC gives every input 500 ps of the partner's cycle, so the input figure
+is pessimistic for ``hif_acc_stop_i``. In the whole block that signal comes
+from the home interface's slot state flops, and the path ends at +235 ps.
 
 In variant I the late bank block took the release pick register of the home
 interface off the front of the age search, and the worst slack went from
 +286 ps to +493 ps. The worst paths now start at the trackers' ordered
 predecessor pointers and run through the depth hold, the age search and the
 issue into the slot LRU (+493 ps), the line RAM read enable (+533 ps), the
-first-op bits of the home interface (+549 ps) and the trackers' chain and slot
-state (+563 ps to +576 ps). The RAM reads from the pick and the late LRU touch
-take the issue off the first two of these, and the chain updates take it as
-their last term. ``make synth`` has not been run on that change. Hold at the
-fast corner is -2 ps on flops that
-drive a RAM macro pin directly. It is left to hold repair in layout, because
-the clocks are still ideal here.
+first-op bits of the home interface (+549 ps) and the trackers' chain and
+slot state (+563 ps to +576 ps).
+
+Hold at the fast corner is -2 ps in both variants on flops that drive a RAM
+macro pin directly. We leave it to hold repair in layout, because the clocks
+are still ideal here. The layout runs with RAM macros that have finished
+(``barrier`` and ``egress``) end with positive hold slack at the BC corner
+after hold repair, but the runs that hold the operand RAM have not
+finished.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to

@@ -161,23 +161,17 @@ the architecture document.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|
-| F | 653,149 | 64,697 | 70 | 101,517 µm² | -804 ps | 75 min |
+| F | 655,595 | 64,720 | 70 | 101,803 µm² | +56 ps | 63 min |
 | I | 408,992 | 50,795 | 38 | 67,091 µm² | +493 ps | 69 min |
 
 Both runs include the registered accumulate issue and the late bank block,
-and neither includes the RAM reads from the pick or the late LRU touch. Both
+and the variant F run also the accumulate decision without the RD lookup.
+Neither includes the RAM reads from the pick or the late LRU touch. Both
 runs shared the machine with other builds, which explains their run times.
-Variant F misses its clock by 804 ps (see known issues). Variant I meets it
-with the 250 ps kept for wires, by 243 ps. No placement or routing of the
-whole block has been run.
-
-The accumulate manager has since taken the slot lookup of RD out of its
-action decision. Synthesized alone (`make synth SYN_DESIGN=fl_acc_manager
-SYN_VARIANT=F`), its worst path between flops went from -485.5 ps to +353.7
-ps. Its worst path from an input, timed with the SDC's 500 ps port budget,
-went from -498.0 ps to -23.0 ps (`hif_acc_stop_i`, which the home interface
-drives from its slot state flops). The whole block has not been synthesized
-since that change.
+Both variants meet 2.5 ns before placement. Variant I keeps 243 ps more
+than the 250 ps set aside for wires, and variant F falls 194 ps short of
+that margin (see known issues). No placement or routing of the whole block
+has been run.
 
 ## Layout runs
 
@@ -252,9 +246,9 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F missed the 2.5 ns clock before placement by 804 ps in its last whole-block run (`make synth SYN_VARIANT=F`), on paths inside the accumulate manager's slot table from the registered line slot of the issue through the accumulate slot lookup and the frame decision into the slot holds (-804 ps), slot keys and FTZ bits (-721 ps), the victim choice (-694 ps) and the valid and touched bits (-688 ps) | The decision no longer waits for that lookup, and the manager alone now has +353.7 ps between flops, but the whole block has not been synthesized since. Variant I has not been synthesized since the late bank block |
-| `make synth` takes 36 to 42 minutes for variant F and 20 to 27 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (96,000 cells in F) and the FP datapath |
-| The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the operand RAM | Left to the clock tree and hold repair of placement |
+| Variant F meets 2.5 ns before placement by only 56 ps (`make synth SYN_VARIANT=F`), against the 250 ps kept for wires. Its worst paths start at the trackers' line slot (`slot_q`) and run through the pick's per-tracker selects of accumulate slot state and the issue into the line RAM read enable (+56 ps), the slot LRU (+58 ps), the line buffer's busy and in-flight counts (+70 and +86 ps) and the home interface's first-op bits (+84 ps) | Two changes to the accumulate manager took variant F from -916 ps to +56 ps. The RAM reads from the pick and the late LRU touch take the issue off the first two endpoints, but `make synth` had not finished on them. Keeping the accumulate slot state per tracker instead of selecting it in the pick every cycle has not been tried |
+| `make synth` takes 63 minutes for variant F and 69 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about 40 minutes of each run, and the FP datapath |
+| The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to the clock tree and hold repair of placement. The finished layout runs with RAM macros (`barrier`, `egress`) end with positive hold slack, but the tracker run, which holds the operand RAM, has not finished |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
