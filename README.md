@@ -247,7 +247,7 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
 | Variant F meets 2.5 ns before placement by only 56 ps (`make synth SYN_VARIANT=F`), against the 250 ps kept for wires. Its worst paths start at the trackers' line slot (`slot_q`) and run through the pick's per-tracker selects of accumulate slot state and the issue into the line RAM read enable (+56 ps), the slot LRU (+58 ps), the line buffer's busy and in-flight counts (+70 and +86 ps) and the home interface's first-op bits (+84 ps) | Two changes to the accumulate manager took variant F from -916 ps to +56 ps. The RAM reads from the pick and the late LRU touch take the issue off the first two endpoints, but `make synth` had not finished on them. Keeping the accumulate slot state per tracker instead of selecting it in the pick every cycle has not been tried |
-| `make synth` takes 63 minutes for variant F and 69 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about 40 minutes of each run, and the FP datapath |
+| `make synth` takes 63 minutes for variant F and 69 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about half of each run, and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to the clock tree and hold repair of placement. The finished layout runs with RAM macros (`barrier`, `egress`) end with positive hold slack, but the tracker run, which holds the operand RAM, has not finished |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
