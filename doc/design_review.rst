@@ -330,3 +330,39 @@ covers it.
        pending
      - ``acc_open_beside_release`` (found by the line buffer checker's
        ``a_fill_idle_slot``)
+
+Closure review
+==============
+
+A read of the finished RTL, proofs, coverage exclusions and planted faults
+found no fault with a failing case. It left the items below, each with the
+run that now covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - Action
+     - Run
+   * - CI time on a 2-core machine was never measured
+     - Mutant baselines run on the binaries of ``make bins``, and the line
+       buffer testbench compiles to a third of its C++
+     - ``.ci/run`` under ``taskset -c 0,1`` (test plan, CI run time)
+   * - ``make regress`` predated the registered accumulate issue and the
+       late bank block
+     - Rerun twice, and three failing seeds became directed runs
+     - ``make regress`` (test plan, Regression)
+   * - Bounded proofs did not show that their depth reaches the events they
+       guard
+     - A cover run beside each bounded proof, with the step each cover is
+       first reached
+     - ``make formal`` (test plan, Formal proofs)
+   * - No proof covered one response per issued op in egress
+     - Bounded egress proof at 4 entries, with its twins in the egress
+       checker
+     - ``make formal``, ``make test``
+   * - Ports kept only under lint waivers
+     - Removed with their wiring, and the accumulate slot table split by
+       function
+     - ``make lint``, ``make elab``
