@@ -950,7 +950,7 @@ testbench here.
      - ``unit.line_buffer``
      - Killed
    * - M07
-     - ``fl_line_buffer.sv``
+     - ``fl_lb_response.sv``
      - datapath
      - ``unit.line_buffer``
      - Killed
@@ -985,7 +985,7 @@ testbench here.
      - ``csr_counters``
      - Killed
    * - M15
-     - ``fl_home_if.sv``
+     - ``fl_home_release.sv``
      - control
      - ``rand_recall_storm``
      - Killed
@@ -1550,7 +1550,7 @@ or in the unit's ``seeds.txt``.
      - 153
      - 0
    * - Top-level tests, every line of the five lists in its variants
-     - 281
+     - 298
      - 0
    * - ``make accuracy`` with 10,000 BF16 reductions (600 s)
      - 1
@@ -1577,7 +1577,7 @@ or in the unit's ``seeds.txt``.
      - 7 cycles
    * - ``distinct_lines_rate``
      - 0.55
-     - 0.579
+     - 0.574
    * - ``hot_line_unordered_rate``
      - 0.9
      - 0.997
@@ -1592,7 +1592,7 @@ or in the unit's ``seeds.txt``.
      - 0.497
    * - ``mix_distinct_lines_rate``
      - 0.55
-     - 0.575 (F), 0.584 (I)
+     - 0.573 (F), 0.583 (I)
    * - ``bf16_acc_error_ratio``, 10,000 reductions
      - 4
      - 82.5
