@@ -1411,17 +1411,18 @@ depends on 63 pinned trackers leaving exactly one free.
 What was run
 ============
 
-One run of ``.ci/run`` on a clean clone with an empty HOME, on the 8-core
-machine while a variant F synthesis shared it, took 34.6 minutes (17.3 of
-them in ``make mutants``). In it ``make test`` passed 448 runs with none
-failed and no known failures, ``check_log.py`` found no mismatch in 687,730
-FP results from 293 logs, ``make coverage`` and ``make formal`` passed, and
-``make mutants`` killed 27 rows, proved M32 equivalent, waived M29 and saw
-M27 survive. The checker that now kills M27 was added after that run, and
-a second run on a clean clone then passed every step in 31.6 minutes (16.1
-of them in ``make mutants``, with 28 rows killed, M32 proved and M29
-waived) on the machine alone. The table below is older and counts the runs
-of an earlier list.
+The last run of ``.ci/run`` was made on a clean clone of commit b241873,
+whose RTL and tests are those of this document, with an empty HOME on the
+shared 8-core machine. Its first 25 minutes were kept to six cores while a
+2-core timing run held the other two, and two syntheses and three layout
+runs shared the machine throughout. It passed every step in 60.1 minutes,
+28.5 of them in ``make mutants``. ``make test`` passed 451 runs (153 unit
+and 298 top-level) with none failed and no known failures, ``check_log.py``
+found no mismatch in 728,894 FP results from 296 logs, ``make coverage``
+counted 99.2% of lines and 99.7% of branches with every cover point at its
+minimum, ``make formal`` passed all ten runs, and ``make mutants`` killed 28
+rows, proved M32 equivalent and waived M29. Its ccache line reported 1,259
+hits in 2,812 compiles for the planted copies.
 
 CI run time
 -----------
@@ -1522,8 +1523,9 @@ in ``make bins``. The first, on commit 1cda856, still shared cores 0 and 1
 with other work for its first half hour, and its steps up to
 ``make formal`` took 43 minutes (``make -j2 bins`` 1,766 s).
 
-The accumulate decision was restructured after those runs, and ``.ci/run``
-has not been run since. For that change we ran ``make lint``, ``make
+The accumulate decision was restructured after those runs, and the 2-core
+run has not been repeated since. Before the whole ``.ci/run`` above, for that
+change we ran ``make lint``, ``make
 elab``, ``unit.acc_manager`` and ``unit.line_buffer`` with all their seeds,
 the 55 variant F runs of the accumulate, FP and DR-21 to DR-25 tests, the
 27 variant I runs of the accumulate and FP tests, the BF16 accuracy draw of ``make test`` (512 reductions), and rows M29 and M30

@@ -254,7 +254,7 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 7 and 6.6 CPU-minutes |
-| `.ci/run` has not been timed on 8 cores since the mutant baselines moved onto the binaries of `make bins` and the line buffer testbench shrank. It took 31.6 minutes there before, against the aim of 30, and the estimate from the CPU times of the 2-core run (53.0 minutes, 102 CPU-minutes, commit bfc7662) is about 18 | The shared machine could not be given to one 8-core run. The test plan's "CI run time" table gives the figures by step |
+| `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes. The last clean-clone run took 60.1 minutes on the shared 8-core machine (28.5 of them in `make mutants`, six cores for its first 25 minutes), and the estimate from the CPU times of the 2-core run is about 18 minutes. On 2 cores it took 53.0 minutes (commit bfc7662), within the aim of 90 | The machine was shared with syntheses, layout runs and the 2-core run. ccache serves only 45% to 69% of the C++ compiles of the planted copies, so some rows rebuild far more than the file their line touches |
 | The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
