@@ -166,8 +166,10 @@ the architecture document.
 
 Both runs include the registered accumulate issue and the late bank block,
 and the variant F run also the accumulate decision without the RD lookup.
-Neither includes the RAM reads from the pick or the late LRU touch. Both
-runs shared the machine with other builds, which explains their run times.
+Neither includes the RAM reads from the pick or the late LRU touch, and
+both used the SDC from before port delays were counted from a flop of the
+unit. Both runs shared the machine with other builds, which explains their
+run times.
 Both variants meet 2.5 ns before placement. Variant I keeps 243 ps more
 than the 250 ps set aside for wires, and variant F falls 194 ps short of
 that margin (see known issues). No placement or routing of the whole block
