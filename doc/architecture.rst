@@ -1521,8 +1521,8 @@ run and ``make pnr-check``.
      - not made
 
 The tracker run at 40% utilization stopped in macro placement, because the
-rows of the operand RAM macros reached past the top of the core. It now
-runs at 25%.
+rows of the operand RAM macros reached past the top of the core. At 25% it
+placed them and had reached global routing at the time of writing.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

@@ -211,8 +211,8 @@ and `int_alu` has no flops, so its constraints are unchanged. The first
 buffer limit on 3,258 endpoints, most of them fed by inputs that the old
 port delays timed against an ideal clock edge. The first `tracker` run, at
 40% utilization, stopped in macro placement because the rows of its operand
-RAM macros reached past the top of the core. The second run starts from 25%
-and had not finished routing at the time of writing.
+RAM macros reached past the top of the core. The second run, at 25%,
+placed its macros and had reached global routing at the time of writing.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
