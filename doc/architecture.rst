@@ -83,6 +83,49 @@ Units
 Variant I is the same top with ``HAS_FP`` 0. It leaves out the FP datapath
 and the accumulate manager and refuses their requests at ingress.
 
+The larger units are split into modules of their own, one per file in
+``rtl``. ``fl_amo`` instantiates the units, and ``fl_pkg`` holds the sizes,
+encodings and flit formats that they share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Modules below the unit
+   * - ``fl_fabric_ingress``
+     - ``fl_ingress_decode`` (checks and operand placement),
+       ``fl_ingress_retry`` (owed and unsent counts, owed queue, grants),
+       ``fl_ingress_beat_buffer``, two ``fl_ingress_credit_return``
+   * - ``fl_tracker``
+     - ``fl_trk_search`` (newcomer and grant error searches),
+       ``fl_trk_pick`` (issue rules, age matrix, pick),
+       ``fl_trk_acquire`` (acquires of chain heads), package ``fl_trk_pkg``
+   * - ``fl_home_if``
+     - ``fl_home_acq`` (acquire table and A), ``fl_home_release`` (recalls,
+       release pick and C queue, with ``fl_home_rack_order``),
+       ``fl_home_lru`` (slot LRU)
+   * - ``fl_line_buffer``
+     - ``fl_lb_data_ram``, ``fl_lb_slot_state``, ``fl_int_alu``,
+       ``fl_lb_response`` (response record of EX and F1),
+       ``fl_lb_long_pipe`` (F1 to F4, holding ``fl_fp_datapath``),
+       ``fl_lb_wb``
+   * - ``fl_fp_datapath``
+     - The ``fl_fp_*`` modules of its slices and package ``fl_fp_pkg``
+   * - ``fl_acc_manager``
+     - ``fl_acc_slots`` (slot binding and records, action decision, frame
+       ends), which holds ``fl_acc_pick`` (with ``fl_acc_lru``),
+       ``fl_acc_frames``, ``fl_acc_issue`` (registered tracker issue and
+       the passes in RD) and ``fl_acc_holds`` (holds towards the trackers
+       and the home interface). ``fl_acc_datapath`` holds the partial RAM,
+       ``fl_fp_widen`` and the forwarding into F1. Package ``fl_acc_pkg``.
+   * - ``fl_monitor``
+     - ``fl_monitor_queue``, ``fl_monitor_table``, package
+       ``fl_monitor_pkg``
+   * - Shared
+     - ``rtl/prim``: ``fl_reset_sync``, ``fl_fifo``, ``fl_arb_rr``,
+       ``fl_ram_1p``, ``fl_ram_1r1w``
+
 A request's life
 ================
 
@@ -108,8 +151,10 @@ which its header is registered at ingress.
        for an owned line.
    * - 2
      - IS
-     - The tracker is valid and ready and is picked. Its WB slot and an
-       egress entry are reserved. The operand RAM read is started.
+     - The tracker is valid and ready and is picked. The operand RAM and
+       line RAM reads start from the pick. The issue itself comes last,
+       once no release read blocks the bank, and it reserves the WB slot
+       and an egress entry.
    * - 3
      - RD
      - Operand and line data arrive, or forwarded data is taken
@@ -144,6 +189,15 @@ vector of reserved WB cycles. A short operation issued at *t* reserves *t* + 3,
 a long one reserves *t* + 6, and IS holds an operation whose cycle is already
 taken. Nothing reserves a cycle later than a long operation does, so only a
 short operation can find its cycle taken.
+
+IS has two parts. The pick chooses the oldest ready tracker, and the issue
+confirms it unless the release read's bank block, which arrives late in the
+cycle, stops it (see Home interface). The operand and line RAM reads start
+from the pick alone, so the block reaches no RAM enable, and the tracker
+chains are updated from the pick with the issue as the last term. The WB and
+egress reservations, the busy counts of the line slots and the accumulate
+manager's registered issue take the issue. The home interface's slot LRU
+takes it one cycle later, from its own flops.
 
 On a hot FP line a long operation could issue every cycle, and every short
 operation would then find its WB cycle taken. So in a cycle in which a short
@@ -284,8 +338,8 @@ operation since its grant, which is how the grant-first-op rule gets its
 priority. A tracker marked with a grant error needs no slot and passes
 through the pipeline without touching a line, answered ST_ERR_HOME.
 
-Ownership
-=========
+Home interface
+==============
 
 The home interface keeps an acquire table indexed by tracker id, a table of
 the 32 line slots, a queue of C messages and a queue of not-held acks. The
@@ -325,11 +379,9 @@ that cycle needs the blocked bank, no tracker issues, even if a younger one
 on the other bank is ready. This costs one issue cycle per release read at
 most, and it keeps the block off the age search.
 
-The line RAM and operand RAM reads start from the pick, not from the issue,
-so the block stays off their enables as well. A pick that the block stops
-only reads the bank that the release read already holds, and the release
-read chooses the row, so nothing changes in RD. Likewise the tracker chains
-are updated from the pick, with the issue as the last term.
+A pick that the block stops still starts its RAM reads (see Pipeline and
+hazards). Its line RAM read asks for the bank that the release read already
+holds, and the release read chooses the row, so nothing changes in RD.
 
 A recall looks up its line in the slot table and the C queue. If the line is
 owned, it is stopped like an eviction, drained if it is in accumulate mode,
@@ -424,11 +476,12 @@ read one cycle ahead: the unsent row when a header enters the decide stage,
 and the oldest entry of each queue bank in every cycle. The owed counts stay
 in flops because the decide stage and the grant candidate read and write the
 counts of two requesters in one cycle, and a grant can change the count of a
-waiting header. The beat FIFO stays in flops because the checks need its two
-oldest beats in the cycle the header is decoded. Each of these arrays is under
-the 4,096 bits at which the wrapper places a macro, so today the wrapper still
-builds them from flops, and a register-file macro can replace them later
-without a change to ingress.
+waiting header. The unsent counts and the owed queue are each under the 4,096
+bits at which the wrapper places a macro, so today the wrapper still builds
+them from flops, and a register-file macro can replace them later without a
+change to ingress. The beat FIFO (16 beats of 260 bits) stays in flops outside
+any wrapper, because the checks need its two oldest beats in the cycle the
+header is decoded.
 
 Egress
 ======
