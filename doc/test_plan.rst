@@ -23,7 +23,7 @@ data and poison, the commit sequence numbers and the data released on C.
 Seven units have testbenches of their own, because their corner cases are
 hard to reach from the ports: the tracker, the line buffer, the integer ALU,
 the FP datapath, the accumulate manager, the barrier unit and the monitor
-table. They share the rules of the top-level tests and run several seeds
+unit with its table. They share the rules of the top-level tests and run several seeds
 each, and all but the integer ALU's bind the units' checkers.
 
 Checks in every test
@@ -83,7 +83,9 @@ Coverage of the specification
 =============================
 
 Unit tests are named ``unit.<unit>:<test>``. The last column names the bound
-checkers of the units that take part in the rule, by file.
+checkers of the units that take part in the rule, by file. The proof twins
+(``rtl/chk/*_proof_chk.sv``, see Formal proofs) and ``fl_monitor_table_chk.sv``
+are bound in every top-level build as well and are not repeated there.
 
 .. list-table::
    :header-rows: 1
@@ -886,9 +888,12 @@ Every test of the table must also pass on the unchanged design. The target
 depends on ``make bins`` and runs these baselines on its binaries, alongside
 the first planted copies. A row that names a top-level test runs on the
 variant I testbench when the test is listed for I and the line is not in an
-FP or accumulate file, because that build is the smaller one. The planted
-line is found by its text, so a line that moved within its unit still
-counts. Each copy is built once for all the seeds of its row, and its C++
+FP or accumulate file, because that build is the smaller one. Each row
+names its line, and the fault is planted there when that line holds the old
+text. Otherwise the row is planted where the old text stands, provided it
+occurs exactly once in the files of its unit, so a line that moved within its
+unit still counts. The old text of M08 and M36 occurs more than once in its
+file, so these two rows depend on their line numbers. Each copy is built once for all the seeds of its row, and its C++
 compiles through ccache with the cache that ``make bins`` filled. Run one
 at a time, a top-level row recompiled one to six of the 182 C++ files of the
 variant I testbench and took the rest from the cache. Over a whole run
@@ -940,7 +945,7 @@ testbench here.
      - ``unit.tracker``
      - Killed
    * - M02
-     - ``fl_tracker.sv``
+     - ``fl_trk_pick.sv``
      - control
      - ``unit.tracker``
      - Killed
