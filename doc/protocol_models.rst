@@ -357,6 +357,12 @@ Left out of the pipeline model
   minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
+* The split of IS into pick and issue. The RTL starts the line RAM read from
+  the pick and lets the bank block stop only the issue, so a stopped pick
+  asks for the bank that the release read holds, and the release read's row
+  wins. In the model a stopped op reads nothing, which gives the same RD.
+* The slot LRU of the home interface, which takes issues a cycle late. The
+  model has no evictions and recalls any open line in any cycle instead.
 * The narrower stop of the trackers. They keep long ops out of IS for a held
   short op only when the two cycles before also issued long ops or injected
   passes, because otherwise one of the next three WB cycles is already free.
