@@ -62,7 +62,8 @@ Units
      - Lane-wise integer ALU over 64 bytes, 128-bit compare-and-swap
      - None
    * - ``fl_fp_datapath``
-     - Eight FP64 lanes, each two FP32 or four FP16 or BF16, four stages
+     - Eight FP64 lanes (``fl_fp_lane``), each two FP32 or four FP16 or
+       BF16, four stages
      - Pipeline flops
    * - ``fl_acc_manager``
      - Eight accumulate slots, partial choice, combine tree, drains
@@ -473,6 +474,12 @@ stages.
      - Round at the precision of the result format, judge tininess after
        rounding, apply FTZ, handle overflow, and merge the slice results
        with the bytes that no element touched
+
+Each lane is a module of its own, ``fl_fp_lane``. It splits its operands
+among the slices, keeps the use bits of its slices from stage to stage,
+merges their results and ORs their flags. ``fl_fp_datapath`` holds the stage
+valids and the format, narrow flag and bypass bytes of each pass, and packs
+the eight lane results into the line.
 
 A narrowing pass feeds the exact sum of two wide elements to the same
 rounder with the narrow format selected, so the sum is rounded once. The

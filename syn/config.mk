@@ -56,7 +56,7 @@ export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
 # slang names every module after its instance path, and make needs the dollar
 # doubled. Constants still cross the boundaries (SYNTH_OPT_HIER), which
 # matters for variant I.
-FL_FP_SLICES = $(foreach lane,0 1 2 3 4 5 6 7,$(foreach slice,0 1 2 3,g_lane[$(lane)].g_slice[$(slice)]))
+FL_FP_SLICES = $(foreach lane,0 1 2 3 4 5 6 7,$(foreach slice,0 1 2 3,g_lane[$(lane)].u_lane.g_slice[$(slice)]))
 FL_KEEP = fl_fabric_ingress$$fl_amo.u_ingress \
           fl_tracker$$fl_amo.u_tracker \
           fl_trk_search$$fl_amo.u_tracker.u_search \

@@ -10,6 +10,7 @@ rtl/fl_fp_align_add.sv
 rtl/fl_fp_normalize.sv
 rtl/fl_fp_round.sv
 rtl/fl_fp_unit.sv
+rtl/fl_fp_lane.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_acc_lru.sv
 rtl/fl_acc_frames.sv

@@ -6,6 +6,7 @@ rtl/fl_fp_align_add.sv
 rtl/fl_fp_normalize.sv
 rtl/fl_fp_round.sv
 rtl/fl_fp_unit.sv
+rtl/fl_fp_lane.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_fp_widen.sv
 +incdir+rtl/chk

@@ -9,6 +9,7 @@ rtl/fl_fp_align_add.sv
 rtl/fl_fp_normalize.sv
 rtl/fl_fp_round.sv
 rtl/fl_fp_unit.sv
+rtl/fl_fp_lane.sv
 rtl/fl_fp_datapath.sv
 rtl/fl_lb_slot_state.sv
 rtl/fl_lb_long_pipe.sv
