@@ -1354,9 +1354,10 @@ synth``. Small units run whole at full size. The tracker, home interface,
 accumulate manager, monitor and line buffer run at the reduced sizes of
 ``fl_pkg`` (``FL_REDUCED_SIZES``: 8 trackers, 4 slots, 2 accumulate lines, 16
 barriers, 64 monitors and 16 requesters), the line buffer without its FP
-lanes. One FP slice with the FP64 geometry stands for the 32 slices, and
-ingress runs in its parts, because it is still 46,000 cells at reduced
-sizes.
+lanes. One FP lane (``fl_fp_lane``, its four slices and its share of the
+merge) stands for the eight lanes, and one FP slice with the FP64 geometry
+also runs on its own. Ingress runs in its parts, because it is still 46,000
+cells at reduced sizes.
 
 .. list-table::
    :header-rows: 1
@@ -1364,8 +1365,9 @@ sizes.
    * - Run
      - Top
      - Sizes
-   * - ``barrier``, ``csr``, ``egress``, ``int_alu``, ``fp_unit``
-     - ``fl_barrier``, ``fl_csr``, ``fl_egress``, ``fl_int_alu``, ``fl_fp_unit``
+   * - ``barrier``, ``csr``, ``egress``, ``int_alu``, ``fp_unit``, ``fp_lane``
+     - ``fl_barrier``, ``fl_csr``, ``fl_egress``, ``fl_int_alu``, ``fl_fp_unit``,
+       ``fl_fp_lane``
      - full
    * - ``ingress_retry``, ``ingress_decode``
      - ``fl_ingress_retry``, ``fl_ingress_decode``
@@ -1443,6 +1445,14 @@ run and ``make pnr-check``.
      - 5,647
      - +438.4 ps
      - +36.9 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-fp_lane``
+     - ``fl_fp_lane`` (full)
+     - 11,190
+     - +461.4 ps
+     - +42.3 ps
      - 0
      - 0
      - pass

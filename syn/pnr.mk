@@ -7,13 +7,15 @@ PNR_CORES ?= 4
 # Runs as name:top:sizes:utilization[:variant], the utilization in percent
 # of the core and counting macros. A unit past about 25,000 cells runs at
 # the reduced sizes of fl_pkg. The line buffer runs as in variant I, because
-# its FP lanes alone are 128,000 cells, and one FP slice runs on its own.
+# its FP lanes alone are 128,000 cells. One FP slice and one FP lane run on
+# their own.
 # Ingress is 46,000 cells even at reduced sizes, so its parts run one by one.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
             csr:fl_csr:full:40 \
             egress:fl_egress:full:40 \
             int_alu:fl_int_alu:full:50 \
             fp_unit:fl_fp_unit:full:50 \
+            fp_lane:fl_fp_lane:full:50 \
             ingress_retry:fl_ingress_retry:reduced:40 \
             ingress_decode:fl_ingress_decode:reduced:50 \
             ingress_beats:fl_ingress_beat_buffer:full:50 \
