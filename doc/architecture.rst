@@ -1381,6 +1381,9 @@ cells at reduced sizes.
    * - ``line_buffer``
      - ``fl_line_buffer`` with ``HAS_FP`` 0
      - reduced
+   * - ``fp_datapath``
+     - ``fl_fp_datapath`` with the ``fp_lane`` layout as its eight lanes
+     - full
 
 Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
 for hold. Every port but the clock has separate minimum and maximum delays
@@ -1399,6 +1402,19 @@ hold repair stopped at its buffer limit (RSZ-0060). With the reference
 pin the second run found 303 endpoints below the 20 ps hold margin after
 clock tree synthesis and fixed them with 364 buffers. A unit without flops
 (``int_alu``) is timed from the virtual clock as before.
+
+The ``fp_datapath`` run is hierarchical. It places the routed layout of the
+``fp_lane`` run eight times as a macro (``BLOCKS`` of the flow) and lays out
+only the datapath's own logic around them, that is the stage flops, the
+bypass bytes and the result packing. Before the flow starts, ``make
+pnr-fp_datapath`` writes the lane's abstract view and a timing model for
+each corner. Synthesis gives 6,886 cells besides the eight lanes, and the
+floorplan at 45% is 247 µm square with +414 ps of setup slack at WC before
+placement. The run then stops in power grid generation (PDN-0006), because
+the abstract view marks M7 as blocked over the whole lane, and the lane's
+power pins lie on M6 below it. The lane routes only 20 wire segments on M7,
+so a lane run held to M6 (``MAX_ROUTING_LAYER``) is the next thing to try.
+It has not been run.
 
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
 report that ``syn/pnr_report.tcl`` writes from each routed design with
@@ -1536,6 +1552,14 @@ run and ``make pnr-check``.
      - --
      - --
      - not made
+   * - ``make pnr-fp_datapath``
+     - ``fl_fp_datapath`` (full)
+     -
+     -
+     -
+     -
+     -
+     - stopped in power grid generation
 
 The tracker run at 40% utilization stopped in macro placement, because the
 rows of the operand RAM macros reached past the top of the core. At 25% it

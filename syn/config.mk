@@ -26,6 +26,14 @@ export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
 export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
+
+# The FP datapath places its eight lanes as macros, each the routed layout
+# of the fp_lane run (see syn/pnr.mk). The flow names the block folders
+# after DESIGN_NICKNAME before it gives that its default, so we set it here.
+ifeq ($(DESIGN_NAME),fl_fp_datapath)
+export BLOCKS = fl_fp_lane
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+endif
 endif
 
 # Variant
@@ -41,8 +49,11 @@ endif
 
 # Sources
 # Only the source files of the list are taken, so the list may also carry
-# simulator options.
-export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter %.sv %.v,$(shell cat $(FL_FILE_LIST))))
+# simulator options. The file of a block is left out, so that slang takes the
+# block's liberty model. A blackbox that slang makes of the RTL module carries
+# every localparam and genvar as a parameter, which the model does not have,
+# and synthesis then stops.
+export VERILOG_FILES = $(filter-out $(addprefix %/,$(BLOCKS:=.sv)),$(addprefix $(FL_ROOT)/,$(filter %.sv %.v,$(shell cat $(FL_FILE_LIST)))))
 export VERILOG_DEFINES = -D FL_ASAP7_MACROS $(FL_SIZE_DEFINES)
 
 export SYNTH_HDL_FRONTEND = slang
@@ -94,10 +105,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
 # The macro libraries have a single corner, so both corners read the same ones.
+# A block has a model per corner, and its _typ model is the WC one.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_typ.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
 # Adders are mapped by the flow's own Kogge-Stone carry logic rather than the
 # platform's full-adder cells.

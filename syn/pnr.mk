@@ -8,7 +8,7 @@ PNR_CORES ?= 4
 # of the core and counting macros. A unit past about 25,000 cells runs at
 # the reduced sizes of fl_pkg. The line buffer runs as in variant I, because
 # its FP lanes alone are 128,000 cells. One FP slice and one FP lane run on
-# their own.
+# their own, and the FP datapath places eight copies of the lane's layout.
 # Ingress is 46,000 cells even at reduced sizes, so its parts run one by one.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
             csr:fl_csr:full:40 \
@@ -16,6 +16,7 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             int_alu:fl_int_alu:full:50 \
             fp_unit:fl_fp_unit:full:50 \
             fp_lane:fl_fp_lane:full:50 \
+            fp_datapath:fl_fp_datapath:full:45 \
             ingress_retry:fl_ingress_retry:reduced:40 \
             ingress_decode:fl_ingress_decode:reduced:50 \
             ingress_beats:fl_ingress_beat_buffer:full:50 \
@@ -47,6 +48,25 @@ pnr-$(call pnr_name,$(1)):
 	$(PNR_FLOW) FL_RUN=$(1) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 endef
 $(foreach run,$(PNR_RUNS),$(eval $(call pnr_rule,$(run))))
+
+# Lane blocks of the FP datapath
+# The datapath places the routed fp_lane run as its lane macro, so that run
+# must be made first. The flow looks for a block in a folder of the parent
+# run and wants a single _typ model, while our runs write one per corner
+# (_WC and _BC). We link the folder to the fp_lane results and give the WC
+# model the _typ name, because WC is the corner that synthesis maps for.
+FP_LANE_RESULTS = $(PNR_WORK)/results/asap7/fl_fp_lane/fp_lane
+FP_LANE_BLOCK = $(PNR_WORK)/results/asap7/fl_fp_datapath_fl_fp_lane/fp_datapath
+
+.PHONY: pnr-fp_lane-block
+pnr-fp_datapath: pnr-fp_lane-block
+pnr-fp_lane-block:
+	@test -s $(FP_LANE_RESULTS)/6_final.odb || { echo "pnr: make pnr-fp_lane first"; exit 1; }
+	$(PNR_FLOW) FL_RUN=$(filter fp_lane:%,$(PNR_RUNS)) generate_abstract
+	cp $(FP_LANE_RESULTS)/fl_fp_lane_WC.lib $(FP_LANE_RESULTS)/fl_fp_lane_typ.lib
+	mkdir -p $(dir $(FP_LANE_BLOCK))
+	rm -rf $(FP_LANE_BLOCK)
+	ln -s $(FP_LANE_RESULTS) $(FP_LANE_BLOCK)
 
 # The runs go one after another, because each takes several GB. A failed
 # run does not stop the rest, and the check then fails on its missing report.

@@ -178,7 +178,7 @@ has been run.
 ## Layout runs
 
 The block is far too large to route whole on this machine, so `make pnr`
-lays it out in 15 runs of up to about 25,000 cells with the stock OpenROAD
+lays it out in 16 runs of up to about 25,000 cells with the stock OpenROAD
 flow on ASAP7, from one `syn/config.mk` and one `syn/constraint.sdc`. Small
 units run whole, and larger ones at the reduced sizes of `fl_pkg`
 (`FL_REDUCED_SIZES`). The architecture document lists the runs and their
@@ -203,6 +203,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-monitor` | fl_monitor (reduced) |  |  |  |  |  | not made |
 | `make pnr-line_buffer` | fl_line_buffer (reduced) |  |  |  |  |  | not made |
 | `make pnr-acc_manager` | fl_acc_manager (reduced) |  |  |  |  |  | not made |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, lanes as macros) |  |  |  |  |  | stopped in power grid generation |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. The `barrier` and `int_alu` runs were made before the port
@@ -262,8 +263,8 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| Of the 15 layout runs of `make pnr`, nine pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `csr`, `ingress_credit`, `ingress_decode` and `ingress_retry`), `ingress_beats` and the second `tracker` run had not finished at the time of writing, `home_if`, `monitor` and `line_buffer` have not been made, and `acc_manager` has not been made either, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` was held back for changes to its RTL and has not been started since they landed |
-| No layout run covers the FP datapath's own logic outside its eight lanes, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
+| Of the 16 layout runs of `make pnr`, nine pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `csr`, `ingress_credit`, `ingress_decode` and `ingress_retry`), `ingress_beats` and the second `tracker` run had not finished at the time of writing, `home_if`, `monitor` and `line_buffer` have not been made, `acc_manager` has not been made either, and `fp_datapath` stops in power grid generation, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` was held back for changes to its RTL and has not been started since they landed |
+| No layout run covers the FP datapath's own logic outside its eight lanes, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Its hierarchical run (`make pnr-fp_datapath`), which places the `fp_lane` layout as its lanes, stops in power grid generation (PDN-0006), because the lane's abstract view blocks M7 over the lane's M6 power pins. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | `make gls-top-test` has not run to its end as a make target | Its Verilator build peaks at 4.0 GB. The binary built by hand with its commands passed `int_scalar`, but the run of the target itself was stopped during verilation when less than 7 GB was left on the shared machine |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
