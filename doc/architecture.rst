@@ -1554,11 +1554,11 @@ run and ``make pnr-check``.
      - not made
    * - ``make pnr-fp_datapath``
      - ``fl_fp_datapath`` (full)
-     -
-     -
-     -
-     -
-     -
+     - --
+     - --
+     - --
+     - --
+     - --
      - stopped in power grid generation
 
 The tracker run at 40% utilization stopped in macro placement, because the
