@@ -105,8 +105,10 @@ package fl_ref_pkg;
     line_data_t start_data = '0;
     line_poison_t start_poison = '0;
     longint t_grant = 0;
+    longint t_release = 0;
     bit released = 0;
     fp_flags_t drains[$];
+    int drain_index[$];
     int unsigned drains_consumed = 0;
     int top_cidx = -1;
     home_c_kind_e release_kind = HC_WB_DIRTY;
@@ -288,7 +290,7 @@ package fl_ref_pkg;
     endfunction
 
     function void note_release(epoch_t epoch, line_addr_t line, home_c_kind_e kind,
-                               line_data_t data, line_poison_t poison);
+                               line_data_t data, line_poison_t poison, longint t);
       longint key = epoch_key(era, epoch);
       fl_epoch e;
       if (!epochs.exists(key)) begin
@@ -298,6 +300,7 @@ package fl_ref_pkg;
       e = epochs[key];
       if (e.released) error($sformatf("epoch %0d of line 0x%0h released twice", epoch, line));
       e.released = 1'b1;
+      e.t_release = t;
       e.release_kind = kind;
       e.release_data = data;
       e.release_poison = poison;
@@ -743,6 +746,7 @@ package fl_ref_pkg;
         if (c > last) last = c;
       end
       e.drains.delete();
+      e.drain_index.delete();
 
       for (int c = 0; c <= last; c++) begin
         fl_req r;
@@ -760,6 +764,7 @@ package fl_ref_pkg;
             line = acc_combine(st, line, flags);
             st.open = 1'b0;
             e.drains.push_back(flags);
+            e.drain_index.push_back(c);
             continue;
           end
           if (report && !era_cut.exists(e.era))
@@ -846,6 +851,7 @@ package fl_ref_pkg;
         fp_flags_t flags;
         line = acc_combine(st, line, flags);
         e.drains.push_back(flags);
+        e.drain_index.push_back(last + 1);
       end
       return 1'b1;
     endfunction
@@ -856,6 +862,25 @@ package fl_ref_pkg;
         line_data_t line;
         line_poison_t poison;
         void'(replay_epoch(epochs[key], 1'b0, last_seq, line, poison));
+      end
+    endfunction
+
+    // Drains of the current era that no response answered, for the monitor checks. The
+    // sync model sees only responses and notices, so it cannot place these by itself.
+    function void add_drain_triggers();
+      int unsigned last_seq[line_addr_t];
+      foreach (epochs[key]) begin
+        fl_epoch e = epochs[key];
+        line_data_t line;
+        line_poison_t poison;
+        if (e.era != era) continue;
+        void'(replay_epoch(e, 1'b0, last_seq, line, poison));
+        foreach (e.drain_index[i]) begin
+          int c = e.drain_index[i];
+          longint t_first = e.ops.exists(c - 1) ? e.ops[c-1].t_sent : e.t_grant;
+          if (e.ops.exists(c + 1)) sync.note_drain(e.line, t_first, e.ops[c+1].t_done);
+          else if (e.released) sync.note_drain(e.line, t_first, e.t_release);
+        end
       end
     endfunction
 
@@ -934,6 +959,7 @@ package fl_ref_pkg;
         $fclose(fp_log_fd);
         fp_log_fd = 0;
       end
+      add_drain_triggers();
     endfunction
 
     // Old value and operand of a scalar FP op, for failure messages

@@ -355,6 +355,19 @@ package fl_sync_pkg;
       triggers[line].push_back(x);
     endfunction
 
+    // Drain of an accumulate line that no response answers. Its lookup can free an entry
+    // but owes no wake, and the ports place it only within a window.
+    function void note_drain(line_addr_t line, longint t_first, longint t_last);
+      fl_mon_trigger x;
+      if (!arm_sent) return;
+      x = new();
+      x.line = line;
+      x.advisory = 1'b1;
+      x.t = t_first;
+      x.t_done = t_last;
+      triggers[line].push_back(x);
+    endfunction
+
     // First cycle after reset, when the barrier store starts its clear
     function void note_out_of_reset(longint t);
       t_out_of_reset = t;

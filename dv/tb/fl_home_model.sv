@@ -152,7 +152,7 @@ module fl_home_model
       env.mem_data[c.line] = c.data;
       env.mem_poison[c.line] = c.poison;
     end
-    env.model.note_release(line_epoch[c.line], c.line, c.kind, c.data, c.poison);
+    env.model.note_release(line_epoch[c.line], c.line, c.kind, c.data, c.poison, env.now);
     env.owned_lines.delete(c.line);
     if (line_grant_stalled.exists(c.line) && line_grant_stalled[c.line] &&
         env.now - line_grant_time[c.line] <= QUICK_WINDOW)

@@ -189,6 +189,7 @@ package fl_tb_pkg;
         requesters[i].grant_count = 0;
       end
       epoch_count = '0;
+      model.add_drain_triggers();
       model.sync.on_reset(now);
       model.note_reset();
     endfunction

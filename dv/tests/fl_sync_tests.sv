@@ -1146,6 +1146,16 @@ package fl_sync_tests_pkg;
           x = script_req(m, 2, OP_ADD, '0, line, 30);
           script_rsp(m, x, ST_OK, 40);
         end
+        9: begin
+          m.note_drain(line, 5, 40);
+          script_wake(m, WAKE_MONITOR, 0, 0, 0, line, 256'h2, 38);
+          m.on_notice(line, 39);
+        end
+        10: begin
+          m.note_drain(line, 2, 8);
+          script_wake(m, WAKE_MONITOR, 0, 0, 0, line, 256'h2, 38);
+          m.on_notice(line, 39);
+        end
         default: ;
       endcase
       script_expect(m, name, bad);
@@ -1170,6 +1180,8 @@ package fl_sync_tests_pkg;
       script_monitor("wake to a requester that never armed", 6, 1);
       script_monitor("atomic racing the ARM", 7, 0);
       script_monitor("overflow broadcast looked up before the ARM", 8, 1);
+      script_monitor("drain lookup frees the entry before a notice", 9, 0);
+      script_monitor("wake from a drain before the ARM, then a notice", 10, 1);
       $display("TEST %s %s", test_name, env.total_errors() == 0 ? "PASS" : "FAIL");
       if (env.total_errors() != 0) $fatal(1, "test failed");
       $finish;
