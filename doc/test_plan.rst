@@ -1604,7 +1604,7 @@ FP results against softfloatpy
 
 ``make test`` checks the FP log of every top-level run with
 ``dv/fpref/check_log.py``. The table gives the checks of one run of
-``make test`` and of the run of ``make regress`` on commit a275856 (see
+``make test`` and of the run of ``make regress`` on commit 1ea5678 (see
 Regression below), in which no result or flag differed. In that run of
 ``make test``, 434 unit and top-level runs passed and the one listed known
 failure failed. ``sync_model_selftest`` writes no FP log
@@ -1629,7 +1629,7 @@ are not logged.
      - 15,425
    * - FP16, FP32 and FP64 min and max, against softfloatpy's compares
      - 21,363
-     - 37,969
+     - 38,001
    * - Accumulate partial adds (FP32 and FP64), against softfloatpy
      - 70,098
      - 53,159
@@ -1653,38 +1653,147 @@ are not logged.
      - 450,458
    * - All results (of which with FTZ set)
      - 540,085 (124,943)
-     - 809,095 (272,127)
+     - 809,127 (272,127)
 
 Regression
 ----------
 
 ``make regress`` (in ``dv/regress/regress.mk``, outside CI) runs the 15
 random top-level tests of ``dv/regress/random_tests.txt`` in both variants
-over seeds 1001 to 1010, three runs at a time, and then checks their FP logs
-as ``make test`` does. Between them these tests draw home latencies from 20
-to 200 cycles, recall lines on behalf of cores, retry requesters through the
-hold window, starve the output credits and the home C channel, and reset the
-unit in mid-traffic. ``REGRESS_FIRST_SEED`` moves the range of seeds.
+over seeds 1001 to 1010 and then checks their FP logs as ``make test`` does.
+Between them these tests draw home latencies from 20 to 200 cycles, recall
+lines on behalf of cores, retry requesters through the hold window, starve
+the output credits and the home C channel, and reset the unit in
+mid-traffic. ``REGRESS_FIRST_SEED`` moves the range of seeds, and
+``REGRESS_JOBS`` (3 by default) sets how many runs go at once. The long list
+``dv/regress/long_tests.txt`` runs ``rand_backpressure`` at five times and
+``rand_recall_storm`` at ten times its usual number of requests, and
+``rand_reset`` at ten times with ten resets. These three tests are integer
+only, so the long list runs with ``REGRESS_FP_CHECK=0``. A run fails on any
+check of the testbench, at its cycle watchdog, and after 900 seconds of
+wall-clock time.
 
-The latest run was made on commit b9fdb87, whose accumulate manager has
-its slot table split by function and the RD slot lookup taken out of its
-action decision, and whose testbench has the three fixes in the table below.
-It was built with ``JOBS=3`` and run with ``REGRESS_JOBS=3`` on six of the
-eight cores, because the other two were kept for a timing run. The 300 runs
-and the FP check took 20.0 minutes while other builds and layout runs kept
-the machine at a load of 16 to 23. All 300 runs passed, and
-``check_log.py`` found no mismatch in 809,127 FP results from 300 logs. The
-probes over seeds 2001 to 2010 and the long list described below were not
-repeated on this commit.
+The latest runs were made on commit 1ea5678. Its issue path starts the line
+and operand RAM reads and the chain updates from the tracker pick, its slot
+LRU takes touches a cycle late, and its accumulate manager has its slot
+table split by function. The later split of the FP datapath into lane
+modules was not run. Both top-level binaries were built with ``make -j 2
+JOBS=2 build/top_f/Vfl_tb build/top_i/Vfl_tb`` in 12.3 minutes, and the
+lists were run one after another with ``JOBS=2 REGRESS_JOBS=2`` while layout
+runs and other builds kept the 8-core machine at a load of 11 to 27. The
+first five rows of the table used the top-level testbench, model and tests
+of commit b9fdb87, which 1ea5678 leaves unchanged, with the bound checkers
+of 1ea5678. The last row used the testbench with the sync model fix
+described below.
 
-The run before it was made on commit a275856, which has the registered
-accumulate issue and the late bank block, with the design and testbench
-unchanged and only ``dv/regress/regress.py`` mended to give each run its
-own coverage file. It took 17.3 minutes on the 8-core machine, which other
-builds and layout runs kept at a load of 15 to 20. Of its 300 runs, 297
-passed and 3 failed, and ``check_log.py`` found no mismatch in 809,095 FP
-results from 300 logs. None of the three failures was a fault of the
-design. Each run is now a line of the test lists and passes.
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 8 8 14 12
+
+   * - Command, each with ``JOBS=2 REGRESS_JOBS=2``
+     - Seeds
+     - Runs
+     - Failed
+     - FP results
+     - Wall time
+   * - ``make regress``
+     - 1001 to 1010
+     - 300
+     - 0
+     - 809,127
+     - 14.3 min
+   * - ``make regress REGRESS_FIRST_SEED=2001``
+     - 2001 to 2010
+     - 300
+     - 0
+     - 828,745
+     - 13.9 min
+   * - ``make regress REGRESS_FIRST_SEED=3001``
+     - 3001 to 3010
+     - 300
+     - 1
+     - 804,665
+     - 8.7 min
+   * - ``make regress REGRESS_LIST=dv/regress/long_tests.txt
+       REGRESS_FIRST_SEED=3001 REGRESS_FP_CHECK=0``
+     - 3001 to 3010
+     - 60
+     - 0
+     - not checked
+     - 15.5 min
+   * - ``make regress REGRESS_LIST=dv/regress/long_tests.txt
+       REGRESS_FIRST_SEED=4001 REGRESS_FP_CHECK=0``
+     - 4001 to 4010
+     - 60
+     - 0
+     - not checked
+     - 15.1 min
+   * - ``make regress REGRESS_FIRST_SEED=3001``, fixed testbench
+     - 3001 to 3010
+     - 300
+     - 0
+     - 804,665
+     - 9.6 min
+
+``check_log.py`` found no mismatch in any FP result of these runs. Over the
+900 runs of the random list, the model replayed 2,109,485 commits against
+the grant and release data of their lines, the home model sent 288,323
+recalls, the unit released 686,932 lines by eviction, and the worst recall
+took 43 cycles against the bound of 80. The 120 long runs replayed
+2,923,912 commits over 471,528 recalls, with a worst recall of 17 cycles.
+The longest of them lasted 597,046 cycles (``rand_backpressure``), 130,077
+(``rand_reset``) and 88,874 (``rand_recall_storm``). No run reached its
+cycle watchdog or the wall-clock limit, and the replay found no data error
+in any run.
+
+The one failure was a fault of the sync model, not of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Run
+     - Failure
+     - Cause and fix
+   * - ``mix_random_all`` seed 3003, F
+     - Sync model: missed wake for rid 6, which armed line 0x423e62 at
+       cycle 7959 (answered at 7975) before a home-write notice of the line
+       at 8012
+     - A recall at 7991 found the line in accumulate mode. Its drain took
+       commit index 6 of epoch 128 without a response, and the drain's
+       lookup sent rid 6 a monitor wake at 8011 and freed its entry, as the
+       Monitors section of the specification requires. The notice one cycle
+       later found no entry. The sync model placed lookups only at responses
+       and notices, so it did not count that wake as freeing the entry and
+       still owed one for the notice. The reference model now passes every
+       drain that no response answers to the sync model, as the window from
+       the header of the op before it to the response of the op after it or
+       to the release. A wake that such a drain can explain frees the entry
+       as any other lookup does.
+
+The failing seed is now a line of ``dv/tests/mix_tests.txt``, and
+``sync_model_selftest`` has two new histories of the case, a good one with
+the drain after the ARM and a bad one with the drain before it. On the fixed
+testbench the failing run passes and the rerun in the last row of the table
+passed. The 69 top-level runs of the test lists whose names begin with
+``mix_``, ``sync_``, ``mon_`` or ``bar_`` passed as well, with
+``sync_model_selftest`` in both variants among them, and ``check_log.py``
+found no mismatch in the 279,969 FP results of their 67 logs. The runs of
+the first five rows and the other test lists were not repeated on it.
+
+The interface specification leaves one point of this case to reading. Its
+wake guarantee promises a wake sent after each later atomic or notice,
+while its lookup rule frees the entry at the first wake, so a requester
+gets one wake per ARM. The testbench follows the lookup rule.
+
+The run before was made on commit b9fdb87, which has the accumulate slot
+table split and the testbench fixes in the table below, with ``JOBS=3`` and
+``REGRESS_JOBS=3``. All 300 runs passed in 20.0 minutes and
+``check_log.py`` found no mismatch in 809,127 FP results. The run before that, on commit a275856 with the
+registered accumulate issue and the late bank block, took 17.3 minutes.
+Of its 300 runs 297 passed and 3 failed, and ``check_log.py`` found no
+mismatch in 809,095 FP results. None of the three failures was a fault of
+the design, and each run is now a line of the test lists.
 
 .. list-table::
    :header-rows: 1
@@ -1713,28 +1822,12 @@ design. Each run is now a line of the test lists and passes.
        INITs that were answered. It now allows a timed-out wake that follows
        the header of an INIT of the same barrier lost at the reset.
 
-An earlier run, before the two design changes, failed only
+An earlier run, before those two design changes, failed only
 ``mix_random_all`` at seed 1007 in variant F, for the reason of seeds 1002
-and 1009 above. That seed is also a line of ``dv/tests/mix_tests.txt``.
-
-Two probes went past the fixed seeds. ``make regress REGRESS_FIRST_SEED=2001``
-on the binaries of the run above took 17.2 minutes under the same load. All
-300 runs passed, and ``check_log.py`` found no mismatch in 828,745 FP
-results. The long list ``dv/regress/long_tests.txt`` runs
-``rand_backpressure`` at five times and ``rand_recall_storm`` at ten times
-its usual number of requests, and ``rand_reset`` at ten times with ten
-resets. It ran on the testbench with the fixes above, over seeds 3001 to
-3010 in both variants, with the commands of ``make regress
-REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FIRST_SEED=3001
-REGRESS_FP_CHECK=0``. All 60 runs passed, in 31.4 minutes. The longest
-``rand_backpressure`` run lasted 597,046 cycles (547 seconds), the longest
-``rand_reset`` run 128,071 and the longest ``rand_recall_storm`` run
-88,874. These tests are integer only, so they have no FP results to check. No probe seed was added to the test lists.
-
-After the fixes, 145 top-level runs of the test lists were run again on the
-new binaries. They are every run of the tests whose names begin with
-``mix_``, ``rand_``, ``sync_``, ``bar_`` or ``reg_``, of
-``dr13_reset_partners`` and ``reset_first_access``, which hold every use of
-the changed code, and the first 29 runs of the FP list. All passed, and ``check_log.py`` found no mismatch in the 277,688 FP
-results of their 143 logs. The unit tests and the other top-level runs were
-not rerun.
+and 1009 above. That seed is also a line of ``dv/tests/mix_tests.txt``. On
+the binaries of a275856, ``make regress REGRESS_FIRST_SEED=2001`` passed all
+300 runs in 17.2 minutes with no mismatch in 828,745 FP results. The long
+list over seeds 3001 to 3010, on the testbench with those fixes, passed all
+60 runs in 31.4 minutes. After the fixes, the 145 top-level runs of the test
+lists that hold every use of the changed testbench code passed again, with
+no mismatch in 277,688 FP results.
