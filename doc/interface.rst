@@ -686,8 +686,9 @@ Where requests meet
        which is acceptance order within one ordered stream and free
        otherwise
    * - MON_ARM and an atomic or home write to the watched line
-     - A wake is certain for every atomic whose header arrives after the
-       ARM's response left RSP and every notice transferred on B after it.
+     - A wake is certain for the first atomic whose header arrives after
+       the ARM's response left RSP, or the first notice transferred on B
+       after it. Its lookup frees the entry, so one ARM gives one wake.
        Earlier ones may wake or not.
    * - A wake and a MON_DISARM of the same entry
      - Free. A wake that was already looked up is still sent.
@@ -1138,9 +1139,9 @@ sent as soon as the queue has room. It clears no entry.
 
 Wakes may be spurious but are never missed. A requester must recheck its
 condition after any wake and arm again if it still wants to wait. The wake
-that the guarantee promises for an atomic or notice is a monitor wake for L,
-or a broadcast wake, sent after that atomic committed or that notice was
-transferred. A broadcast sent earlier does not count for it. A wake can
+that the guarantee promises is a monitor wake for L, or a broadcast wake,
+sent after the first such atomic committed or notice was transferred. Later
+atomics and notices find no entry and wake nobody until R arms again. A broadcast sent earlier does not count for it. A wake can
 be seen before or after the response of the atomic that caused it. Monitor
 and barrier requests never take ownership of a line.
 
