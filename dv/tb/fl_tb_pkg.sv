@@ -199,6 +199,14 @@ package fl_tb_pkg;
   localparam opcode_e INT_OPS[10] = '{OP_ADD, OP_CLR, OP_XOR, OP_SET, OP_SMIN, OP_SMAX, OP_UMIN,
                                       OP_UMAX, OP_SWAP, OP_CAS};
 
+  // STICKY_SEL holds a requester ID, which is 8 bits in the product and only
+  // REQ_W bits at the reduced sizes of the gate-level top.
+`ifdef FL_REDUCED_SIZES
+  localparam logic [31:0] STICKY_SEL_MASK = 32'(NUM_REQ - 1);
+`else
+  localparam logic [31:0] STICKY_SEL_MASK = 32'hFF;
+`endif
+
   // APB4 master
   class fl_apb_master;
     localparam int unsigned WAIT_LIMIT = 64;

@@ -258,7 +258,7 @@ package fl_reg_tests_pkg;
       regs.push_back('{REG_CTRL, "CTRL", ACC_RW, 32'(HOLD_RESET), 32'h0000_FFFF, 1});
       regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, fp_mask, 1});
       regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, 32'hFF, 1});
+      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, STICKY_SEL_MASK, 1});
       regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
       regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
       regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});

@@ -1000,7 +1000,7 @@ package fl_top_tests_pkg;
       regs.push_back('{REG_CTRL, "CTRL", ACC_RW, HOLD_RESET, 32'h0000_FFFF, 1});
       regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, has_fp ? 32'hF : 32'h0, 1});
       regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, 32'hFF, 1});
+      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, STICKY_SEL_MASK, 1});
       regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
       regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
       regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});
