@@ -607,7 +607,8 @@ package fl_reg_tests_pkg;
       access_across_reset(1'b1, REG_STICKY_SEL, 32'h0000_00C3, 1'b0, value, err);
       if (err) env.error("STICKY_SEL write in the first cycle after reset got PSLVERR");
       env.model.note_reg_write(REG_STICKY_SEL, 32'h0000_00C3);
-      expect_reg(REG_STICKY_SEL, 32'h0000_00C3, "STICKY_SEL written in the first cycle after reset");
+      expect_reg(REG_STICKY_SEL, 32'h0000_00C3 & STICKY_SEL_MASK,
+                 "STICKY_SEL written in the first cycle after reset");
       expect_reg(REG_CTRL, 32'(HOLD_RESET), "CTRL after the second reset");
       expect_reg(REG_ERR_STATUS, 32'h0, "ERR_STATUS after the second reset");
       wait_idle();
