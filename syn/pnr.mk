@@ -58,12 +58,12 @@ pnr-check:
 	python3 $(PNR_DIR)/check_pnr.py --work $(PNR_WORK) $(PNR_RUNS)
 
 # Gate-level reset check
-# The synthesized netlists of two unit runs and of the reduced top (variant
+# The synthesized netlists of three unit runs and of the reduced top (variant
 # I, 187,000 cells, too large to lay out here) start from unknown state in
 # Icarus, with the platform's cell models and our own models of the RAM
-# macros. After the layout runs the routed netlists of the two units get the
+# macros. After the layout runs the routed netlists of the units get the
 # same check.
-GLS_UNITS ?= barrier egress
+GLS_UNITS ?= barrier egress tracker
 GLS_TOP_RUN = top_i:fl_amo:reduced:40:I
 GLS_DIR := $(abspath dv/gls)
 GLS_WORK := $(abspath $(or $(BUILD),build))/gls
@@ -82,7 +82,8 @@ define gls_run
 	@grep -q '^GLS PASS' $(GLS_WORK)/$(2).log
 endef
 
-.PHONY: gls-top gls-top-test gls-routed $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
+.PHONY: gls-top gls-top-test gls-top-test-all gls-top-test-run gls-routed $(addprefix gls-,$(GLS_UNITS)) \
+        $(addprefix gls-routed-,$(GLS_UNITS))
 
 gls: $(addprefix gls-,$(GLS_UNITS)) gls-top gls-top-test
 
@@ -92,44 +93,74 @@ $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	$(PNR_FLOW) FL_RUN=$(filter $*:%,$(PNR_RUNS)) synth
 	$(call gls_run,$*,$*_synth,$(PNR_WORK)/results/asap7/fl_$*/$*/1_2_yosys.v)
 
+# GLS_NETLIST= checks the routed netlist of another work folder, such as
+# that of a layout run still in progress.
 $(addprefix gls-routed-,$(GLS_UNITS)): gls-routed-%:
-	$(call gls_run,$*,$*_routed,$(PNR_WORK)/results/asap7/fl_$*/$*/6_final.v)
+	$(call gls_run,$*,$*_routed,$(or $(GLS_NETLIST),$(PNR_WORK)/results/asap7/fl_$*/$*/6_final.v))
 
 gls-top:
 	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
 	$(call gls_run,top,top_synth,$(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v)
 
-# Top-level test of the synthesized reduced top
+# Top-level tests of the synthesized reduced top
 # Verilator cannot read the UDP tables of the platform's cell models, so
 # Yosys first rebuilds the netlist from the cell functions of the Liberty
 # files and flattens it into plain gates and flops. The testbench is built at
 # the reduced sizes to match. The netlist has lost the HAS_FP parameter that
 # the testbench sets, so it is put back into the module header.
-GLS_TEST ?= int_scalar
+# GLS_TEST takes test names, each with an optional seed (rand_traffic:2).
+# gls-top-test-all runs every top-level and register test row of variant I.
+GLS_TEST ?= int_scalar apb_regs
+GLS_TEST_ALL = $(shell awk '!/^\#/ && NF >= 3 && $$3 ~ /I/ {print $$1 ":" $$2}' \
+                 dv/tests/top_tests.txt dv/tests/reg_tests.txt)
 GLS_TOP_NETLIST = $(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v
 GLS_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                 AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                 OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                 SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GLS_TEST_DIR = $(GLS_WORK)/top_test
+GLS_TEST_GATES = $(GLS_TEST_DIR)/fl_amo_gates.v
+GLS_TEST_BIN = $(GLS_TEST_DIR)/obj/Vfl_tb
 GLS_TEST_JOBS ?= 2
 GLS_VFLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
              --x-initial unique --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O0 \
              -DFL_REDUCED_SIZES $(VARIANT_I)
 
+# The flow decides whether synthesis is stale, and a second make then
+# reads the netlist dates, so the 4 GB Verilator build runs only when the
+# netlist or the testbench has changed.
 gls-top-test:
 	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
 	@test -s $(GLS_TOP_NETLIST) || { echo "gls: $(GLS_TOP_NETLIST) is missing"; exit 1; }
+	$(MAKE) --no-print-directory gls-top-test-run
+
+gls-top-test-all:
+	$(MAKE) --no-print-directory gls-top-test GLS_TEST="$(GLS_TEST_ALL)"
+
+$(GLS_TEST_GATES): $(GLS_TOP_NETLIST) $(wildcard $(GLS_DIR)/macros/fake*.v)
 	mkdir -p $(GLS_TEST_DIR)
 	$(YOSYS) -q -l $(GLS_TEST_DIR)/flatten.log -p "read_liberty -ignore_miss_func $(GLS_LIBERTY); \
 	  read_verilog -lib $(GLS_DIR)/macros/fake*.v; read_verilog $(GLS_TOP_NETLIST); \
-	  hierarchy -top fl_amo; flatten -noscopeinfo; opt_clean; write_verilog -noattr $(GLS_TEST_DIR)/fl_amo_gates.v"
-	sed -i 's/^module fl_amo(/module fl_amo #(parameter bit HAS_FP = 1'"'"'b0) (/' $(GLS_TEST_DIR)/fl_amo_gates.v
-	@grep -q '^module fl_amo #(parameter bit HAS_FP' $(GLS_TEST_DIR)/fl_amo_gates.v
+	  hierarchy -top fl_amo; flatten -noscopeinfo; opt_clean; write_verilog -noattr $@.tmp"
+	sed -i 's/^module fl_amo(/module fl_amo #(parameter bit HAS_FP = 1'"'"'b0) (/' $@.tmp
+	@grep -q '^module fl_amo #(parameter bit HAS_FP' $@.tmp
+	mv $@.tmp $@
+
+$(GLS_TEST_BIN): $(GLS_TEST_GATES) rtl/fl_pkg.sv dv/tb/files.f \
+                 $(wildcard dv/tb/* dv/tests/*.sv dv/model/* $(GLS_DIR)/macros/*.v)
 	$(VERILATOR) $(GLS_VFLAGS) -j $(GLS_TEST_JOBS) rtl/fl_pkg.sv -f dv/tb/files.f \
-	  $(GLS_TEST_DIR)/fl_amo_gates.v $(GLS_DIR)/macros/*.v --top-module fl_tb \
+	  $(GLS_TEST_GATES) $(GLS_DIR)/macros/*.v --top-module fl_tb \
 	  --Mdir $(GLS_TEST_DIR)/obj -o Vfl_tb > $(GLS_TEST_DIR)/build.log 2>&1
-	$(GLS_TEST_DIR)/obj/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=$(GLS_TEST) +seed=1 \
-	  > $(GLS_TEST_DIR)/$(GLS_TEST).log 2>&1; status=$$?; \
-	  grep -E '^TEST' $(GLS_TEST_DIR)/$(GLS_TEST).log; \
-	  test $$status -eq 0 && grep -q '^TEST $(GLS_TEST) PASS' $(GLS_TEST_DIR)/$(GLS_TEST).log
+
+# Every test runs, and the target fails if any of them did not pass.
+gls-top-test-run: $(GLS_TEST_BIN)
+	@failed=""; \
+	for item in $(GLS_TEST); do \
+	  test=$${item%%:*}; seed=$${item#*:}; test "$$seed" = "$$item" && seed=1; \
+	  log=$(GLS_TEST_DIR)/$$test.s$$seed.log; \
+	  $(GLS_TEST_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=$$test +seed=$$seed \
+	    > $$log 2>&1; status=$$?; \
+	  grep -E '^TEST' $$log || echo "TEST $$test FAIL no result line (exit $$status, seed $$seed)"; \
+	  if test $$status -ne 0 || ! grep -q "^TEST $$test PASS" $$log; then failed="$$failed $$item"; fi; \
+	done; \
+	test -z "$$failed" || { echo "gls-top-test: failed:$$failed"; exit 1; }
