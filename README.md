@@ -78,7 +78,7 @@ processes, and the run ends with its total.
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 | `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check`, `make gls` and `make gls-routed` (outside CI). `make pnr-NAME` makes one run |
 | `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
-| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of two units and of the reduced top, and `int_scalar` on the synthesized reduced top under Verilator (`make gls-top-test`). `make gls-routed` checks the two units' routed netlists |
+| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of three units and of the reduced top, and `int_scalar` and `apb_regs` on the synthesized reduced top under Verilator (`make gls-top-test`). `make gls-routed` checks the three units' routed netlists |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
 the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
@@ -218,27 +218,46 @@ placed its macros and had reached global routing at the time of writing.
 models and our RAM macro models, every flop starting unknown, and requires
 every valid, ready and credit output (at the top also `irq_o`,
 `apb_pready_o` and `apb_pslverr_o`) to be known in each of the 2,000 cycles
-after reset. `make gls-top-test` runs one top-level test on the synthesized
-reduced top of variant I in the top-level testbench under Verilator, which
-cannot read the cell models, so Yosys first rebuilds the netlist from the
-cell functions of the Liberty files.
+after reset. For the tracker the checked outputs are its valids, the free
+tracker count it returns to ingress and the slot waiting flags.
+
+`make gls-top-test` runs top-level tests on the synthesized reduced top of
+variant I in the top-level testbench under Verilator, which cannot read the
+cell models, so Yosys first rebuilds the netlist from the cell functions of
+the Liberty files. It runs `int_scalar` and `apb_regs` unless `GLS_TEST`
+names others (`GLS_TEST="rand_traffic:2 reg_busy"`), and `make
+gls-top-test-all` runs every row of variant I in `dv/tests/top_tests.txt`
+and `dv/tests/reg_tests.txt`. The testbench is built with
+`FL_REDUCED_SIZES`, and the register tests take the width of STICKY_SEL from
+`fl_pkg` (4 bits for the 16 requesters of the reduced sizes, against 8 in the
+product). Verilation of the flattened netlist (346,000 gates and 28,800
+flops) peaks at 3.8 GB and took 5 to 9 minutes with two jobs.
 
 | netlist | check | result |
 |---|---|---|
 | reduced top of variant I, synthesized (`make gls-top`) | 13 control outputs | known after reset |
-| reduced top of variant I, synthesized (commands of `make gls-top-test`, run by hand) | `int_scalar`, seed 1 | pass (300 responses replayed against the model) |
-| `fl_barrier`, synthesized (commands of `make gls-barrier`, run by hand) | 4 control outputs | known after reset |
+| reduced top of variant I, synthesized (`make gls-top-test`) | `int_scalar` and `apb_regs`, seed 1 | pass (`int_scalar` replays 300 responses against the model) |
+| reduced top of variant I, synthesized (`make gls-top-test-all`) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
+| `fl_barrier`, synthesized (`make gls-barrier`) | 4 control outputs | known after reset |
 | `fl_egress`, synthesized (`make gls-egress`) | 8 control outputs | known after reset |
+| `fl_tracker`, synthesized (`make gls-tracker`) | 14 control outputs | known after reset |
 | `fl_barrier`, routed (`make gls-routed-barrier`) | 4 control outputs | known after reset |
 | `fl_egress`, routed (`make gls-routed-egress`) | 8 control outputs | known after reset |
+| `fl_tracker`, routed (`make gls-routed-tracker`) | 14 control outputs | not run, the layout run had not finished |
 
-The same gate-level build of the reduced top also passed `int_vec`,
-`cas_sizes`, `read_sizes`, `err_cases`, `poison_operand`,
-`recall_mid_chain` and `rand_traffic`. `apb_regs` fails on it, because the
-test expects the 8-bit requester select of the full size and the reduced top
-has 16 requesters (STICKY_SEL reads 0x0f after a write of ones).
-Verilation of the flattened netlist (346,000 gates and 28,800 flops) peaks
-at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
+We compared the 74 gate-level runs with the RTL of variant I built by hand
+at the reduced sizes (`-DFL_REDUCED_SIZES -GHAS_FP=0`). Every run printed
+the same summary lines on both (88,720 responses in all, with the same
+commit, retry, recall and cycle counts), and the same six runs failed with
+the same messages. Those tests assume the full sizes, as the table shows, so
+they say nothing against the netlist. The gate-level runs took 5.4 minutes of
+simulation in all, `rand_retry_storm` (seed 2) the longest at 43 seconds.
+
+| test (seeds) | failure at the reduced sizes |
+|---|---|
+| `dr06_distinct_rate` (1), `r2_5_retry_no_lock` (1) | 8 trackers carry 0.069 ops per cycle, against the 0.55 and 0.25 set for 64 |
+| `reg_reset_values` (1) | The sync model expects barrier requests to wait out the 256-cycle clear of the full table, and the 16-entry table answered one 103 cycles after reset |
+| `reg_err_codes` (1), `reg_counters` (1, 2) | The tests pack barrier arguments with the 8-bit barrier field of the full size. The reduced field has 4 bits, so the participant count moves and a BAR_INIT of 1,025 participants is answered OK |
 
 ## Known issues
 
@@ -263,7 +282,7 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | Of the 14 layout runs of `make pnr`, eight pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `csr`, `ingress_credit`, `ingress_decode` and `ingress_retry`), `ingress_beats` and the second `tracker` run had not finished at the time of writing, `home_if`, `monitor` and `line_buffer` have not been made, and `acc_manager` has not been made either, so `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. `acc_manager` was held back for changes to its RTL and has not been started since they landed |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
-| `make gls-top-test` has not run to its end as a make target | Its Verilator build peaks at 4.0 GB. The binary built by hand with its commands passed `int_scalar`, but the run of the target itself was stopped during verilation when less than 7 GB was left on the shared machine |
+| Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
