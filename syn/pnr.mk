@@ -82,8 +82,8 @@ define gls_run
 	@grep -q '^GLS PASS' $(GLS_WORK)/$(2).log
 endef
 
-.PHONY: gls-top gls-top-test gls-top-test-all gls-top-test-run gls-routed $(addprefix gls-,$(GLS_UNITS)) \
-        $(addprefix gls-routed-,$(GLS_UNITS))
+.PHONY: gls-top gls-top-test gls-top-test-all gls-top-test-run gls-routed \
+        $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
 
 gls: $(addprefix gls-,$(GLS_UNITS)) gls-top gls-top-test
 
@@ -154,6 +154,7 @@ $(GLS_TEST_BIN): $(GLS_TEST_GATES) rtl/fl_pkg.sv dv/tb/files.f \
 
 # Every test runs, and the target fails if any of them did not pass.
 gls-top-test-run: $(GLS_TEST_BIN)
+	@test -n "$(strip $(GLS_TEST))" || { echo "gls-top-test: no test named"; exit 1; }
 	@failed=""; \
 	for item in $(GLS_TEST); do \
 	  test=$${item%%:*}; seed=$${item#*:}; test "$$seed" = "$$item" && seed=1; \
