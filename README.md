@@ -243,7 +243,7 @@ flops) peaks at 3.8 GB and took 5 to 9 minutes with two jobs.
 | `fl_tracker`, synthesized (`make gls-tracker`) | 14 control outputs | known after reset |
 | `fl_barrier`, routed (`make gls-routed-barrier`) | 4 control outputs | known after reset |
 | `fl_egress`, routed (`make gls-routed-egress`) | 8 control outputs | known after reset |
-| `fl_tracker`, routed (`make gls-routed-tracker`) | 14 control outputs | not run, the layout run had not finished |
+| `fl_tracker`, routed (`make gls-routed-tracker GLS_NETLIST=...`) | 14 control outputs | known after reset |
 
 We compared the 74 gate-level runs with the RTL of variant I built by hand
 at the reduced sizes (`-DFL_REDUCED_SIZES -GHAS_FP=0`). Every run printed
@@ -252,6 +252,11 @@ commit, retry, recall and cycle counts), and the same six runs failed with
 the same messages. Those tests assume the full sizes, as the table shows, so
 they say nothing against the netlist. The gate-level runs took 5.4 minutes of
 simulation in all, `rand_retry_storm` (seed 2) the longest at 43 seconds.
+
+The routed tracker was checked on the `6_final.v` of the second `tracker`
+run, taken from that run's own work folder with `GLS_NETLIST=` while it was
+still writing its reports, so its sign-off had not been read by `make
+pnr-check`.
 
 | test (seeds) | failure at the reduced sizes |
 |---|---|
