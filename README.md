@@ -253,16 +253,16 @@ the same messages. Those tests assume the full sizes, as the table shows, so
 they say nothing against the netlist. The gate-level runs took 5.4 minutes of
 simulation in all, `rand_retry_storm` (seed 2) the longest at 43 seconds.
 
-The routed tracker was checked on the `6_final.v` of the second `tracker`
-run, taken from that run's own work folder with `GLS_NETLIST=` while it was
-still writing its reports, so its sign-off had not been read by `make
-pnr-check`.
-
 | test (seeds) | failure at the reduced sizes |
 |---|---|
 | `dr06_distinct_rate` (1), `r2_5_retry_no_lock` (1) | 8 trackers carry 0.069 ops per cycle, against the 0.55 and 0.25 set for 64 |
 | `reg_reset_values` (1) | The sync model expects barrier requests to wait out the 256-cycle clear of the full table, and the 16-entry table answered one 103 cycles after reset |
 | `reg_err_codes` (1), `reg_counters` (1, 2) | The tests pack barrier arguments with the 8-bit barrier field of the full size. The reduced field has 4 bits, so the participant count moves and a BAR_INIT of 1,025 participants is answered OK |
+
+The routed tracker was checked on the `6_final.v` of the second `tracker`
+run, taken from that run's own work folder with `GLS_NETLIST=` while it was
+still writing its reports, so its sign-off had not been read by `make
+pnr-check`.
 
 ## Known issues
 
