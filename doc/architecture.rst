@@ -1188,12 +1188,11 @@ Area and timing
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
-because ABC takes far longer on one large module than on its pieces. Both
-runs below include the registered accumulate issue and the late bank block.
-The variant F run also includes the accumulate decision without the RD
-lookup (see Frames). Neither includes the line and operand RAM reads from
-the pick or the late touch of the slot LRU (see Home interface), which came
-later.
+because ABC takes far longer on one large module than on its pieces. The
+variant F run below is of commit 0854c03, whose RTL is that of release 1.0.
+The variant I run is of commit 1ea5678, whose RTL differs from it only in
+the FP datapath, which variant I does not build. Each took about 80 minutes
+on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1207,63 +1206,63 @@ later.
      - I flops
      - I macros
    * - Ingress
-     - 81,628
+     - 81,470
      - 12,967
      - 0
-     - 80,402
+     - 79,693
      - 12,967
      - 0
    * - Tracker
-     - 193,906
+     - 191,159
      - 13,638
      - 9
-     - 149,577
+     - 147,221
      - 13,510
      - 9
    * - of which the pick
-     - 97,469
+     - 97,134
      - 4,144
      - 0
-     - 53,315
+     - 52,483
      - 4,144
      - 0
    * - of which the search
-     - 26,954
+     - 26,169
      - 0
      - 0
-     - 26,393
+     - 26,539
      - 0
      - 0
    * - Home interface
-     - 55,264
-     - 8,508
+     - 55,737
+     - 8,546
      - 0
-     - 56,090
-     - 8,508
+     - 55,924
+     - 8,546
      - 0
    * - Line buffer
-     - 216,221
+     - 214,739
      - 15,159
      - 16
-     - 66,045
+     - 65,371
      - 6,995
      - 16
    * - of which the integer ALU
-     - 22,422
+     - 21,313
      - 0
      - 0
-     - 21,222
+     - 21,508
      - 0
      - 0
    * - of which the FP datapath
-     - 140,541
+     - 140,620
      - 7,564
      - 0
      - --
      - --
      - --
    * - Accumulate manager
-     - 43,774
+     - 43,279
      - 4,227
      - 32
      - --
@@ -1277,10 +1276,10 @@ later.
      - 1,723
      - 3
    * - Monitors
-     - 32,512
+     - 33,007
      - 4,172
      - 1
-     - 33,050
+     - 33,285
      - 4,172
      - 1
    * - Egress
@@ -1291,25 +1290,32 @@ later.
      - 2,494
      - 9
    * - Registers
-     - 11,061
+     - 11,045
      - 1,745
      - 0
-     - 2,996
+     - 2,914
      - 424
      - 0
+   * - Top level (reset synchronizer)
+     - 12
+     - 2
+     - 0
+     - 14
+     - 2
+     - 0
    * - Total
-     - 655,595
-     - 64,720
+     - 651,665
+     - 64,758
      - 70
-     - 408,992
-     - 50,795
+     - 405,240
+     - 50,833
      - 38
 
-The worst setup slack is +56 ps in variant F and +493 ps in variant I, so
-both meet 2.5 ns before placement, but variant F keeps less than the 250 ps
-we set aside for wires. Variant F went from -916 ps to -804 ps when the
-accumulate manager registered the tracker issue, and to +56 ps when the
-manager's action decision stopped waiting for the slot lookup of RD.
+The worst setup slack is +285.8 ps in variant F and +559.7 ps in variant I,
+so both meet 2.5 ns before placement with more than the 250 ps we set aside
+for wires. Variant F went from -916 ps to +56 ps over two changes of the
+accumulate manager (see Frames), and to +285.8 ps when the line and operand
+RAM reads moved to the pick and the slot LRU was touched a cycle late.
 
 .. list-table:: Worst paths of variant F
    :header-rows: 1
@@ -1317,28 +1323,17 @@ manager's action decision stopped waiting for the slot lookup of RD.
 
    * - Slack
      - Path
-   * - +56 ps
-     - Tracker ``slot_q`` through the pick's per-tracker selects of
-       accumulate slot state and the issue into the line RAM read enable
-   * - +58 ps
-     - The same start into the slot LRU of the home interface
-   * - +70 ps, +86 ps
-     - The same start into the line buffer's slot busy and in-flight counts
-   * - +84 ps
-     - The same start into the first-op bits of the home interface
-   * - +224 ps to +262 ps
-     - The same start into the manager's registered issue (``add_slot_rd``,
-       ``second_is_q``, ``read_slot_rd``), and the home interface's slot
-       state into the manager's slot holds (+235 ps)
+   * - +285.8 ps, +294.4 ps
+     - Home interface ``slot_state_q`` through the manager's stop into its
+       tracker and home slot holds
+   * - +334.0 ps to +392.0 ps
+     - The same start into the manager's slot valid, touched, live, key and
+       victim state and its slot LRU
 
-Every one of these paths runs through the tracker pick, which selects the
-owned, urgent, accumulate mode, key, snap and hold state of a line slot for
-each of the 64 trackers every cycle. That is why the pick is 97,469 cells in
-variant F against 53,315 in variant I, where the accumulate state is
-constant. The RAM reads from the pick and the late LRU touch take the issue
-off the first two endpoints, and ``make synth`` has not yet finished on that
-change. The next step is to keep that slot state per tracker, updated by
-events, so that the pick no longer selects it. It has not been tried.
+The tracker's ``slot_q`` no longer starts any of the ten worst paths. The
+pick still selects the accumulate state of a line slot for each of the 64
+trackers every cycle, which is why it is 97,134 cells in variant F against
+52,483 in variant I, where that state is constant.
 
 The manager alone was synthesized before and after the change of its
 decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
@@ -1362,24 +1357,22 @@ decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
      - +353.7 ps, ``line_q`` through the victim choice to the tracker holds
      - -23.0 ps, ``hif_acc_stop_i`` to the tracker holds
 
-The SDC gives every input 500 ps of the partner's cycle, so the input figure
-is pessimistic for ``hif_acc_stop_i``. In the whole block that signal comes
-from the home interface's slot state flops, and the path ends at +235 ps.
+That run gave every input 500 ps of the partner's cycle, which is
+pessimistic for ``hif_acc_stop_i``. In the whole block that signal comes
+from the home interface's slot state flops, and the path ends at +285.8 ps
+in variant F.
 
-In variant I the late bank block took the release pick register of the home
-interface off the front of the age search, and the worst slack went from
-+286 ps to +493 ps. The worst paths now start at the trackers' ordered
-predecessor pointers and run through the depth hold, the age search and the
-issue into the slot LRU (+493 ps), the line RAM read enable (+533 ps), the
-first-op bits of the home interface (+549 ps) and the trackers' chain and
-slot state (+563 ps to +576 ps).
+In variant I the worst paths start at the trackers' valid bits and ordered
+predecessor pointers and at the barrier unit's ready, and run through the
+issue into the acquire table of the home interface (+559.7 ps), the line
+buffer's EX register and slot busy and in-flight counts (+622.3 ps to
++673.6 ps) and the first-op bits of the home interface (+678.2 ps).
 
 Hold at the fast corner is -2 ps in both variants on flops that drive a RAM
 macro pin directly. We leave it to hold repair in layout, because the clocks
-are still ideal here. The layout runs with RAM macros that have finished
-(``barrier`` and ``egress``) end with positive hold slack at the BC corner
-after hold repair, but the runs that hold the operand RAM have not
-finished.
+are still ideal here. Every layout run with RAM macros that has finished,
+the tracker with its operand RAM among them, ends with positive hold slack
+at the BC corner after hold repair.
 
 The register block used to gate its write decode and read data with the
 synchronized reset. Before placement that reset is one unbuffered net to
