@@ -159,21 +159,16 @@ the area script of ABC, slow corner, ideal clocks, before placement) of the
 whole block gave these figures. The table by unit and the worst paths are in
 the architecture document.
 
-| variant | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
-|---|---|---|---|---|---|---|
-| F | 655,595 | 64,720 | 70 | 101,803 µm² | +56 ps | 63 min |
-| I | 408,992 | 50,795 | 38 | 67,091 µm² | +493 ps | 69 min |
+| variant | commit | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
+|---|---|---|---|---|---|---|---|
+| F | 0854c03 | 651,665 | 64,758 | 70 | 101,387 µm² | +285.8 ps | 81 min |
+| I | 1ea5678 | 405,240 | 50,833 | 38 | 66,754 µm² | +559.7 ps | 81 min |
 
-Both runs include the registered accumulate issue and the late bank block,
-and the variant F run also the accumulate decision without the RD lookup.
-Neither includes the RAM reads from the pick or the late LRU touch, and
-both used the SDC from before port delays were counted from a flop of the
-unit. Both runs shared the machine with other builds, which explains their
-run times.
-Both variants meet 2.5 ns before placement. Variant I keeps 243 ps more
-than the 250 ps set aside for wires, and variant F falls 194 ps short of
-that margin (see known issues). No placement or routing of the whole block
-has been run.
+Both variants meet 2.5 ns before placement with more than the 250 ps set
+aside for wires. The RTL of 0854c03 is the current RTL. That of 1ea5678
+differs from it only in the FP datapath, which variant I does not build.
+Both runs shared the machine with layout runs and other builds. No
+placement or routing of the whole block has been run.
 
 ## Layout runs
 
@@ -274,16 +269,15 @@ pnr-check`.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| Variant F meets 2.5 ns before placement by only 56 ps (`make synth SYN_VARIANT=F`), against the 250 ps kept for wires. Its worst paths start at the trackers' line slot (`slot_q`) and run through the pick's per-tracker selects of accumulate slot state and the issue into the line RAM read enable (+56 ps), the slot LRU (+58 ps), the line buffer's busy and in-flight counts (+70 and +86 ps) and the home interface's first-op bits (+84 ps) | Two changes to the accumulate manager took variant F from -916 ps to +56 ps. The RAM reads from the pick and the late LRU touch take the issue off the first two endpoints, but `make synth` had not finished on them. Keeping the accumulate slot state per tracker instead of selecting it in the pick every cycle has not been tried |
-| `make synth` takes 63 minutes for variant F and 69 for variant I on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about half of each run, and the FP datapath |
-| The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to the clock tree and hold repair of placement. The finished layout runs with RAM macros (`barrier`, `egress`) end with positive hold slack, but the tracker run, which holds the operand RAM, has not finished |
+| `make synth` takes about 80 minutes for each variant on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about half of each run, and the FP datapath |
+| The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to the clock tree and hold repair of placement. Every finished layout run with RAM macros, `tracker` among them (+21.5 ps at BC), ends with positive hold slack |
 | Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 7 and 6.6 CPU-minutes |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes. The last clean-clone run took 60.1 minutes on the shared 8-core machine (28.5 of them in `make mutants`, six cores for its first 25 minutes), and the estimate from the CPU times of the 2-core run is about 18 minutes. On 2 cores it took 53.0 minutes (commit bfc7662), within the aim of 90 | The machine was shared with syntheses, layout runs and the 2-core run. ccache serves only 45% to 69% of the C++ compiles of the planted copies, so some rows rebuild far more than the file their line touches |
-| The message model takes 60 to 300 s depending on machine load and was once stopped at the five-minute limit at a load of 17 | It has about 4.2 million states |
+| The message model takes 60 to 950 s depending on machine load, so `make model` allows each model 20 minutes | It has about 4.2 million states. On the release RTL it passed in 950 s at a load near 20, and the pipeline model in 280 s |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
