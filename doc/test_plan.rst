@@ -214,6 +214,22 @@ checkers of the units that take part in the rule, by file.
      - ``sync_model_selftest`` (scripted histories, bad ones must be
        flagged)
      -
+   * - Grant-first-op rule while egress holds the first op
+     - ``recall_first_op_egress_held``
+     - ``fl_home_if_chk.sv``, ``fl_egress_chk.sv``
+   * - Recall between the issue and WB of FP ops
+     - ``fp_recall_at_issue``
+     - ``fl_home_if_chk.sv``, ``fl_lb_long_pipe_chk.sv``
+   * - Changes of accumulate mode while output credits are withheld
+     - ``acc_mode_change_held_egress``
+     - ``fl_acc_manager_chk.sv``, ``fl_egress_chk.sv``
+   * - Monitors on lines that are evicted or recalled
+     - ``mon_evicted_line``
+     - ``fl_monitor_chk.sv``, ``fl_home_if_chk.sv``
+   * - Ordered streams with barrier and monitor requests across a retry
+     - ``sync_ordered_retry``
+     - ``fl_fabric_ingress_chk.sv``, ``fl_barrier_chk.sv``,
+       ``fl_monitor_chk.sv``
 
 Targets
 -------
@@ -437,11 +453,15 @@ test marked as mapped already had the same stimulus and checks.
      - FP then integer on disjoint bytes of one line at every gap, and an
        integer fetch's wait beside an FP stream.
    * - P10
-     - none
-     - No directed test places the next add of a partial exactly five
-       cycles after the last one. The hot-line accumulate tests issue the
-       adds of a line every cycle, so that case comes up only where their
-       streams are interrupted.
+     - ``acc_p10_landed_partial``
+     - An open accumulate line in FP32, FP16 or BF16 takes runs of nine
+       adds, one header per cycle, with one header held back by 0 to 3
+       cycles at each position of the run. Adds four apart share a partial,
+       so the pairs that straddle the gap arrive 4 to 7 cycles apart, and
+       with seed 1 the headers of 180 such pairs are five cycles apart. Two
+       rounds add small powers of two, which stay exact, so a lost add
+       changes the READ after the run. The third uses values that round.
+       The replay checks the READ, the DRAIN and the released line.
    * - P6
      - ``p6_recall_at_issue``
      - A burst of 8 fetch adds to one line, with the recall moved 0 to 15
@@ -506,6 +526,26 @@ was reached.
    * - ``evict_pressure``, ``dr12_recall_vs_evict``
      - Evictions, and recalls next to them
      - 1
+   * - ``acc_p10_landed_partial``
+     - Pairs of adds on one partial whose headers are 4, 5 and 6 cycles
+       apart
+     - 20 each
+   * - ``fp_recall_at_issue``
+     - Recalls that split a burst of FP and integer ops, and recalls after
+       the whole burst
+     - 6 and 2
+   * - ``recall_first_op_egress_held``
+     - Epochs released without a commit while RSP credits were withheld
+     - 8
+   * - ``acc_mode_change_held_egress``
+     - Changes of mode that met a recall while held
+     - 3
+   * - ``mon_evicted_line``
+     - Evictions of watched lines
+     - 24
+   * - ``sync_ordered_retry``
+     - Requests of the ordered stream retried
+     - All but 3
 
 Formal proofs
 =============

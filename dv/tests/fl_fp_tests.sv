@@ -2324,6 +2324,217 @@ package fl_fp_tests_pkg;
       finish_test();
     endtask
 
+    // P10: an add reaches RD in the cycle the add four ahead of it writes their partial. Runs
+    // of nine adds have one header held back by 0 to 3 cycles, so the pairs of one partial
+    // that straddle the gap arrive 4 to 7 cycles apart.
+
+    // Small integers are exact in every storage format, so a lost add shows in the sum
+    function logic [63:0] fp_from_int(fp_fmt_e fmt, int unsigned value);
+      int unsigned m = man_bits(fmt);
+      int unsigned top = 0;
+      if (value == 0) return '0;
+      for (int b = 0; b < 32; b++) if (value[b]) top = b;
+      return (64'((1 << (exp_bits(fmt) - 1)) - 1 + top) << m) |
+             ((64'(value) << m >> top) & ((64'd1 << m) - 64'd1));
+    endfunction
+
+    task test_acc_p10_landed_partial();
+      line_addr_t line = line_at(11000);
+      int unsigned spacing[int];
+      start_test();
+      require_accumulate();
+      env.requester(1).window = 64;
+      for (int round = 0; round < 3; round++)
+        for (int f = 1; f <= 3; f++)
+          for (int position = 1; position <= 8; position++)
+            for (int bubble = 0; bubble <= 3; bubble++) begin
+              fp_fmt_e fmt = fp_fmt_e'(f);
+              round_mode_e rm = round_mode_e'((position + bubble + round) % 5);
+              int unsigned sums[3] = '{0, 0, 0};
+              string what = $sformatf("round %0d %s gap before add %0d of %0d cycles", round,
+                                      fmt.name(), position, bubble);
+              fl_req adds[$];
+              fl_req read;
+              fill_line(1, line, '0);
+              wait_idle();
+
+              // The opening add is slow, so it goes first on an element of its own
+              void'(submit(make_acc(1, fmt, rm, line, 3, fp_const(fmt, FK_ONE))));
+              wait_idle();
+
+              // Round 0 spreads the adds over three elements, round 1 chains them on one, and
+              // round 2 uses values that round in the wide format
+              for (int i = 0; i < 9; i++) begin
+                logic [63:0] value;
+                int unsigned element = round == 0 ? i % 3 : 0;
+                if (round == 2) value = acc_term(fmt);
+                else value = fp_from_int(fmt, 1 << (i % 8));
+                if (round == 0) sums[element] += 1 << (i % 8);
+                if (i == position) cycles(bubble);
+                adds.push_back(submit(make_acc(1, fmt, rm, line, element, value)));
+                cycles(1);
+              end
+              read = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+              void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0})));
+              wait_idle();
+
+              for (int i = 0; i + 4 < adds.size(); i++)
+                if (adds[i].sent && adds[i+4].sent) spacing[int'(adds[i+4].t_sent - adds[i].t_sent)]++;
+              if (round == 0)
+                for (int e = 0; e < 3; e++) expect_element(read, e, fmt, fp_from_int(fmt, sums[e]), what);
+              if (round == 1) expect_element(read, 0, fmt, fp_from_int(fmt, 256), what);
+            end
+
+      foreach (spacing[d]) $display("fl_tb: adds four apart with headers %0d cycles apart: %0d", d,
+                                    spacing[d]);
+      for (int d = 4; d <= 6; d++)
+        if (!spacing.exists(d) || spacing[d] < 20)
+          env.error($sformatf("cover: fewer than 20 pairs of one partial with headers %0d cycles apart",
+                              d));
+      check_sticky('{1});
+      finish_test();
+    endtask
+
+    // A recall swept across the issue of FP ops and the integer ops held behind them on
+    // other bytes of the line, so RACK_DATA must carry every op that issued
+    task test_fp_recall_at_issue();
+      line_addr_t line = line_at(11100);
+      int unsigned split = 0;
+      int unsigned whole = 0;
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+      for (int round = 0; round < 2; round++)
+        for (int offset = 0; offset < 48; offset += 2) begin
+          fp_fmt_e fmt = fp_fmt_e'((offset / 2 + round) % 4);
+          fl_req burst[$];
+          epoch_t first_epoch;
+          bit two_epochs = 1'b0;
+          longint start;
+          if (!env.owned_lines.exists(line)) begin
+            wait_done(submit(make_scalar(1, OP_ADD, 1'b0, SZ_8, {line, 6'd56}, 128'h1)));
+            wait_idle();
+          end
+
+          // FP ops on bytes 0 to 31, integer ops on bytes 32 to 63, ordered in round 1
+          for (int i = 0; i < 9; i++) begin
+            int unsigned rid = 1 + round * (i % 2);
+            bit ordered = round == 1 && i % 2 == 1;
+            if (i % 3 == 2)
+              burst.push_back(submit(make_scalar(rid, OP_ADD, 1'b1, SZ_8, {line, 6'(32 + 8 * (i % 4))},
+                                                 128'(offset * 16 + i + 1), '0, ordered)));
+            else
+              burst.push_back(submit(make_fp(rid, OP_FADD, 1'b1, fmt, round_mode_e'(i % 5), line,
+                                             i % 4, fp_random(fmt), ordered)));
+          end
+          wait_sent(burst[0], start);
+          wait_until(start + offset);
+          recall_line(line);
+          wait_idle();
+          wait_home_quiet();
+          first_epoch = burst[0].rsp.epoch;
+          foreach (burst[i]) if (burst[i].rsp.epoch != first_epoch) two_epochs = 1'b1;
+          if (two_epochs) split++;
+          else whole++;
+        end
+
+      // FP ops of one line issue four cycles apart, so the burst spans about 35 cycles
+      $display("fl_tb: %0d of 48 recalls split a burst, worst recall %0d cycles", split,
+               env.recall_worst);
+      if (split < 6 || whole < 2)
+        env.error($sformatf("cover: %0d recalls landed inside a burst and %0d after it", split,
+                            whole));
+      finish_test();
+    endtask
+
+    // Every change of mode that drains an accumulate line, made while the fabric withholds
+    // RSP and DAT out credits. The drain and the ops behind it wait on egress, and in one of
+    // the three holds the home recalls the line meanwhile.
+    task test_acc_mode_change_held_egress();
+      line_addr_t line = line_at(11200);
+      line_addr_t other = line_at(11201);
+      int unsigned recalled = 0;
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      env.requester(1).window = 96;
+      env.requester(3).window = 96;
+      wait_done(submit(make_scalar(3, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      for (int kind = 0; kind < 6; kind++)
+        for (int hold = 0; hold < 3; hold++) begin
+          fp_fmt_e fmt = fp_fmt_e'(1 + (kind + hold) % 3);
+          fp_fmt_e next_fmt = fp_fmt_e'(1 + (kind + hold + 1) % 3);
+          round_mode_e rm = round_mode_e'((kind + 2 * hold) % 5);
+          int unsigned bytes = 1 << fp_size(fmt);
+          string what = $sformatf("kind %0d hold %0d %s", kind, hold, fmt.name());
+          line_data_t image = '0;
+          fl_req adds[$];
+          fl_req last;
+          fl_req change;
+          fl_req after;
+          int unsigned epochs_before;
+          for (int e = 0; e < LINE_BYTES / bytes; e++)
+            image = fl_ref_model::put_bytes(image, e * bytes, bytes, 128'(acc_term(fmt)));
+          fill_line(1, line, image);
+          wait_idle();
+          void'(submit(make_acc(1, fmt, rm, line, 0, acc_term(fmt))));
+          wait_idle();
+          epochs_before = env.cnt_grant;
+
+          // Use up the output credits the unit holds
+          env.rsp_credit_pct = 0;
+          env.dato_credit_pct = 0;
+          for (int i = 0; i < 72; i++)
+            void'(submit(make_scalar(3, OP_ADD, 1'(i % 2), SZ_8, {other, 6'd0}, 128'h1)));
+          cycles(300);
+
+          for (int i = 0; i < 6; i++)
+            adds.push_back(submit(make_acc(1, fmt, rm, line, 1 + i % 3, acc_term(fmt))));
+          unique case (kind)
+            0: change = make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd56}, 128'h1);
+            1: change = make_acc(1, next_fmt, rm, line, 2, acc_term(next_fmt));
+            2: change = make_acc(1, fmt, round_mode_e'((rm + 1) % 5), line, 2, acc_term(fmt));
+            3: change = make_fp(1, OP_FADD, 1'b1, fmt, rm, line, 4, acc_term(fmt));
+            4: change = make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0});
+            default: change = make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0});
+          endcase
+          void'(submit(change));
+          after = submit(make_acc(1, fmt, rm, line, 5, acc_term(fmt)));
+          void'(submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0})));
+          cycles(60);
+
+          if (hold == 1) begin
+            recall_line(line);
+            cycles(100);
+          end
+          env.rsp_credit_pct = hold == 2 ? 5 : 100;
+          env.dato_credit_pct = hold == 2 ? 5 : 100;
+          wait_idle();
+          wait_home_quiet();
+          env.rsp_credit_pct = 100;
+          env.dato_credit_pct = 100;
+
+          // Without a recall the whole sequence is one epoch, and the drain indices show
+          // where the line was combined
+          last = adds[0];
+          foreach (adds[i]) if (adds[i].rsp.cidx > last.rsp.cidx) last = adds[i];
+          if (env.cnt_grant != epochs_before) begin
+            recalled++;
+          end else begin
+            expect_drains(last, change, kind inside {4, 5} ? 0 : 1, what);
+            expect_drains(change, after, kind inside {1, 2} ? 1 : 0, what);
+          end
+        end
+      $display("fl_tb: %0d of 18 sequences crossed a recall", recalled);
+      if (recalled < 3) env.error($sformatf("cover: only %0d recalls met a held change of mode",
+                                            recalled));
+      check_sticky('{1});
+      recall_every_line();
+      expect_drain_flags(env.model.drain_flags_expected(), "after the held changes of mode");
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "fp_corner": test_fp_corner();
@@ -2362,6 +2573,9 @@ package fl_fp_tests_pkg;
         "acc_dr16_drain_gaps": test_acc_dr16_drain_gaps();
         "acc_rand_mix": test_acc_rand_mix();
         "acc_cidx_wrap": test_acc_cidx_wrap();
+        "acc_p10_landed_partial": test_acc_p10_landed_partial();
+        "fp_recall_at_issue": test_fp_recall_at_issue();
+        "acc_mode_change_held_egress": test_acc_mode_change_held_egress();
         default: super.run_test(name);
       endcase
     endtask

@@ -1175,6 +1175,162 @@ package fl_sync_tests_pkg;
       $finish;
     endtask
 
+    // Watched lines leave the buffer, by eviction under a walk of other lines and by recall,
+    // and then see notices and atomics. Every event after an ARM was answered must wake.
+    task test_mon_evicted_line();
+      int unsigned n = 4600;
+      int unsigned walk = 5000;
+      int unsigned evicted = 0;
+      env.snp_credit_cap = 2;
+      sync_start(1'b0, 1'b1);
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int round = 0; round < 4; round++) begin
+        line_addr_t watched[$];
+        fl_req arms[$];
+        int unsigned first_log = env.c_log.size();
+        int unsigned first_event;
+        int from;
+        int found;
+        for (int k = 0; k < 8; k++) watched.push_back(fresh_line(n));
+
+        // Own and watch every line, then walk 40 others through the 32 slots. Notices and
+        // atomics on the watched lines land late in the walk, while their evictions run.
+        foreach (watched[k]) void'(submit(add_to(30, watched[k])));
+        wait_idle();
+        foreach (watched[k]) arms.push_back(submit(mon_req(1 + k, OP_MON_ARM, watched[k], round % 2 == 1)));
+        foreach (arms[i]) wait_done(arms[i]);
+        from = env.snp_log.size();
+
+        // Rounds 2 and 3 also hold the wakes back, so lookups queue while the lines leave
+        if (round >= 2) env.snp_credit_pct = 5;
+        first_event = $urandom_range(16, 28);
+        for (int i = 0; i < first_event + 12; i++) begin
+          void'(submit(make_scalar(31, OP_ADD, 1'b0, SZ_8, {line_at(walk++), 6'd0}, 128'h1)));
+          if (i >= first_event && i < first_event + 8) begin
+            if (i % 2 == 0) env.notice_request.push_back(watched[i-first_event]);
+            else void'(submit(add_to(32, watched[i-first_event])));
+          end
+          cycles($urandom_range(1, 3));
+        end
+        wait_idle();
+        env.snp_credit_pct = 100;
+        foreach (watched[k]) wait_mon_wake(watched[k], 1 + k, from, 500, found);
+
+        // Arm again, let the lines go once more, then take them back with atomics
+        arms.delete();
+        foreach (watched[k]) arms.push_back(submit(mon_req(1 + k, OP_MON_ARM, watched[k])));
+        foreach (arms[i]) wait_done(arms[i]);
+        from = env.snp_log.size();
+        for (int i = 0; i < 40; i++)
+          void'(submit(make_scalar(31, OP_ADD, 1'b0, SZ_8, {line_at(walk++), 6'd0}, 128'h1)));
+        wait_idle();
+        for (int i = first_log; i < env.c_log.size(); i++)
+          if (env.c_log[i].kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN})
+            foreach (watched[k]) if (env.c_log[i].line == watched[k]) evicted++;
+        foreach (watched[k]) void'(submit(add_to(33, watched[k], round % 2 == 1)));
+        wait_idle();
+        foreach (watched[k]) wait_mon_wake(watched[k], 1 + k, from, 500, found);
+
+        // Recall half of them, then notices for all while the unit holds only the other half
+        arms.delete();
+        foreach (watched[k]) arms.push_back(submit(mon_req(1 + k, OP_MON_ARM, watched[k])));
+        foreach (arms[i]) wait_done(arms[i]);
+        from = env.snp_log.size();
+        foreach (watched[k]) if (k % 2 == 0) recall_line(watched[k]);
+        wait_home_quiet();
+        foreach (watched[k]) env.notice_request.push_back(watched[k]);
+        foreach (watched[k]) wait_mon_wake(watched[k], 1 + k, from, 500, found);
+      end
+      $display("fl_tb: %0d evictions of watched lines", evicted);
+      if (evicted < 24) env.error($sformatf("cover: only %0d evictions of watched lines", evicted));
+      sync_finish();
+    endtask
+
+    // Ordered streams with monitor and barrier requests, retried while every tracker is
+    // pinned and resent with granted credits. The stream must answer in its own order and
+    // its ARMs must see the atomics behind them.
+    function fl_req store_add(int unsigned rid, line_addr_t line, bit ordered);
+      return make_scalar(rid, OP_ADD, 1'b0, SZ_8, {line, 6'd16}, 128'h1, '0, ordered);
+    endfunction
+
+    task test_sync_ordered_retry();
+      line_addr_t lines[4];
+      logic [15:0] generation;
+      int unsigned retried = 0;
+      int unsigned total = 0;
+      fl_req r;
+      fl_requester q;
+      sync_start(1'b1, 1'b1);
+      foreach (lines[i]) lines[i] = line_at(4700 + 3 * i);
+      r = bar_init(2, 120, 1, 0);
+      run_and_wait(r);
+      generation = info_of(r).generation;
+      foreach (lines[i]) void'(submit(add_to(5, lines[i])));
+      wait_idle();
+      write_reg(REG_CTRL, 8);
+      q = env.requester(2);
+      for (int round = 0; round < 3; round++) begin
+        fl_req pinned[$];
+        fl_req stream[$];
+        int from;
+        int found;
+        pin_trackers(1, 1'b0, pinned, 4800 + 64 * round);
+        if (round == 1) q.hold_resend = 1'b1;
+        from = env.snp_log.size();
+
+        // Store forms only, so each answer is complete when its RSP flit arrives
+        stream.push_back(submit(mon_req(2, OP_MON_ARM, lines[0], 1'b1)));
+        stream.push_back(submit(store_add(2, lines[0], 1'b1)));
+        for (int i = 0; i < 8; i++) begin
+          int unsigned pick = $urandom_range(0, 99);
+          line_addr_t line = lines[$urandom_range(0, 2)];
+          if (pick < 25) r = mon_req(2, OP_MON_ARM, line, 1'b1);
+          else if (pick < 60) r = store_add(2, line, 1'b1);
+          else if (pick < 85) r = bar_arrive(2, 120, generation++, 1'b1);
+          else r = mon_req(2, OP_MON_DISARM, line, 1'b1);
+          stream.push_back(submit(r));
+        end
+        void'(submit(add_to(3, lines[0])));
+        void'(submit(add_to(3, lines[1])));
+        void'(submit(mon_req(3, OP_MON_ARM, lines[2])));
+        cycles(150);
+
+        // Round 1 frees two trackers while rid 2 holds its resends back, then sends more of
+        // the stream, which must not pass the retried part
+        if (round == 1) begin
+          env.hold_line[line_at(4800 + 64 * round)] = 1'b0;
+          env.hold_line[line_at(4801 + 64 * round)] = 1'b0;
+          while (q.grants == 0 && env.now < max_cycles) @(posedge vif.clk);
+          stream.push_back(submit(mon_req(2, OP_MON_ARM, lines[3], 1'b1)));
+          stream.push_back(submit(store_add(2, lines[3], 1'b1)));
+          stream.push_back(submit(bar_arrive(2, 120, generation++, 1'b1)));
+          cycles(100);
+          q.hold_resend = 1'b0;
+        end
+        if (round == 2) env.rsp_credit_pct = 20;
+        release_holds();
+        wait_idle();
+        env.rsp_credit_pct = 100;
+
+        foreach (stream[i]) begin
+          total++;
+          if (stream[i].retries > 0) retried++;
+          if (i > 0 && stream[i].done && stream[i-1].done && stream[i].t_done <= stream[i-1].t_done)
+            env.error($sformatf("round %0d: ordered %s answered at %0d, not after %s at %0d",
+                                round, fl_ref_model::req_name(stream[i]), stream[i].t_done,
+                                fl_ref_model::req_name(stream[i-1]), stream[i-1].t_done));
+        end
+        foreach (stream[i]) expect_status(stream[i], ST_OK);
+        wait_mon_wake(lines[0], 2, from, 500, found);
+        if (round == 1) wait_mon_wake(lines[3], 2, from, 500, found);
+      end
+      $display("fl_tb: %0d of %0d stream requests retried", retried, total);
+      if (retried < total - 3) env.error($sformatf("cover: only %0d of %0d stream requests retried",
+                                                   retried, total));
+      sync_finish();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "bar_stale_uninit": test_bar_stale_uninit();
@@ -1196,6 +1352,8 @@ package fl_sync_tests_pkg;
         "sync_rand": test_sync_rand();
         "sync_counters": test_sync_counters();
         "sync_model_selftest": test_sync_model_selftest();
+        "mon_evicted_line": test_mon_evicted_line();
+        "sync_ordered_retry": test_sync_ordered_retry();
         default: super.run_test(name);
       endcase
     endtask

@@ -1755,6 +1755,118 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Grant-first-op rule while egress holds the first op. RSP credits are withheld, so no
+    // op can issue, and the home recalls every line in the cycle after its grant ack. Each
+    // recall may wait 8 cycles for the first op and must then go ahead within the bound.
+    task test_recall_first_op_egress_held();
+      line_addr_t other = line_at(4300);
+      int unsigned empty = 0;
+      fl_req probes[$];
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 30;
+      env.requester(2).window = 96;
+      wait_done(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      for (int round = 0; round < 4; round++) begin
+        env.rsp_credit_pct = 0;
+        for (int i = 0; i < 72; i++)
+          void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+        cycles(300);
+        env.recall_after_grant_pct = 100;
+        for (int i = 0; i < 6; i++)
+          probes.push_back(submit(make_scalar(1 + i % 2, OP_ADD, 1'(i % 2), SZ_8,
+                                              {line_at(4310 + 8 * round + i), 6'(8 * i)}, 128'(i + 1),
+                                              '0, round % 2 == 1 && i % 2 == 1)));
+        cycles(300 + 100 * round);
+
+        // Round 3 lets credits trickle back while every grant is still recalled at once
+        env.rsp_credit_pct = round == 3 ? 5 : 100;
+        if (round < 2) env.recall_after_grant_pct = 0;
+        wait_idle();
+        env.recall_after_grant_pct = 0;
+        env.rsp_credit_pct = 100;
+        wait_home_quiet();
+      end
+      foreach (probes[i]) expect_status(probes[i], ST_OK);
+      foreach (env.model.epochs[k]) if (env.model.epochs[k].ops.size() == 0) empty++;
+      $display("fl_tb: %0d recalls, %0d epochs released without a commit, worst recall %0d cycles",
+               env.cnt_recall, empty, env.recall_worst);
+      if (empty < 8) env.error($sformatf("cover: only %0d recalls went ahead of a held first op",
+                                         empty));
+      finish_test();
+    endtask
+
+    // Requests to a line whose acquire ends in a grant error, with headers moved across the
+    // D transfer. A header more than two cycles before it must get ST_ERR_HOME, and one more
+    // than two cycles after it must start a new acquire.
+    task test_grant_error_race();
+      int seen[int];
+      start_test();
+      for (int round = 0; round < 2; round++)
+        for (int delta = -8; delta <= 8; delta++) begin
+          line_addr_t line = line_at(5300 + 20 * round + delta + 8);
+          int unsigned acquires = env.cnt_acquire;
+          int unsigned errors_before = env.model.grant_errors.size();
+          bit ordered = 1'($urandom_range(0, 1));
+          fl_req first;
+          fl_req probe;
+          fl_req late;
+          longint t_release;
+          longint t_error;
+          int offset;
+          env.hold_line[line] = 1'b1;
+          env.latency_of_line[line] = 20;
+          env.force_error[line] = 1;
+          first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+          while (env.cnt_acquire == acquires) @(posedge vif.clk);
+          cycles(30);
+
+          // Round 1 sends a lane-wise probe, which carries two operand beats
+          t_release = env.now + 20;
+          if (delta < 0) begin
+            wait_until(t_release + delta - 1);
+            probe = submit(round == 0 ?
+                           make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered) :
+                           make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered));
+            wait_until(t_release);
+            env.hold_line.delete(line);
+          end else begin
+            wait_until(t_release);
+            env.hold_line.delete(line);
+            wait_until(t_release + delta - 1);
+            probe = submit(round == 0 ?
+                           make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered) :
+                           make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered));
+          end
+          wait_done(first);
+          wait_done(probe);
+          late = submit(make_scalar(3, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h2));
+          wait_done(late);
+          expect_status(first, ST_ERR_HOME);
+          expect_status(late, ST_OK);
+          if (env.model.grant_errors.size() != errors_before + 1) begin
+            env.error($sformatf("delta %0d: %0d grant errors logged, expected 1", delta,
+                                env.model.grant_errors.size() - errors_before));
+            continue;
+          end
+          t_error = env.model.grant_errors[errors_before].t;
+          offset = int'(probe.t_sent - t_error);
+          seen[offset]++;
+          if (offset < -2 && probe.done && probe.rsp.status != ST_ERR_HOME)
+            env.error($sformatf("%s: header %0d cycles before the grant error, answered %s",
+                                fl_ref_model::req_name(probe), -offset, probe.rsp.status.name()));
+          if (offset > 2 && probe.done && probe.rsp.status == ST_ERR_HOME)
+            env.error($sformatf("%s: header %0d cycles after the grant error, answered ST_ERR_HOME",
+                                fl_ref_model::req_name(probe), offset));
+        end
+      foreach (seen[k]) $display("fl_tb: probe header %0d cycles from the grant error: %0d trials", k,
+                                 seen[k]);
+      for (int k = -6; k <= 6; k++)
+        if ((k < -2 || k > 2) && !seen.exists(k))
+          env.error($sformatf("cover: no probe header %0d cycles from the grant error", k));
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -1806,6 +1918,8 @@ package fl_top_tests_pkg;
         "m6_retry_order": test_m6_retry_order();
         "p6_recall_at_issue": test_p6_recall_at_issue();
         "p7_release_same_bank": test_p7_release_same_bank();
+        "recall_first_op_egress_held": test_recall_first_op_egress_held();
+        "grant_error_race": test_grant_error_race();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");
