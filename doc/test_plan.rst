@@ -230,6 +230,9 @@ checkers of the units that take part in the rule, by file.
      - ``sync_ordered_retry``
      - ``fl_fabric_ingress_chk.sv``, ``fl_barrier_chk.sv``,
        ``fl_monitor_chk.sv``
+   * - A grant error and requests arriving around its D transfer
+     - ``grant_error_race`` (a known failure)
+     - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
 
 Targets
 -------
@@ -546,6 +549,9 @@ was reached.
    * - ``sync_ordered_retry``
      - Requests of the ordered stream retried
      - All but 3
+   * - ``grant_error_race``
+     - Probe headers 3 to 6 cycles before and after the grant error
+     - 1 each
 
 Formal proofs
 =============
