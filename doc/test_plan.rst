@@ -464,7 +464,9 @@ test marked as mapped already had the same stimulus and checks.
        with seed 1 the headers of 180 such pairs are five cycles apart. Two
        rounds add small powers of two, which stay exact, so a lost add
        changes the READ after the run. The third uses values that round.
-       The replay checks the READ, the DRAIN and the released line.
+       A last part sends runs of 60 adds from four requesters while RSP
+       credits trickle back, so egress stalls break the runs at random.
+       The replay checks every READ, DRAIN and released line.
    * - P6
      - ``p6_recall_at_issue``
      - A burst of 8 fetch adds to one line, with the recall moved 0 to 15

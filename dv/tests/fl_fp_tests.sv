@@ -2392,6 +2392,30 @@ package fl_fp_tests_pkg;
           env.error($sformatf("cover: fewer than 20 pairs of one partial with headers %0d cycles apart",
                               d));
       check_sticky('{1});
+
+      // Four requesters and trickling RSP credits, so egress stalls break the runs at
+      // random and adds of one partial meet at every spacing
+      for (int rid = 1; rid <= 4; rid++) env.requester(rid).window = 64;
+      for (int f = 1; f <= 3; f++)
+        for (int run = 0; run < 4; run++) begin
+          fp_fmt_e fmt = fp_fmt_e'(f);
+          round_mode_e rm = round_mode_e'((f + run) % 5);
+          int unsigned bytes = 1 << fp_size(fmt);
+          void'(submit(make_acc(1, fmt, rm, line, 3, acc_term(fmt))));
+          wait_idle();
+          env.rsp_credit_pct = $urandom_range(20, 70);
+          env.hdr_lag_pct = $urandom_range(0, 30);
+          for (int i = 0; i < 60; i++)
+            void'(submit(make_acc(1 + i % 4, fmt, rm, line, $urandom_range(0, LINE_BYTES / bytes - 1),
+                                  acc_term(fmt))));
+          void'(submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0})));
+          wait_idle();
+          env.rsp_credit_pct = 100;
+          env.hdr_lag_pct = 0;
+          void'(submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0})));
+          wait_idle();
+        end
+      check_sticky('{1, 2, 3, 4});
       finish_test();
     endtask
 
@@ -2404,7 +2428,7 @@ package fl_fp_tests_pkg;
       start_test();
       env.home_latency_min = 20;
       env.home_latency_max = 20;
-      for (int round = 0; round < 2; round++)
+      for (int round = 0; round < 3; round++)
         for (int offset = 0; offset < 48; offset += 2) begin
           fp_fmt_e fmt = fp_fmt_e'((offset / 2 + round) % 4);
           fl_req burst[$];
@@ -2416,10 +2440,10 @@ package fl_fp_tests_pkg;
             wait_idle();
           end
 
-          // FP ops on bytes 0 to 31, integer ops on bytes 32 to 63, ordered in round 1
+          // FP ops on bytes 0 to 31, integer ops on bytes 32 to 63, ordered in rounds 1 and 2
           for (int i = 0; i < 9; i++) begin
-            int unsigned rid = 1 + round * (i % 2);
-            bit ordered = round == 1 && i % 2 == 1;
+            int unsigned rid = 1 + (round > 0 ? i % 2 : 0);
+            bit ordered = round > 0 && i % 2 == 1;
             if (i % 3 == 2)
               burst.push_back(submit(make_scalar(rid, OP_ADD, 1'b1, SZ_8, {line, 6'(32 + 8 * (i % 4))},
                                                  128'(offset * 16 + i + 1), '0, ordered)));
@@ -2427,10 +2451,13 @@ package fl_fp_tests_pkg;
               burst.push_back(submit(make_fp(rid, OP_FADD, 1'b1, fmt, round_mode_e'(i % 5), line,
                                              i % 4, fp_random(fmt), ordered)));
           end
+          // Round 2 lets RSP credits trickle, so issue also waits for egress slots
+          if (round == 2) env.rsp_credit_pct = 15;
           wait_sent(burst[0], start);
           wait_until(start + offset);
           recall_line(line);
           wait_idle();
+          env.rsp_credit_pct = 100;
           wait_home_quiet();
           first_epoch = burst[0].rsp.epoch;
           foreach (burst[i]) if (burst[i].rsp.epoch != first_epoch) two_epochs = 1'b1;
@@ -2439,7 +2466,7 @@ package fl_fp_tests_pkg;
         end
 
       // FP ops of one line issue four cycles apart, so the burst spans about 35 cycles
-      $display("fl_tb: %0d of 48 recalls split a burst, worst recall %0d cycles", split,
+      $display("fl_tb: %0d of 72 recalls split a burst, worst recall %0d cycles", split,
                env.recall_worst);
       if (split < 6 || whole < 2)
         env.error($sformatf("cover: %0d recalls landed inside a burst and %0d after it", split,

@@ -1202,8 +1202,10 @@ package fl_sync_tests_pkg;
         foreach (arms[i]) wait_done(arms[i]);
         from = env.snp_log.size();
 
-        // Rounds 2 and 3 also hold the wakes back, so lookups queue while the lines leave
-        if (round >= 2) env.snp_credit_pct = 5;
+        // Rounds 2 and 3 hold the wakes back until the walk ends, so lookups wait in the
+        // monitor queue while the lines leave
+        if (round == 2) env.snp_credit_pct = 5;
+        if (round == 3) env.snp_credit_pct = 0;
         first_event = $urandom_range(16, 28);
         for (int i = 0; i < first_event + 12; i++) begin
           void'(submit(make_scalar(31, OP_ADD, 1'b0, SZ_8, {line_at(walk++), 6'd0}, 128'h1)));
