@@ -1787,6 +1787,27 @@ package fl_top_tests_pkg;
         env.rsp_credit_pct = 100;
         wait_home_quiet();
       end
+
+      // Forty new lines while egress is still held. Their first ops cannot issue, so the 32
+      // slots fill with lines that no eviction may take, and the later grants wait on D
+      // until credits return. Half of the new lines are also recalled meanwhile.
+      env.rsp_credit_pct = 0;
+      for (int i = 0; i < 72; i++)
+        void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      cycles(300);
+      for (int i = 0; i < 40; i++)
+        probes.push_back(submit(make_scalar(3 + i % 2, OP_XOR, 1'(i % 3 == 0), SZ_4,
+                                            {line_at(4400 + i), 6'(4 * (i % 16))}, 128'(i + 7))));
+      cycles(600);
+      for (int i = 0; i < 40; i += 2) begin
+        env.recall_request[line_at(4400 + i)] = 1'b1;
+        cycles(3);
+      end
+      cycles(200);
+      env.rsp_credit_pct = 100;
+      wait_idle();
+      wait_home_quiet();
+
       foreach (probes[i]) expect_status(probes[i], ST_OK);
       foreach (env.model.epochs[k]) if (env.model.epochs[k].ops.size() == 0) empty++;
       $display("fl_tb: %0d recalls, %0d epochs released without a commit, worst recall %0d cycles",
