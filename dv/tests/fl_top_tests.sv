@@ -1788,7 +1788,7 @@ package fl_top_tests_pkg;
         wait_home_quiet();
       end
 
-      // Forty new lines while egress is still held. Their first ops cannot issue, so the 32
+      // Forty new lines while egress is held again. Their first ops cannot issue, so the 32
       // slots fill with lines that no eviction may take, and the later grants wait on D
       // until credits return. Half of the new lines are also recalled meanwhile.
       env.rsp_credit_pct = 0;
@@ -1843,21 +1843,19 @@ package fl_top_tests_pkg;
           cycles(30);
 
           // Round 1 sends a lane-wise probe, which carries two operand beats
+          if (round == 0) probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered);
+          else probe = make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered);
           t_release = env.now + 20;
           if (delta < 0) begin
             wait_until(t_release + delta - 1);
-            probe = submit(round == 0 ?
-                           make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered) :
-                           make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered));
+            void'(submit(probe));
             wait_until(t_release);
             env.hold_line.delete(line);
           end else begin
             wait_until(t_release);
             env.hold_line.delete(line);
             wait_until(t_release + delta - 1);
-            probe = submit(round == 0 ?
-                           make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered) :
-                           make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered));
+            void'(submit(probe));
           end
           wait_done(first);
           wait_done(probe);
