@@ -1823,7 +1823,7 @@ package fl_top_tests_pkg;
     task test_grant_error_race();
       int seen[int];
       start_test();
-      for (int round = 0; round < 2; round++)
+      for (int round = 0; round < 3; round++)
         for (int delta = -8; delta <= 8; delta++) begin
           line_addr_t line = line_at(5300 + 20 * round + delta + 8);
           int unsigned acquires = env.cnt_acquire;
@@ -1834,6 +1834,7 @@ package fl_top_tests_pkg;
           fl_req late;
           longint t_release;
           longint t_error;
+          longint sent_at;
           int offset;
           env.hold_line[line] = 1'b1;
           env.latency_of_line[line] = 20;
@@ -1842,13 +1843,22 @@ package fl_top_tests_pkg;
           while (env.cnt_acquire == acquires) @(posedge vif.clk);
           cycles(30);
 
-          // Round 1 sends a lane-wise probe, which carries two operand beats
-          if (round == 0) probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered);
-          else probe = make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered);
+          // Round 1 sends a lane-wise probe, which carries two operand beats, and round 2 a
+          // scalar probe whose beat follows its header by three cycles
+          if (round == 1) probe = make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered);
+          else probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered);
           t_release = env.now + 20;
+          if (round == 2) env.dat_lag_pct = 100;
           if (delta < 0) begin
             wait_until(t_release + delta - 1);
             void'(submit(probe));
+            fork
+              begin
+                wait_sent(probe, sent_at);
+                cycles(3);
+                env.dat_lag_pct = 0;
+              end
+            join_none
             wait_until(t_release);
             env.hold_line.delete(line);
           end else begin
@@ -1856,6 +1866,9 @@ package fl_top_tests_pkg;
             env.hold_line.delete(line);
             wait_until(t_release + delta - 1);
             void'(submit(probe));
+            wait_sent(probe, sent_at);
+            cycles(3);
+            env.dat_lag_pct = 0;
           end
           wait_done(first);
           wait_done(probe);
