@@ -1891,6 +1891,34 @@ package fl_top_tests_pkg;
             env.error($sformatf("%s: header %0d cycles after the grant error, answered ST_ERR_HOME",
                                 fl_ref_model::req_name(probe), offset));
         end
+
+      // An ordered probe held behind its stream's earlier request to a line whose grant is
+      // withheld, so it is still waiting when the grant error of its own line arrives
+      for (int trial = 0; trial < 4; trial++) begin
+        line_addr_t line = line_at(5400 + 2 * trial);
+        line_addr_t blocker = line_at(5401 + 2 * trial);
+        fl_req first;
+        fl_req ahead;
+        fl_req probe;
+        env.hold_line[line] = 1'b1;
+        env.hold_line[blocker] = 1'b1;
+        env.force_error[line] = 1;
+        first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+        ahead = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {blocker, 6'd0}, 128'h1, '0, 1'b1));
+        probe = submit(make_scalar(2, OP_XOR, trial % 2 == 0, SZ_4, {line, 6'(4 * trial)}, 128'h3, '0,
+                                   1'b1));
+        cycles(150);
+        env.hold_line.delete(line);
+        cycles(20 * trial);
+        env.hold_line.delete(blocker);
+        wait_done(first);
+        wait_done(ahead);
+        wait_done(probe);
+        expect_status(first, ST_ERR_HOME);
+        expect_status(ahead, ST_OK);
+        expect_status(probe, ST_ERR_HOME);
+      end
+
       foreach (seen[k]) $display("fl_tb: probe header %0d cycles from the grant error: %0d trials", k,
                                  seen[k]);
       for (int k = -6; k <= 6; k++)
