@@ -1295,8 +1295,8 @@ an ordered FP one, a recall in the cycle an operation issues to its line
 bank with an issue, an integer operation on other bytes overtaking an FP
 operation on its line, FP issues keeping an integer operation from its WB
 cycle, and an accumulate add reading its partial while the previous add of
-that partial writes it. Every one of them but the last is a directed test,
-and the test plan names each.
+that partial writes it. Each of them is also a directed test, and the test
+plan names each.
 
 
 Errors

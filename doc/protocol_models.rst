@@ -7,7 +7,7 @@ small Murphi model before their RTL is written. The models are run with rumur
 at the smallest size at which requests collide. Each model has a few rules
 that can be switched off, and every switch gives a counterexample that shows
 why the rule is there. Those counterexamples are listed below as step lists,
-and each one but P10 is a directed test for the top-level testbench.
+and each one is a directed test for the top-level testbench.
 
 Message model
 -------------
@@ -470,7 +470,10 @@ it** (``F1_TAKES_LANDED`` false).
    old row. E's F1 at cycle 7 must take A's result from the landed register,
    or A's add is lost.
 
-No directed test has been written for P10 yet.
+The directed test ``acc_p10_landed_partial`` sends runs of nine adds to an
+open accumulate line with one header held back by 0 to 3 cycles, so adds that
+share a partial arrive 4 to 7 cycles apart. A lost add shows in the READ that
+follows each run.
 
 Results
 -------
