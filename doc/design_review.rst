@@ -6,9 +6,9 @@ The plan was reviewed before any design work by working concrete cases
 through it, a second review added the R2 rows, and a review of the FP,
 accumulate, barrier and monitor units and their seams added DR-15 to DR-20.
 A review of the registered accumulate issue added DR-21 to DR-25, and a test
-of that change found DR-26. Each row below is a fault shown with a failing
-case, the fix that is now part of the design, and the test or run that
-covers it.
+of that change found DR-26. A directed test of grant errors found DR-27 in
+the specification. Each row below is a fault shown with a failing case, the
+fix that is now part of the design, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -330,6 +330,20 @@ covers it.
        pending
      - ``acc_open_beside_release`` (found by the line buffer checker's
        ``a_fill_idle_slot``)
+   * - DR-27
+     - A scalar request to a line whose acquire ends in a grant error has
+       its header six cycles before the D transfer and its operand beat
+       four cycles behind the header. It is answered ST_OK after a new
+       acquire, where the specification promised ST_ERR_HOME because it
+       counted the window of either outcome from the header. Ingress
+       accepts a request only once its last operand beat is in. No data is
+       lost.
+     - Low
+     - The specification counts the window from the later of the header
+       and the last operand beat, and says when ingress accepts a request.
+       The RTL is unchanged.
+     - ``grant_error_race`` (headers 3 to 6 cycles ahead of D, lane-wise
+       probes and probes whose beat lags the header)
 
 Closure review
 ==============

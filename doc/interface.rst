@@ -627,9 +627,17 @@ order.
 Ordering
 ========
 
-A request is accepted when ingress gives it a tracker. Headers are accepted
-in the order they arrived on REQ, and a resent request takes its place at
-the time of its resend.
+A request is accepted when ingress gives it a tracker. Ingress decides a
+request only when its header and all of its operand beats are in, because
+the checks need the poison bits and the operand (Retry and credit grants,
+rules 1 to 3), and a request that fails them is never accepted. Until then
+the header waits at the head of the REQ queue. A request with no header
+ahead of it and a tracker available is accepted two cycles after the later
+of its header and its last operand beat arrives on the fabric port. For
+example, a lane-wise add whose header arrives at cycle 10 and whose beats
+arrive at cycles 11 and 14 is accepted at cycle 16. Requests are accepted in
+the order their headers arrived on REQ, and a resent request takes its place
+at the time of its resend.
 
 Requests to one line take effect in acceptance order, each seeing the result
 of the one before. This holds whatever their requesters, forms and ordered
@@ -673,9 +681,13 @@ Where requests meet
      - If it can issue within 8 cycles of the recall, it commits in that
        epoch (see the grant-first-op rule)
    * - A grant error and a request for that line
-     - Requests accepted before the D transfer get ST_ERR_HOME. A request
-       whose header arrives within two cycles of it can get either outcome.
-       Later ones start a new acquire.
+     - Requests accepted before the D transfer get ST_ERR_HOME, and later
+       ones start a new acquire. A request can get either outcome when the
+       later of its header and its last operand beat arrives within two
+       cycles of the D transfer, before or after it. A scalar request whose
+       header arrives five cycles before D and whose beat arrives one cycle
+       before can get either outcome, and with its beat three cycles before
+       D it gets ST_ERR_HOME.
    * - Two barrier requests to one barrier
      - Applied one at a time in an order that is free, each seeing the other
        complete or not at all
