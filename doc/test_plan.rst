@@ -231,7 +231,7 @@ checkers of the units that take part in the rule, by file.
      - ``fl_fabric_ingress_chk.sv``, ``fl_barrier_chk.sv``,
        ``fl_monitor_chk.sv``
    * - A grant error and requests arriving around its D transfer
-     - ``grant_error_race`` (a known failure)
+     - ``grant_error_race``
      - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
 
 Targets
@@ -552,7 +552,8 @@ was reached.
      - Requests of the ordered stream retried
      - All but 3
    * - ``grant_error_race``
-     - Probe headers 3 to 6 cycles before and after the grant error
+     - Probe headers 3 to 6 cycles before and after the grant error, and a
+       probe whose lagging beat completes it more than 2 cycles before
      - 1 each
 
 Formal proofs

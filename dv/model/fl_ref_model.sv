@@ -76,6 +76,7 @@ package fl_ref_pkg;
     int unsigned retries = 0;
     longint t_first = 0;
     longint t_sent = 0;
+    longint t_beats = 0;
     longint t_done = 0;
     longint t_retry = 0;
     bit sent = 0;
@@ -95,6 +96,11 @@ package fl_ref_pkg;
     bit replayed = 0;
     status_e want_status = ST_OK;
     fp_flags_t want_flags = '0;
+
+    // Header and every operand beat in, the point from which ingress can accept
+    function automatic longint t_complete();
+      return t_beats > t_sent ? t_beats : t_sent;
+    endfunction
   endclass
 
   // One ownership epoch of one line, from grant to release
@@ -592,7 +598,7 @@ package fl_ref_pkg;
         bit seen = 1'b0;
         foreach (grant_errors[i])
           if (grant_errors[i].era == era && grant_errors[i].line == r.flit.addr[47:6] &&
-              grant_errors[i].t + 2 >= r.t_sent)
+              grant_errors[i].t + 2 >= r.t_complete())
             seen = 1'b1;
         if (!seen) error($sformatf("%s: ERR_HOME without a grant error for its line", name));
         if (s.epoch != '0 || s.cidx != '0 || s.beats != 0)

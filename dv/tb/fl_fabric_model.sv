@@ -38,6 +38,7 @@ module fl_fabric_model
   int unsigned snp_given;
   int unsigned rr_next;
   dat_flit_t dat_queue[$];
+  fl_req dat_owner[$];
   fl_req beat_wait[$];
   dato_flit_t beat_queue[$];
 
@@ -201,6 +202,7 @@ module fl_fabric_model
       dato_given = 0;
       snp_given = 0;
       dat_queue.delete();
+      dat_owner.delete();
       beat_wait.delete();
       beat_queue.delete();
     end else begin
@@ -279,8 +281,10 @@ module fl_fabric_model
       if (env.staged == null) begin
         env.staged = pick_request();
         if (env.staged != null)
-          for (int b = 0; b < req_beats(env.staged.flit); b++)
+          for (int b = 0; b < req_beats(env.staged.flit); b++) begin
             dat_queue.push_back({env.staged.data[b], env.staged.poison[b]});
+            dat_owner.push_back(b == req_beats(env.staged.flit) - 1 ? env.staged : null);
+          end
       end
       req_valid_o <= 1'b0;
       if (env.staged != null && env.req_credits > 0 && $urandom_range(0, 99) >= env.hdr_lag_pct)
@@ -310,6 +314,8 @@ module fl_fabric_model
         env.dat_credits--;
         dat_valid_o <= 1'b1;
         dat_flit_o <= dat_queue.pop_front();
+        if (dat_owner[0] != null) dat_owner[0].t_beats = env.now + 1;
+        void'(dat_owner.pop_front());
       end
     end
   end

@@ -1818,10 +1818,14 @@ package fl_top_tests_pkg;
     endtask
 
     // Requests to a line whose acquire ends in a grant error, with headers moved across the
-    // D transfer. A header more than two cycles before it must get ST_ERR_HOME, and one more
-    // than two cycles after it must start a new acquire.
+    // D transfer. A request whose header and operand beats are all in more than two cycles
+    // before it must get ST_ERR_HOME, and one complete more than two cycles after it must start
+    // a new acquire.
     task test_grant_error_race();
       int seen[int];
+      int seen_complete[int];
+      int errors_at[int];
+      int lagging_early = 0;
       start_test();
       for (int round = 0; round < 3; round++)
         for (int delta = -8; delta <= 8; delta++) begin
@@ -1836,6 +1840,7 @@ package fl_top_tests_pkg;
           longint t_error;
           longint sent_at;
           int offset;
+          int complete;
           env.hold_line[line] = 1'b1;
           env.latency_of_line[line] = 20;
           env.force_error[line] = 1;
@@ -1844,7 +1849,7 @@ package fl_top_tests_pkg;
           cycles(30);
 
           // Round 1 sends a lane-wise probe, which carries two operand beats, and round 2 a
-          // scalar probe whose beat follows its header by three cycles
+          // scalar probe whose beat follows its header by four cycles
           if (round == 1) probe = make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered);
           else probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered);
           t_release = env.now + 20;
@@ -1883,13 +1888,21 @@ package fl_top_tests_pkg;
           end
           t_error = env.model.grant_errors[errors_before].t;
           offset = int'(probe.t_sent - t_error);
+          complete = int'(probe.t_complete() - t_error);
           seen[offset]++;
-          if (offset < -2 && probe.done && probe.rsp.status != ST_ERR_HOME)
-            env.error($sformatf("%s: header %0d cycles before the grant error, answered %s",
-                                fl_ref_model::req_name(probe), -offset, probe.rsp.status.name()));
-          if (offset > 2 && probe.done && probe.rsp.status == ST_ERR_HOME)
-            env.error($sformatf("%s: header %0d cycles after the grant error, answered ST_ERR_HOME",
-                                fl_ref_model::req_name(probe), offset));
+          seen_complete[complete]++;
+          if (env.trace)
+            $display("fl_tb: round %0d header %0d complete %0d from the grant error, %s", round,
+                     offset, complete, probe.rsp.status.name());
+          if (probe.done && probe.rsp.status == ST_ERR_HOME) errors_at[complete]++;
+          if (complete > offset && complete < -2) lagging_early++;
+          if (complete < -2 && probe.done && probe.rsp.status != ST_ERR_HOME)
+            env.error($sformatf("%s: complete %0d cycles before the grant error (header %0d), answered %s",
+                                fl_ref_model::req_name(probe), -complete, -offset,
+                                probe.rsp.status.name()));
+          if (complete > 2 && probe.done && probe.rsp.status == ST_ERR_HOME)
+            env.error($sformatf("%s: complete %0d cycles after the grant error, answered ST_ERR_HOME",
+                                fl_ref_model::req_name(probe), complete));
         end
 
       // An ordered probe held behind its stream's earlier request to a line whose grant is
@@ -1921,9 +1934,14 @@ package fl_top_tests_pkg;
 
       foreach (seen[k]) $display("fl_tb: probe header %0d cycles from the grant error: %0d trials", k,
                                  seen[k]);
+      foreach (seen_complete[k])
+        $display("fl_tb: probe complete %0d cycles from the grant error: %0d trials, %0d ST_ERR_HOME",
+                 k, seen_complete[k], errors_at.exists(k) ? errors_at[k] : 0);
       for (int k = -6; k <= 6; k++)
         if ((k < -2 || k > 2) && !seen.exists(k))
           env.error($sformatf("cover: no probe header %0d cycles from the grant error", k));
+      if (lagging_early == 0)
+        env.error("cover: no probe with a lagging beat complete more than two cycles ahead");
       finish_test();
     endtask
 
