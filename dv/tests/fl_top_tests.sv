@@ -1755,6 +1755,196 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Grant-first-op rule while egress holds the first op. RSP credits are withheld, so no
+    // op can issue, and the home recalls every line in the cycle after its grant ack. Each
+    // recall may wait 8 cycles for the first op and must then go ahead within the bound.
+    task test_recall_first_op_egress_held();
+      line_addr_t other = line_at(4300);
+      int unsigned empty = 0;
+      fl_req probes[$];
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 30;
+      env.requester(2).window = 96;
+      wait_done(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      for (int round = 0; round < 4; round++) begin
+        env.rsp_credit_pct = 0;
+        for (int i = 0; i < 72; i++)
+          void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+        cycles(300);
+        env.recall_after_grant_pct = 100;
+        for (int i = 0; i < 6; i++)
+          probes.push_back(submit(make_scalar(1 + i % 2, OP_ADD, 1'(i % 2), SZ_8,
+                                              {line_at(4310 + 8 * round + i), 6'(8 * i)}, 128'(i + 1),
+                                              '0, round % 2 == 1 && i % 2 == 1)));
+        cycles(300 + 100 * round);
+
+        // Round 3 lets credits trickle back while every grant is still recalled at once
+        env.rsp_credit_pct = round == 3 ? 5 : 100;
+        if (round < 2) env.recall_after_grant_pct = 0;
+        wait_idle();
+        env.recall_after_grant_pct = 0;
+        env.rsp_credit_pct = 100;
+        wait_home_quiet();
+      end
+
+      // Forty new lines while egress is held again. Their first ops cannot issue, so the 32
+      // slots fill with lines that no eviction may take, and the later grants wait on D
+      // until credits return. Half of the new lines are also recalled meanwhile.
+      env.rsp_credit_pct = 0;
+      for (int i = 0; i < 72; i++)
+        void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {other, 6'd0}, 128'h1)));
+      cycles(300);
+      for (int i = 0; i < 40; i++)
+        probes.push_back(submit(make_scalar(3 + i % 2, OP_XOR, 1'(i % 3 == 0), SZ_4,
+                                            {line_at(4400 + i), 6'(4 * (i % 16))}, 128'(i + 7))));
+      cycles(600);
+      for (int i = 0; i < 40; i += 2) begin
+        env.recall_request[line_at(4400 + i)] = 1'b1;
+        cycles(3);
+      end
+      cycles(200);
+      env.rsp_credit_pct = 100;
+      wait_idle();
+      wait_home_quiet();
+
+      foreach (probes[i]) expect_status(probes[i], ST_OK);
+      foreach (env.model.epochs[k]) if (env.model.epochs[k].ops.size() == 0) empty++;
+      $display("fl_tb: %0d recalls, %0d epochs released without a commit, worst recall %0d cycles",
+               env.cnt_recall, empty, env.recall_worst);
+      if (empty < 8) env.error($sformatf("cover: only %0d recalls went ahead of a held first op",
+                                         empty));
+      finish_test();
+    endtask
+
+    // Requests to a line whose acquire ends in a grant error, with headers moved across the
+    // D transfer. A request whose header and operand beats are all in more than two cycles
+    // before it must get ST_ERR_HOME, and one complete more than two cycles after it must start
+    // a new acquire.
+    task test_grant_error_race();
+      int seen[int];
+      int seen_complete[int];
+      int errors_at[int];
+      int lagging_early = 0;
+      start_test();
+      for (int round = 0; round < 3; round++)
+        for (int delta = -8; delta <= 8; delta++) begin
+          line_addr_t line = line_at(5300 + 20 * round + delta + 8);
+          int unsigned acquires = env.cnt_acquire;
+          int unsigned errors_before = env.model.grant_errors.size();
+          bit ordered = 1'($urandom_range(0, 1));
+          fl_req first;
+          fl_req probe;
+          fl_req late;
+          longint t_release;
+          longint t_error;
+          longint sent_at;
+          int offset;
+          int complete;
+          env.hold_line[line] = 1'b1;
+          env.latency_of_line[line] = 20;
+          env.force_error[line] = 1;
+          first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+          while (env.cnt_acquire == acquires) @(posedge vif.clk);
+          cycles(30);
+
+          // Round 1 sends a lane-wise probe, which carries two operand beats, and round 2 a
+          // scalar probe whose beat follows its header by four cycles
+          if (round == 1) probe = make_vec(2, OP_ADD, 1'b1, SZ_8, line, 64'hFF00, '1, ordered);
+          else probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0, ordered);
+          t_release = env.now + 20;
+          if (round == 2) env.dat_lag_pct = 100;
+          if (delta < 0) begin
+            wait_until(t_release + delta - 1);
+            void'(submit(probe));
+            fork
+              begin
+                wait_sent(probe, sent_at);
+                cycles(3);
+                env.dat_lag_pct = 0;
+              end
+            join_none
+            wait_until(t_release);
+            env.hold_line.delete(line);
+          end else begin
+            wait_until(t_release);
+            env.hold_line.delete(line);
+            wait_until(t_release + delta - 1);
+            void'(submit(probe));
+            wait_sent(probe, sent_at);
+            cycles(3);
+            env.dat_lag_pct = 0;
+          end
+          wait_done(first);
+          wait_done(probe);
+          late = submit(make_scalar(3, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h2));
+          wait_done(late);
+          expect_status(first, ST_ERR_HOME);
+          expect_status(late, ST_OK);
+          if (env.model.grant_errors.size() != errors_before + 1) begin
+            env.error($sformatf("delta %0d: %0d grant errors logged, expected 1", delta,
+                                env.model.grant_errors.size() - errors_before));
+            continue;
+          end
+          t_error = env.model.grant_errors[errors_before].t;
+          offset = int'(probe.t_sent - t_error);
+          complete = int'(probe.t_complete() - t_error);
+          seen[offset]++;
+          seen_complete[complete]++;
+          if (env.trace)
+            $display("fl_tb: round %0d header %0d complete %0d from the grant error, %s", round,
+                     offset, complete, probe.rsp.status.name());
+          if (probe.done && probe.rsp.status == ST_ERR_HOME) errors_at[complete]++;
+          if (complete > offset && complete < -2) lagging_early++;
+          if (complete < -2 && probe.done && probe.rsp.status != ST_ERR_HOME)
+            env.error($sformatf("%s: complete %0d cycles before the grant error (header %0d), answered %s",
+                                fl_ref_model::req_name(probe), -complete, -offset,
+                                probe.rsp.status.name()));
+          if (complete > 2 && probe.done && probe.rsp.status == ST_ERR_HOME)
+            env.error($sformatf("%s: complete %0d cycles after the grant error, answered ST_ERR_HOME",
+                                fl_ref_model::req_name(probe), complete));
+        end
+
+      // An ordered probe held behind its stream's earlier request to a line whose grant is
+      // withheld, so it is still waiting when the grant error of its own line arrives
+      for (int trial = 0; trial < 4; trial++) begin
+        line_addr_t line = line_at(5400 + 2 * trial);
+        line_addr_t blocker = line_at(5401 + 2 * trial);
+        fl_req first;
+        fl_req ahead;
+        fl_req probe;
+        env.hold_line[line] = 1'b1;
+        env.hold_line[blocker] = 1'b1;
+        env.force_error[line] = 1;
+        first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+        ahead = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {blocker, 6'd0}, 128'h1, '0, 1'b1));
+        probe = submit(make_scalar(2, OP_XOR, trial % 2 == 0, SZ_4, {line, 6'(4 * trial)}, 128'h3, '0,
+                                   1'b1));
+        cycles(150);
+        env.hold_line.delete(line);
+        cycles(20 * trial);
+        env.hold_line.delete(blocker);
+        wait_done(first);
+        wait_done(ahead);
+        wait_done(probe);
+        expect_status(first, ST_ERR_HOME);
+        expect_status(ahead, ST_OK);
+        expect_status(probe, ST_ERR_HOME);
+      end
+
+      foreach (seen[k]) $display("fl_tb: probe header %0d cycles from the grant error: %0d trials", k,
+                                 seen[k]);
+      foreach (seen_complete[k])
+        $display("fl_tb: probe complete %0d cycles from the grant error: %0d trials, %0d ST_ERR_HOME",
+                 k, seen_complete[k], errors_at.exists(k) ? errors_at[k] : 0);
+      for (int k = -6; k <= 6; k++)
+        if ((k < -2 || k > 2) && !seen.exists(k))
+          env.error($sformatf("cover: no probe header %0d cycles from the grant error", k));
+      if (lagging_early == 0)
+        env.error("cover: no probe with a lagging beat complete more than two cycles ahead");
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -1806,6 +1996,8 @@ package fl_top_tests_pkg;
         "m6_retry_order": test_m6_retry_order();
         "p6_recall_at_issue": test_p6_recall_at_issue();
         "p7_release_same_bank": test_p7_release_same_bank();
+        "recall_first_op_egress_held": test_recall_first_op_egress_held();
+        "grant_error_race": test_grant_error_race();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");
