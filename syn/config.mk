@@ -26,6 +26,30 @@ export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
 export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
+
+# Blocks
+# A run may place the abstracts of other runs as macros. It names them in a
+# sixth field joined by "+", and make pnr passes their full descriptions in
+# FL_BLOCK_RUNS. A run that serves as a block gets FL_AS_BLOCK from make pnr
+# and routes no higher than M5, with its power grid brought out on M5, so
+# that the M6 straps of the parent can cross it and connect.
+fl_block_top = $(word 2,$(subst :, ,$(1)))
+fl_block_dir = $(WORK_HOME)/results/$(PLATFORM)/$(call fl_block_top,$(1))/$(word 1,$(subst :, ,$(1)))
+FL_BLOCK_CELLS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_top,$(run)))
+FL_BLOCK_LEFS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_dir,$(run))/$(call fl_block_top,$(run)).lef)
+FL_BLOCK_WC_LIBS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_dir,$(run))/$(call fl_block_top,$(run))_WC.lib)
+FL_BLOCK_BC_LIBS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_dir,$(run))/$(call fl_block_top,$(run))_BC.lib)
+ifneq ($(FL_BLOCK_RUNS),)
+export FL_BLOCK_CELLS
+export SYNTH_BLACKBOXES = $(FL_BLOCK_CELLS)
+export SYNTH_CANONICALIZE_TCL = $(FL_SYN_DIR)/synth_blocks.tcl
+export ADDITIONAL_GDS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_dir,$(run))/6_final.gds)
+export PDN_TCL = $(FL_SYN_DIR)/pnr_pdn.tcl
+endif
+ifeq ($(FL_AS_BLOCK),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
 endif
 
 # Variant
@@ -87,17 +111,20 @@ FL_MACROS = fakeregfile_64x64 \
             fakeram7_128x64 \
             fakeram7_256x32 \
             fakeram7_256x256
-export ADDITIONAL_LEFS = $(foreach macro,$(FL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(FL_MACROS),$(LIB_DIR)/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(FL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(FL_BLOCK_LEFS)
+FL_MACRO_LIBS = $(foreach macro,$(FL_MACROS),$(LIB_DIR)/$(macro).lib)
+export ADDITIONAL_LIBS = $(FL_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
-# The macro libraries have a single corner, so both corners read the same ones.
+# The RAM macro libraries have a single corner, so both corners read the same
+# ones. A block has a timing model for each corner. Synthesis leaves blocks
+# as black boxes and reads neither model.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(FL_MACRO_LIBS) $(FL_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(FL_MACRO_LIBS) $(FL_BLOCK_BC_LIBS)
 
 # Adders are mapped by the flow's own Kogge-Stone carry logic rather than the
 # platform's full-adder cells.

@@ -4,15 +4,19 @@ PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_WORK ?= $(abspath $(or $(BUILD),build))/pnr
 PNR_CORES ?= 4
 
-# Runs as name:top:sizes:utilization[:variant], the utilization in percent
-# of the core and counting macros. A unit past about 25,000 cells runs at
-# the reduced sizes of fl_pkg. The line buffer runs as in variant I, because
-# its FP lanes alone are 128,000 cells, and one FP slice runs on its own.
-# Ingress is 46,000 cells even at reduced sizes, so its parts run one by one.
+# Runs as name:top:sizes:utilization[:variant[:blocks]], the utilization in
+# percent of the core and counting macros. A unit past about 25,000 cells
+# runs at the reduced sizes of fl_pkg. The line buffer runs as in variant I,
+# because its FP lanes alone are 128,000 cells, and one FP slice runs on its
+# own. Ingress is 46,000 cells even at reduced sizes, so its parts run one by
+# one. The line buffer and the accumulate manager keep their full sizes,
+# because at reduced sizes their RAMs fall under 4,096 bits and turn into
+# flops. The manager places its slot logic as a block, and the line buffer
+# its ALU, WB, slot state and response logic.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
             csr:fl_csr:full:40 \
             egress:fl_egress:full:40 \
-            int_alu:fl_int_alu:full:50 \
+            int_alu:fl_int_alu:full:40 \
             fp_unit:fl_fp_unit:full:50 \
             ingress_retry:fl_ingress_retry:reduced:40 \
             ingress_decode:fl_ingress_decode:reduced:50 \
@@ -20,13 +24,28 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             ingress_credit:fl_ingress_credit_return:full:50 \
             tracker:fl_tracker:reduced:25 \
             home_if:fl_home_if:reduced:40 \
-            line_buffer:fl_line_buffer:reduced:40:I \
-            acc_manager:fl_acc_manager:reduced:40 \
+            lb_wb:fl_lb_wb:full:40 \
+            lb_slot_state:fl_lb_slot_state:full:40 \
+            lb_response:fl_lb_response:full:40 \
+            line_buffer:fl_line_buffer:full:40:I:int_alu+lb_wb+lb_slot_state+lb_response \
+            acc_slots:fl_acc_slots:full:40 \
+            acc_manager:fl_acc_manager:full:30:F:acc_slots \
             monitor:fl_monitor:reduced:40
 
 pnr_name = $(word 1,$(subst :, ,$(1)))
 pnr_top = $(word 2,$(subst :, ,$(1)))
 PNR_NAMES := $(foreach run,$(PNR_RUNS),$(call pnr_name,$(run)))
+
+# Blocks
+# A run that another run places as a block writes its abstract (LEF and a
+# timing model per corner) after the routed design. The parent finds the
+# blocks in its sixth field, so they must come earlier in PNR_RUNS.
+pnr_blocks = $(subst +, ,$(word 6,$(subst :, ,$(1))))
+PNR_BLOCK_NAMES := $(sort $(foreach run,$(PNR_RUNS),$(call pnr_blocks,$(run))))
+pnr_block_runs = $(foreach name,$(call pnr_blocks,$(1)),$(filter $(name):%,$(PNR_RUNS)))
+pnr_is_block = $(filter $(call pnr_name,$(1)),$(PNR_BLOCK_NAMES))
+pnr_run_flow = $(PNR_FLOW) FL_RUN=$(1) FL_BLOCK_RUNS="$(call pnr_block_runs,$(1))" \
+               FL_AS_BLOCK=$(if $(call pnr_is_block,$(1)),1,0)
 
 PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(PNR_DIR)/config.mk \
@@ -40,9 +59,12 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 define pnr_rule
 pnr-$(call pnr_name,$(1)):
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	@test "$(words $(call pnr_blocks,$(1)))" = "$(words $(call pnr_block_runs,$(1)))" || \
+	  { echo "pnr: a block of $(call pnr_name,$(1)) is not in PNR_RUNS"; exit 1; }
 	rm -f $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
-	$(PNR_FLOW) FL_RUN=$(1) finish
-	$(PNR_FLOW) FL_RUN=$(1) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+	$(call pnr_run_flow,$(1)) finish
+	$(if $(call pnr_is_block,$(1)),$(call pnr_run_flow,$(1)) generate_abstract)
+	$(call pnr_run_flow,$(1)) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 endef
 $(foreach run,$(PNR_RUNS),$(eval $(call pnr_rule,$(run))))
 
