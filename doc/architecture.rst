@@ -1343,13 +1343,13 @@ Layout
 The block is laid out in runs of up to about 25,000 cells, because the whole
 of variant F (about 660,000 cells) does not fit this machine. Every run
 takes the same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make
-synth``. Small units run whole at full size. The tracker, home interface,
-accumulate manager, monitor and line buffer run at the reduced sizes of
-``fl_pkg`` (``FL_REDUCED_SIZES``: 8 trackers, 4 slots, 2 accumulate lines, 16
-barriers, 64 monitors and 16 requesters), the line buffer without its FP
-lanes. One FP slice with the FP64 geometry stands for the 32 slices, and
-ingress runs in its parts, because it is still 46,000 cells at reduced
-sizes.
+synth``. Small units run whole at full size. The tracker, home interface
+and monitor run at the reduced sizes of ``fl_pkg`` (``FL_REDUCED_SIZES``: 8
+trackers, 4 slots, 2 accumulate lines, 16 barriers, 64 monitors and 16
+requesters). One FP slice with the FP64 geometry stands for the 32 slices,
+and ingress runs in its parts, because it is still 46,000 cells at reduced
+sizes. The line buffer (without its FP lanes) and the accumulate manager
+keep their full sizes and are split into blocks, as described below.
 
 .. list-table::
    :header-rows: 1
@@ -1366,12 +1366,19 @@ sizes.
    * - ``ingress_beats``, ``ingress_credit``
      - ``fl_ingress_beat_buffer``, ``fl_ingress_credit_return``
      - full
-   * - ``tracker``, ``home_if``, ``acc_manager``, ``monitor``
-     - ``fl_tracker``, ``fl_home_if``, ``fl_acc_manager``, ``fl_monitor``
+   * - ``tracker``, ``home_if``, ``monitor``
+     - ``fl_tracker``, ``fl_home_if``, ``fl_monitor``
      - reduced
+   * - ``lb_wb``, ``lb_slot_state``, ``lb_response``, ``acc_slots``
+     - ``fl_lb_wb``, ``fl_lb_slot_state``, ``fl_lb_response``, ``fl_acc_slots``
+     - full, laid out as blocks
    * - ``line_buffer``
-     - ``fl_line_buffer`` with ``HAS_FP`` 0
-     - reduced
+     - ``fl_line_buffer`` with ``HAS_FP`` 0, with the blocks ``int_alu``,
+       ``lb_wb``, ``lb_slot_state`` and ``lb_response``
+     - full
+   * - ``acc_manager``
+     - ``fl_acc_manager`` with the block ``acc_slots``
+     - full
 
 Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
 for hold. Every port but the clock has separate minimum and maximum delays
@@ -1379,6 +1386,15 @@ for hold. Every port but the clock has separate minimum and maximum delays
 over 4,096 bits are fakeram7 and fakeregfile macros, which
 ``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
 the flow's macro placer took over 10 minutes on three macros.
+
+The accumulate stop is the one port with a different split. The home
+interface drives ``hif_acc_stop_o`` one compare after its slot state flops,
+and the manager's slot holds need over 2 ns after ``hif_acc_stop_i``, so the
+home interface gets 200 ps (an output delay of 2,300 ps) and the manager an
+input delay of 200 ps. With 500 ps on that input, the first ``make
+pnr-acc_slots`` had a worst setup slack of -196 ps after placement, and
+every one of its 1,318 failing endpoints started at that port. The run was
+stopped in clock tree synthesis and made again with the new split.
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1390,6 +1406,98 @@ hold repair stopped at its buffer limit (RSZ-0060). With the reference
 pin the second run found 303 endpoints below the 20 ps hold margin after
 clock tree synthesis and fixed them with 364 buffers. A unit without flops
 (``int_alu``) is timed from the virtual clock as before.
+
+Blocks
+~~~~~~
+
+At reduced sizes the line RAM of the line buffer and the partial RAM of the
+accumulate manager shrink below 4,096 bits and become flops, so the reduced
+runs grew to 71,489 and 72,913 cells. At full size they are fakeregfile
+macros, but the units are still too large for one run (66,045 and 43,774
+cells in the whole-block synthesis). We therefore lay out their largest
+parts in runs of their own and place the results in the unit as macros.
+The parts were sized by the flow's synthesis with ``SYNTH_HIERARCHICAL=1``
+(``make -C $FLOW_HOME DESIGN_CONFIG=syn/config.mk
+FL_RUN=NAME:TOP:full:40[:I] SYNTH_HIERARCHICAL=1 synth``), which keeps every
+module boundary. The figures are the cells of each module alone, and they
+add up to more than a flat synthesis because no logic is shared across the
+boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells (full)
+     - Cells (reduced)
+     - Run
+   * - ``fl_line_buffer`` itself (variant I)
+     - 14,549
+     - 14,067
+     - ``line_buffer``
+   * - ``fl_int_alu``
+     - 19,550
+     - 19,550
+     - ``int_alu``
+   * - ``fl_lb_wb``
+     - 16,158
+     - 10,004
+     - ``lb_wb``
+   * - ``fl_lb_slot_state``
+     - 8,577
+     - 1,013
+     - ``lb_slot_state``
+   * - ``fl_lb_long_pipe`` (``HAS_FP`` 0)
+     - 7,409
+     - 7,302
+     - ``line_buffer``
+   * - ``fl_lb_data_ram`` with its RAMs
+     - 5,888 and 16 macros
+     - 21,930
+     - ``line_buffer``
+   * - ``fl_lb_response``
+     - 5,374
+     - 5,158
+     - ``lb_response``
+   * - ``fl_acc_slots`` with its pick, issue, holds and frames
+     - 21,944
+     - 3,367
+     - ``acc_slots``
+   * - ``fl_acc_datapath`` with the widening
+     - 26,658
+     - 25,220
+     - ``acc_manager``
+   * - its partial RAMs
+     - 32 macros
+     - 55,437
+     - ``acc_manager``
+
+Synthesized flat, the line buffer without its four blocks is 24,960 cells
+with its 16 RAM macros and ``fl_acc_slots`` is 22,544 cells. The manager
+without its slot logic is the datapath and a few gates of glue, and the
+datapath alone is 26,061 cells with its 32 RAM macros.
+
+A run names its blocks in a sixth field of its entry in ``PNR_RUNS``, for
+example ``acc_manager:fl_acc_manager:full:30:F:acc_slots``. The block runs
+must come earlier in the list. ``make pnr`` makes each block run like any
+other, with two differences: it routes only up to M5 and brings its power
+grid out as M5 pins (the platform's ``BLOCK_grid_strategy.tcl``), and it then
+writes its abstract, a LEF view and a timing model for each of the WC and BC
+corners. The parent run reads the LEF views, puts each corner's models into
+that corner, merges the block GDS, and leaves the blocks as black boxes in
+synthesis. Its power grid (``syn/pnr_pdn.tcl``) is the platform's, plus a
+grid that ties the M6 straps crossing a block to the block's M5 pins.
+
+The frontend gives a black box every parameter of its module, local ones
+included, and the netlist reader of OpenROAD rejects a parameter on a cell.
+``syn/synth_blocks.tcl`` therefore drops them before synthesis. They are the
+module's own constants, so the block was built with the same values. We
+did not make the long pipe a block, because the line buffer sets its
+``HAS_FP`` and the block run would have to be built for variant I as well.
+
+A block run is checked like any other, with its ports timed against 500 ps
+budgets. The parent times the real paths through the blocks with their
+models. The ALU and the response logic have no flops, so their paths run
+from the EX flops of the line buffer through both blocks into the WB block.
 
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
 report that ``syn/pnr_report.tcl`` writes from each routed design with
@@ -1503,8 +1611,40 @@ run and ``make pnr-check``.
      - --
      - --
      - not made
+   * - ``make pnr-lb_wb``
+     - ``fl_lb_wb`` (full, block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-lb_slot_state``
+     - ``fl_lb_slot_state`` (full, block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-lb_response``
+     - ``fl_lb_response`` (full, block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
    * - ``make pnr-line_buffer``
-     - ``fl_line_buffer`` (reduced)
+     - ``fl_line_buffer`` (full, 4 blocks)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
+   * - ``make pnr-acc_slots``
+     - ``fl_acc_slots`` (full, block)
      - --
      - --
      - --
@@ -1512,7 +1652,7 @@ run and ``make pnr-check``.
      - --
      - not made
    * - ``make pnr-acc_manager``
-     - ``fl_acc_manager`` (reduced)
+     - ``fl_acc_manager`` (full, 1 block)
      - --
      - --
      - --

@@ -178,10 +178,12 @@ has been run.
 ## Layout runs
 
 The block is far too large to route whole on this machine, so `make pnr`
-lays it out in 14 runs of up to about 25,000 cells with the stock OpenROAD
+lays it out in 18 runs of up to about 25,000 cells with the stock OpenROAD
 flow on ASAP7, from one `syn/config.mk` and one `syn/constraint.sdc`. Small
 units run whole, and larger ones at the reduced sizes of `fl_pkg`
-(`FL_REDUCED_SIZES`). The architecture document lists the runs and their
+(`FL_REDUCED_SIZES`). The line buffer and the accumulate manager run at full
+size, and some of their parts are laid out first and then placed in the
+unit as blocks. The architecture document lists the runs and their
 constraints. `make pnr-check` (`syn/check_pnr.py`) fails on negative setup or
 hold slack at either corner, any slew or capacitance violation, unrouted
 net, DRC or antenna violation, and on any report it cannot find or read.
@@ -200,8 +202,12 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-tracker` | fl_tracker (reduced) |  |  |  |  |  | not finished, second run |
 | `make pnr-home_if` | fl_home_if (reduced) |  |  |  |  |  | not made |
 | `make pnr-monitor` | fl_monitor (reduced) |  |  |  |  |  | not made |
-| `make pnr-line_buffer` | fl_line_buffer (reduced) |  |  |  |  |  | not made |
-| `make pnr-acc_manager` | fl_acc_manager (reduced) |  |  |  |  |  | not made |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) |  |  |  |  |  | not made |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) |  |  |  |  |  | not made |
+| `make pnr-lb_response` | fl_lb_response (full, block) |  |  |  |  |  | not made |
+| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) |  |  |  |  |  | not made |
+| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. The `barrier` and `int_alu` runs were made before the port
