@@ -1472,9 +1472,10 @@ boundaries.
      - ``acc_manager``
 
 Synthesized flat, the line buffer without its four blocks is 24,960 cells
-with its 16 RAM macros and ``fl_acc_slots`` is 22,544 cells. The manager
-without its slot logic is the datapath and a few gates of glue, and the
-datapath alone is 26,061 cells with its 32 RAM macros.
+with its 16 RAM macros, ``fl_acc_slots`` is 22,544 cells, and the manager
+without its slot logic is 26,608 cells with its 32 RAM macros. The manager
+is the one run above 25,000 cells. Its datapath alone is 26,061 cells, and
+we did not split it further.
 
 A run names its blocks in a sixth field of its entry in ``PNR_RUNS``, for
 example ``acc_manager:fl_acc_manager:full:30:F:acc_slots``. The block runs
