@@ -1651,7 +1651,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not finished, second run
    * - ``make pnr-acc_manager``
      - ``fl_acc_manager`` (full, 1 block)
      - --
@@ -1660,6 +1660,17 @@ run and ``make pnr-check``.
      - --
      - --
      - not made
+
+The ``acc_slots`` run with the 200 ps budget of the accumulate stop had a
+worst setup slack of +11.6 ps after clock tree synthesis and +10.9 ps after
+global routing, both estimated at the WC corner. Its first detailed route
+was killed when the machine ran out of memory at 7.8 GB. The second, made
+from global routing, had 10,431 violations after its first pass, 2,067
+after the second and 1,688 after the third, most of them end-of-line
+keep-out and shorts on M2. That is slower than the flat runs, which route up
+to M7, and the run had not finished at the time of writing. None of the
+runs that use blocks has been made, so the block abstracts, the power grid
+of ``syn/pnr_pdn.tcl`` and the timing through block models are untested.
 
 The tracker run at 40% utilization stopped in macro placement, because the
 rows of the operand RAM macros reached past the top of the core. At 25% it
