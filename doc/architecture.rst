@@ -1646,12 +1646,12 @@ run and ``make pnr-check``.
      - not made
    * - ``make pnr-acc_slots``
      - ``fl_acc_slots`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished, second run
+     - 26,072
+     - -30.9 ps
+     - +25.5 ps
+     - 0
+     - 0
+     - fails setup, second run
    * - ``make pnr-acc_manager``
      - ``fl_acc_manager`` (full, 1 block)
      - --
@@ -1665,12 +1665,15 @@ The ``acc_slots`` run with the 200 ps budget of the accumulate stop had a
 worst setup slack of +11.6 ps after clock tree synthesis and +10.9 ps after
 global routing, both estimated at the WC corner. Its first detailed route
 was killed when the machine ran out of memory at 7.8 GB. The second, made
-from global routing, had 10,431 violations after its first pass, 2,067
-after the second and 1,688 after the third, most of them end-of-line
-keep-out and shorts on M2. That is slower than the flat runs, which route up
-to M7, and the run had not finished at the time of writing. None of the
-runs that use blocks has been made, so the block abstracts, the power grid
-of ``syn/pnr_pdn.tcl`` and the timing through block models are untested.
+from global routing, took 67 minutes on M2 to M5 and ended with no
+violations (10,431 after its first pass, 2,067, 1,688 and 42 after the
+next). With extracted parasitics the worst setup slack is -30.9 ps at WC on
+60 endpoints, every one a path from ``hif_acc_stop_i`` through the slot
+pick into the tracker and home interface holds (``u_holds``). Hold is +25.5 ps at BC. That path is about 2.2 ns of logic
+after the port, so a further run will not close it without a change to the
+RTL, such as taking the stop from a register. No run that uses blocks has been
+routed, so the block abstracts, the power grid of ``syn/pnr_pdn.tcl`` and
+the timing through block models are untested past floorplanning.
 
 The tracker run at 40% utilization stopped in macro placement, because the
 rows of the operand RAM macros reached past the top of the core. At 25% it

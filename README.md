@@ -206,7 +206,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) |  |  |  |  |  | not made |
 | `make pnr-lb_response` | fl_lb_response (full, block) |  |  |  |  |  | not made |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) |  |  |  |  |  | not finished, second run |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,072 | -30.9 ps | +25.5 ps | 0 | 0 | fails setup, second run |
 | `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
@@ -224,7 +224,8 @@ placed its macros and had reached global routing at the time of writing.
 The first `acc_slots` run failed setup by 196 ps after placement on paths
 from `hif_acc_stop_i` and was stopped, and the budget of that port was
 changed (see the architecture document). The second was killed for memory in
-detailed routing and was then made again from global routing.
+detailed routing, was made again from global routing, and failed setup on
+the same paths by 30.9 ps.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
@@ -273,7 +274,7 @@ at 4.0 GB, and the simulation of `int_scalar` takes 2 seconds.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| Of the 18 layout runs of `make pnr`, eight pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `csr`, `ingress_credit`, `ingress_decode` and `ingress_retry`), `ingress_beats` and the second `tracker` run had not finished at the time of writing, and `home_if` and `monitor` have not been made. Of the full-size runs of the line buffer and the accumulate manager, `acc_slots` had not finished its detailed route at the time of writing, and `lb_wb`, `lb_slot_state`, `lb_response`, `line_buffer` and `acc_manager` have not been made. `int_alu` passed as a flat run at 50% utilization and has not been made again as a block. So `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. The block runs route on M2 to M5 only, and the detailed route of `acc_slots` (22,544 cells) was still at 1,688 violations after its third pass, over an hour after it started. Its first detailed route was killed when the machine ran out of memory |
+| Of the 18 layout runs of `make pnr`, eight pass (`barrier`, `egress`, `int_alu`, `fp_unit`, `csr`, `ingress_credit`, `ingress_decode` and `ingress_retry`), `ingress_beats` and the second `tracker` run had not finished at the time of writing, and `home_if` and `monitor` have not been made. Of the full-size runs of the line buffer and the accumulate manager, `acc_slots` routes cleanly but fails setup at WC by 30.9 ps on 60 endpoints, all on paths from `hif_acc_stop_i` into the slot holds, and `lb_wb`, `lb_slot_state`, `lb_response`, `line_buffer` and `acc_manager` have not been made. `int_alu` passed as a flat run at 50% utilization and has not been made again as a block. So `make pnr` does not pass yet. `barrier` passed with the port delays of before the reference pin and has not been rerun with them | The machine was shared with two full syntheses, a CI run and other builds, at loads near 29 on 8 cores. At most three runs went at once, none was started with less than 8 GB free, and a detailed route of 10,000 to 20,000 cells took 40 to 60 minutes. The block runs route on M2 to M5 only, and the detailed route of `acc_slots` took 67 minutes. Its first detailed route was killed when the machine ran out of memory. The path from `hif_acc_stop_i` through the pick into the holds is about 2.2 ns of logic, and shortening it needs an RTL change |
 | No layout run covers the FP datapath's own logic outside its 32 slices, the glue and request FIFO of ingress above its parts, or the top level | The FP datapath is 140,000 cells and the reduced sizes do not shrink it. Ingress is 46,000 cells and the reduced top of variant I 187,000 cells even at reduced sizes |
 | `make gls-top-test` has not run to its end as a make target | Its Verilator build peaks at 4.0 GB. The binary built by hand with its commands passed `int_scalar`, but the run of the target itself was stopped during verilation when less than 7 GB was left on the shared machine |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
