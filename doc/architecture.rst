@@ -1671,9 +1671,18 @@ next). With extracted parasitics the worst setup slack is -30.9 ps at WC on
 60 endpoints, every one a path from ``hif_acc_stop_i`` through the slot
 pick into the tracker and home interface holds (``u_holds``). Hold is +25.5 ps at BC. That path is about 2.2 ns of logic
 after the port, so a further run will not close it without a change to the
-RTL, such as taking the stop from a register. No run that uses blocks has been
-routed, so the block abstracts, the power grid of ``syn/pnr_pdn.tcl`` and
-the timing through block models are untested past floorplanning.
+RTL, such as taking the stop from a register.
+
+The ``acc_manager`` run was taken only through floorplanning, with the
+flow's ``floorplan`` target and the arguments that ``make pnr`` passes, to
+check how a parent reads a block. Synthesis left ``fl_acc_slots`` as a black
+box (26,608 cells with the 32 RAM macros), the macro rows placed the block
+at the bottom left, and the power grid inserted ``block_grid`` on the block
+and ``ram_grid`` on the RAMs. The worst setup slack with ideal clocks was
+-17.2 ps, from ``hif_acc_stop_i`` into the block's timing model, which is
+the path that fails inside ``acc_slots``. No parent run has been placed or
+routed, so the power connection of a block and its pin access are
+unchecked.
 
 The tracker run at 40% utilization stopped in macro placement, because the
 rows of the operand RAM macros reached past the top of the core. At 25% it
