@@ -176,7 +176,9 @@ The block is far too large to route whole on this machine, so `make pnr`
 lays it out in 16 runs of up to about 25,000 cells with the stock OpenROAD
 flow on ASAP7, from one `syn/config.mk` and one `syn/constraint.sdc`. Small
 units run whole, and larger ones at the reduced sizes of `fl_pkg`
-(`FL_REDUCED_SIZES`). The architecture document lists the runs and their
+(`FL_REDUCED_SIZES`). The line buffer and the accumulate manager run at full
+size, and some of their parts are laid out first and then placed in the
+unit as blocks. The architecture document lists the runs and their
 constraints. `make pnr-check` (`syn/check_pnr.py`) fails on negative setup or
 hold slack at either corner, any slew or capacitance violation, unrouted
 net, DRC or antenna violation, and on any report it cannot find or read.
@@ -203,13 +205,20 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. The `barrier` and `int_alu` runs were made before the port
 delays were counted from a flop of the unit (see the architecture document),
-and `int_alu` has no flops, so its constraints are unchanged. The first
+and `int_alu` has no flops, so its constraints are unchanged. The `int_alu`
+figures come from its flat run at 50% utilization. It now runs as a block of
+the line buffer, at 40% and routed up to M5, and has not been made that way. The first
 `egress` run stopped in clock tree synthesis, when hold repair reached its
 buffer limit on 3,258 endpoints, most of them fed by inputs that the old
 port delays timed against an ideal clock edge. The first `tracker` run, at
 40% utilization, stopped in macro placement because the rows of its operand
 RAM macros reached past the top of the core. The second run, at 25%,
 placed its macros and had reached global routing at the time of writing.
+The first `acc_slots` run failed setup by 196 ps after placement on paths
+from `hif_acc_stop_i` and was stopped, and the budget of that port was
+changed (see the architecture document). The second was killed for memory in
+detailed routing, was made again from global routing, and failed setup on
+the same paths by 30.9 ps.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
