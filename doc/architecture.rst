@@ -1776,7 +1776,20 @@ unchecked.
 
 The tracker run at 40% utilization stopped in macro placement, because the
 rows of the operand RAM macros reached past the top of the core. At 25% it
-placed them and had reached global routing at the time of writing.
+passes, with +21.5 ps of hold slack at BC on the flop-to-macro paths that
+were -2 ps before placement.
+
+The ``home_if`` run was made before the accumulate stop had its own budget.
+We timed its routed design again against the current SDC, with the same
+extracted parasitics. Every endpoint meets it but ``hif_acc_stop_o``, which
+arrives 311 ps after the clock at the unit's flops (121 ps clock to output,
+an OR3 and two inverters, and the output buffer) and misses the 200 ps
+budget by 115.8 ps. With the 30.9 ps that ``acc_slots`` misses on the far
+side, the stop path misses 2.5 ns by about 147 ps once both units are laid
+out, where the whole-block synthesis without wires gave +285.8 ps. A
+registered stop would remove the path, but the manager would then see a
+drain a cycle later, which the accumulate pick and the recall bound must
+allow for. It has not been tried.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the
