@@ -1465,18 +1465,17 @@ depends on 63 pinned trackers leaving exactly one free.
 What was run
 ============
 
-The last run of ``.ci/run`` was made on a clean clone of commit b241873,
-whose RTL and tests are those of this document, with an empty HOME on the
-shared 8-core machine. Its first 25 minutes were kept to six cores while a
-2-core timing run held the other two, and two syntheses and three layout
-runs shared the machine throughout. It passed every step in 60.1 minutes,
-28.5 of them in ``make mutants``. ``make test`` passed 451 runs (153 unit
-and 298 top-level) with none failed and no known failures, ``check_log.py``
-found no mismatch in 728,894 FP results from 296 logs, ``make coverage``
-counted 99.2% of lines and 99.7% of branches with every cover point at its
-minimum, ``make formal`` passed all ten runs, and ``make mutants`` killed 28
-rows, proved M32 equivalent and waived M29. Its ccache line reported 1,259
-hits in 2,812 compiles for the planted copies.
+The last run of ``.ci/run`` was made on a clean clone of commit f7ebe9a,
+whose RTL and tests are those of this document, with an empty HOME, under
+``taskset -c 0,1`` on the shared 8-core machine while its other work (two
+layout runs and other builds) was kept off cores 0 and 1. It passed every
+step in 36.8 minutes, 13.4 of them in ``make mutants``. ``make test`` passed
+474 runs (153 unit and 321 top-level) with none failed and no known
+failures, ``check_log.py`` found no mismatch in 796,470 FP results from 319
+logs, ``make coverage`` counted 99.2% of lines and 99.7% of branches with
+every cover point at its minimum, ``make formal`` passed all ten runs, and
+``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its
+ccache line reported 2,553 hits in 2,729 compiles for the planted copies.
 
 CI run time
 -----------
@@ -1484,109 +1483,72 @@ CI run time
 ``.ci/run`` should finish within 30 minutes on 8 cores and within 90 minutes
 on 2 cores. It prints one ``time:`` line per step with the elapsed seconds
 and the CPU seconds of the step's processes, and the figures below come from
-those lines and from ``/usr/bin/time`` around the same make targets. Every
-job count follows ``nproc``, so a run under ``taskset -c 0,1`` behaves as on a
-2-core machine.
-
-The 2-core figures come from a run on a clean clone of commit bfc7662 with
-an empty HOME, under ``taskset -c 0,1`` on the shared 8-core machine while
-its other work was kept off cores 0 and 1. It passed every step in
-53.0 minutes. The first CPU column comes from the same targets run one
-after another on commit a275856, before the changes described here, with
-three jobs (``JOBS=3``, ``make -j3 bins``) at a load average of about 20.
-The 8-core column is an estimate and was not measured, because the machine was shared. It takes the 2-core CPU time
-divided by eight, or the step's longest serial part where that is longer
-(a Verilator run of a top, the BF16 accuracy run, one proof).
+those lines of the run above. Every job count follows ``nproc``, so a run
+under ``taskset -c 0,1`` behaves as on a 2-core machine. The 8-core column is
+an estimate and was not measured, because the machine was shared. It takes
+the 2-core CPU time divided by eight, or the step's longest serial part where
+that is longer (a Verilator run of a top, the BF16 accuracy run, one proof).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 34 22 22 22
 
    * - Step
-     - CPU, 3 jobs (s)
      - 2 cores, elapsed (s)
      - 2 cores, CPU (s)
      - 8 cores, estimate (min)
    * - Installs and venv
-     - 5
-     - 9
-     - 13
+     - 10
+     - 10
      - 0.2
    * - ``make lint``
-     - 27
-     - 24
-     - 24
+     - 23
+     - 23
      - 0.4
    * - ``make fpref``
-     - 135
-     - 40
-     - 79
+     - 43
+     - 84
      - 0.3
    * - ``make -j2 bins``
-     - 2,467
-     - 1,063
-     - 1,879
-     - 5
+     - 656
+     - 1,235
+     - 3
    * - ``make test``
-     - 1,092
-     - 585
-     - 1,132
-     - 3.5
+     - 526
+     - 1,012
+     - 3
    * - ``make elab``
      - 34
-     - 35
-     - 35
+     - 33
      - 0.6
    * - ``make coverage``
      - 5
      - 5
-     - 4
      - 0.1
    * - ``make formal``
-     - 153
-     - 67
-     - 121
-     - 1
+     - 108
+     - 208
+     - 1.2
    * - ``make mutants``
-     - not measured
-     - 1,352
-     - 2,856
-     - 7
+     - 802
+     - 1,549
+     - 3.5
    * - Total
-     - 3,918 without ``make mutants``
-     - 3,180
-     - 6,143
-     - 18
-
-In that run ``make test`` passed 448 runs with none failed, ``make coverage``
-and ``make formal`` passed, and ``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its ccache
-line reported 1,929 hits and 872 misses in 2,801 compiles for the planted copies.
+     - 2,207
+     - 4,159
+     - 12
 
 The line buffer testbench used to call its per-cycle checks and drives
 through ``step()`` from 64 places, and Verilator inlines a task at every
 call, so its C++ came to 91 MB, more than the whole variant F testbench.
 The checks and drives now run in one process that ``step()`` triggers. Its
-C++ is 34 MB, its three seeds print the same counts of responses, release
-reads and cycles as before, and a planted line buffer row recompiles two or
-three files in place of about 55.
+C++ is 34 MB, and a planted line buffer row recompiles two or three files
+in place of about 55.
 
 Two earlier 2-core runs failed for reasons outside the project. Both had
 some of their compiles of the top-level test package terminated by a memory
 guard of another job on the machine, once in three mutant builds and once
-in ``make bins``. The first, on commit 1cda856, still shared cores 0 and 1
-with other work for its first half hour, and its steps up to
-``make formal`` took 43 minutes (``make -j2 bins`` 1,766 s).
-
-The accumulate decision was restructured after those runs, and the 2-core
-run has not been repeated since. Before the whole ``.ci/run`` above, for that
-change we ran ``make lint``, ``make
-elab``, ``unit.acc_manager`` and ``unit.line_buffer`` with all their seeds,
-the 55 variant F runs of the accumulate, FP and DR-21 to DR-25 tests, the
-27 variant I runs of the accumulate and FP tests, the BF16 accuracy draw of ``make test`` (512 reductions), and rows M29 and M30
-of ``make mutants`` (``dv/mutants/run.py --id M29 --id M30``), with every
-run passing, M30 killed and M29 waived as before. The manager's own trace
-of actions and F1 passes (``+trace`` in ``unit.acc_manager``) is the same
-cycle for cycle as before the change on all three seeds.
+in ``make bins``.
 
 The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
