@@ -1235,8 +1235,8 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - Lines
      - Branches
    * - Accumulate manager
-     - 355 of 365
-     - 156 of 158
+     - 360 of 370
+     - 169 of 170
    * - Barrier
      - 98 of 98
      - 44 of 44
@@ -1245,10 +1245,10 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - 64 of 64
    * - FP datapath
      - 186 of 186
-     - 90 of 90
+     - 92 of 92
    * - Home interface
-     - 126 of 126
-     - 105 of 106
+     - 127 of 127
+     - 107 of 108
    * - Ingress
      - 128 of 131
      - 90 of 90
@@ -1256,7 +1256,7 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - 100 of 100
      - 30 of 30
    * - Line buffer
-     - 164 of 164
+     - 161 of 161
      - 100 of 100
    * - Monitor
      - 94 of 94
@@ -1272,10 +1272,10 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - none
    * - Tracker
      - 159 of 159
-     - 66 of 66
+     - 64 of 64
    * - Total
-     - 1,647 of 1,660 (99.2%)
-     - 898 of 902 (99.6%)
+     - 1,650 of 1,663 (99.2%)
+     - 913 of 916 (99.7%)
 
 Verilator counts the statement lines of procedural blocks, so continuous
 assignments have no line of their own. The three ingress lines not reached
