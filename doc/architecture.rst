@@ -1189,7 +1189,7 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run below is of commit 0854c03, whose RTL is that of release 1.0.
+variant F run below is of commit 0854c03, whose RTL is the current RTL.
 The variant I run is of commit 1ea5678, whose RTL differs from it only in
 the FP datapath, which variant I does not build. Each took about 80 minutes
 on the shared machine.
@@ -1592,9 +1592,17 @@ run and ``make pnr-check``.
      - Result
    * - ``make pnr-barrier``
      - ``fl_barrier`` (full)
-     - 10,262
-     - +879.1 ps
-     - +3.4 ps
+     - 9,531
+     - +1204.2 ps
+     - +3.2 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-csr``
+     - ``fl_csr`` (full)
+     - 11,570
+     - +806.2 ps
+     - +32.3 ps
      - 0
      - 0
      - pass
@@ -1613,7 +1621,7 @@ run and ``make pnr-check``.
      - +52.8 ps
      - 0
      - 0
-     - pass
+     - pass as a flat run at 50%, not made as a block
    * - ``make pnr-fp_unit``
      - ``fl_fp_unit`` (full)
      - 5,647
@@ -1629,39 +1637,15 @@ run and ``make pnr-check``.
      - +42.3 ps
      - 0
      - 0
-     - pass
-   * - ``make pnr-csr``
-     - ``fl_csr`` (full)
-     - 11,570
-     - +806.2 ps
-     - +32.3 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress_credit``
-     - ``fl_ingress_credit_return`` (full)
-     - 44
-     - +1381.5 ps
-     - +34.7 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress_beats``
-     - ``fl_ingress_beat_buffer`` (full)
+     - pass as a flat run, not made as a block
+   * - ``make pnr-fp_datapath``
+     - ``fl_fp_datapath`` (full, 8 lane blocks)
      - --
      - --
      - --
      - --
      - --
-     - not finished
-   * - ``make pnr-ingress_decode``
-     - ``fl_ingress_decode`` (reduced)
-     - 5,843
-     - +529.4 ps
-     - +20.1 ps
-     - 0
-     - 0
-     - pass
+     - not made with the block scheme, see below
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
      - 2,793
@@ -1670,30 +1654,54 @@ run and ``make pnr-check``.
      - 0
      - 0
      - pass
+   * - ``make pnr-ingress_decode``
+     - ``fl_ingress_decode`` (reduced)
+     - 5,843
+     - +529.4 ps
+     - +20.1 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-ingress_beats``
+     - ``fl_ingress_beat_buffer`` (full, block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished
+   * - ``make pnr-ingress_credit``
+     - ``fl_ingress_credit_return`` (full)
+     - 44
+     - +1381.5 ps
+     - +34.7 ps
+     - 0
+     - 0
+     - pass
+   * - ``make pnr-ingress``
+     - ``fl_fabric_ingress`` (reduced, 1 block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not made
    * - ``make pnr-tracker``
      - ``fl_tracker`` (reduced)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished, second run
+     - 13,798
+     - +187.3 ps
+     - +21.5 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-home_if``
      - ``fl_home_if`` (reduced)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not made
-   * - ``make pnr-monitor``
-     - ``fl_monitor`` (reduced)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not made
+     - 20,474
+     - +876.9 ps
+     - +19.8 ps
+     - 0
+     - 0
+     - pass with the SDC of before the stop budget, -115.8 ps against it
    * - ``make pnr-lb_wb``
      - ``fl_lb_wb`` (full, block)
      - --
@@ -1712,12 +1720,12 @@ run and ``make pnr-check``.
      - not made
    * - ``make pnr-lb_response``
      - ``fl_lb_response`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not made
+     - 6,070
+     - +486.9 ps
+     - +20.0 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-line_buffer``
      - ``fl_line_buffer`` (full, 4 blocks)
      - --
@@ -1742,14 +1750,14 @@ run and ``make pnr-check``.
      - --
      - --
      - not made
-   * - ``make pnr-fp_datapath``
-     - ``fl_fp_datapath`` (full)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - stopped in power grid generation
+   * - ``make pnr-monitor``
+     - ``fl_monitor`` (reduced)
+     - 25,471
+     - +804.7 ps
+     - +35.3 ps
+     - 0
+     - 0
+     - pass
 
 The ``acc_slots`` run with the 200 ps budget of the accumulate stop had a
 worst setup slack of +11.6 ps after clock tree synthesis and +10.9 ps after

@@ -173,52 +173,71 @@ placement or routing of the whole block has been run.
 ## Layout runs
 
 The block is far too large to route whole on this machine, so `make pnr`
-lays it out in 16 runs of up to about 25,000 cells with the stock OpenROAD
+lays it out in 21 runs of up to about 25,000 cells with the stock OpenROAD
 flow on ASAP7, from one `syn/config.mk` and one `syn/constraint.sdc`. Small
-units run whole, and larger ones at the reduced sizes of `fl_pkg`
-(`FL_REDUCED_SIZES`). The line buffer and the accumulate manager run at full
-size, and some of their parts are laid out first and then placed in the
-unit as blocks. The architecture document lists the runs and their
+units run whole, and the tracker, home interface and monitor at the reduced
+sizes of `fl_pkg` (`FL_REDUCED_SIZES`). The line buffer, the accumulate
+manager, the FP datapath and ingress are too large even so. Their largest
+parts are laid out first in runs of their own and then placed in the unit
+as blocks. The architecture document lists the runs, their blocks and their
 constraints. `make pnr-check` (`syn/check_pnr.py`) fails on negative setup or
 hold slack at either corner, any slew or capacitance violation, unrouted
 net, DRC or antenna violation, and on any report it cannot find or read.
 
 | run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|
-| `make pnr-barrier` | fl_barrier (full) | 10,262 | +879.1 ps | +3.4 ps | 0 | 0 | pass |
-| `make pnr-egress` | fl_egress (full) | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass, second run |
-| `make pnr-int_alu` | fl_int_alu (full) | 19,440 | +26.2 ps | +52.8 ps | 0 | 0 | pass |
-| `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
-| `make pnr-fp_lane` | fl_fp_lane (full) | 11,190 | +461.4 ps | +42.3 ps | 0 | 0 | pass |
+| `make pnr-barrier` | fl_barrier (full) | 9,531 | +1204.2 ps | +3.2 ps | 0 | 0 | pass |
 | `make pnr-csr` | fl_csr (full) | 11,570 | +806.2 ps | +32.3 ps | 0 | 0 | pass |
-| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full) |  |  |  |  |  | not finished |
-| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
+| `make pnr-egress` | fl_egress (full) | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass, second run |
+| `make pnr-int_alu` | fl_int_alu (full) | 19,440 | +26.2 ps | +52.8 ps | 0 | 0 | pass as a flat run at 50%, not made as a block |
+| `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
+| `make pnr-fp_lane` | fl_fp_lane (full) | 11,190 | +461.4 ps | +42.3 ps | 0 | 0 | pass as a flat run, not made as a block |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not made with the block scheme, and an earlier run with the flow's own blocks stopped in power grid generation |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
-| `make pnr-tracker` | fl_tracker (reduced) |  |  |  |  |  | not finished, second run |
-| `make pnr-home_if` | fl_home_if (reduced) |  |  |  |  |  | not made |
-| `make pnr-monitor` | fl_monitor (reduced) |  |  |  |  |  | not made |
-| `make pnr-line_buffer` | fl_line_buffer (reduced) |  |  |  |  |  | not made |
-| `make pnr-acc_manager` | fl_acc_manager (reduced) |  |  |  |  |  | not made |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, lanes as macros) |  |  |  |  |  | stopped in power grid generation |
+| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) |  |  |  |  |  | not finished |
+| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made |
+| `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
+| `make pnr-home_if` | fl_home_if (reduced) | 20,474 | +876.9 ps | +19.8 ps | 0 | 0 | pass with the SDC of before the stop budget, -115.8 ps against it |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) |  |  |  |  |  | not made |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) |  |  |  |  |  | not made |
+| `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
+| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,072 | -30.9 ps | +25.5 ps | 0 | 0 | fails setup, second run |
+| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made |
+| `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
-pnr-check`. The `barrier` and `int_alu` runs were made before the port
-delays were counted from a flop of the unit (see the architecture document),
-and `int_alu` has no flops, so its constraints are unchanged. The `int_alu`
-figures come from its flat run at 50% utilization. It now runs as a block of
-the line buffer, at 40% and routed up to M5, and has not been made that way. The first
-`egress` run stopped in clock tree synthesis, when hold repair reached its
-buffer limit on 3,258 endpoints, most of them fed by inputs that the old
-port delays timed against an ideal clock edge. The first `tracker` run, at
-40% utilization, stopped in macro placement because the rows of its operand
-RAM macros reached past the top of the core. The second run, at 25%,
-placed its macros and had reached global routing at the time of writing.
-The first `acc_slots` run failed setup by 196 ps after placement on paths
-from `hif_acc_stop_i` and was stopped, and the budget of that port was
-changed (see the architecture document). The second was killed for memory in
-detailed routing, was made again from global routing, and failed setup on
-the same paths by 30.9 ps.
+pnr-check`. 13 of the 21 runs passed it, `home_if` with the SDC of before
+the stop budget, and `make pnr` as a whole does not pass yet (see known
+issues). The RTL of every unit that was laid out is that of
+the current commit. The runs were made in clones of main at several commits, so
+not every run saw the current `syn/` files:
+
+- `int_alu` was made before the port delays were counted from a flop of
+  the unit. It has no flops, so its constraints are unchanged.
+  `int_alu` and `fp_lane` were made as flat runs routed up to M7. Both are now blocks of a parent run, routed up to M5, and have not
+  been made that way.
+- `home_if` was made before the accumulate stop got its own budget (see the
+  architecture document). Timed against the current SDC on its routed
+  design, with the same parasitics, `hif_acc_stop_o` misses its 200 ps by
+  115.8 ps. Every other endpoint meets it.
+- The first `egress` run stopped in clock tree synthesis, when hold repair
+  reached its buffer limit on 3,258 endpoints, most of them fed by inputs
+  that the old port delays timed against an ideal clock edge.
+- The first `tracker` run, at 40% utilization, stopped in macro placement
+  because the rows of its operand RAM macros reached past the top of the
+  core. At 25% the run passes. One run at 25% was stopped during routing
+  and another was killed when the machine ran out of memory. Neither
+  counts as an attempt.
+- The first `acc_slots` run failed setup by 196 ps after placement on paths
+  from `hif_acc_stop_i` and was stopped, and the budget of that port was
+  changed. The second was killed for memory in detailed routing, was made
+  again from global routing, and failed setup on the same paths by 30.9 ps.
+- `ingress_beats` was made as a flat run before it became a block, and was
+  stopped in detailed routing with 578 violations left in its second pass.
+  Two later runs were killed for memory or stopped.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
@@ -290,7 +309,7 @@ pnr-check`.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| `make pnr` does not pass. Of its 21 runs, LAYOUT_PASSES. `acc_slots` fails setup by 30.9 ps. `fp_datapath`, `ingress`, `lb_wb`, `lb_slot_state`, `lb_response`, `line_buffer` and `acc_manager` have not been made, `ingress_beats` has not finished, and `int_alu` and `fp_lane` passed only as flat runs before they became blocks. So the line buffer, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic and beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 8.7 GB and 40 to 70 minutes on the shared machine, so at most two or three run at once. Four routes were killed when the machine ran out of memory. The blocks of a parent must be routed first, which puts the parents last. No run of these has had two real attempts |
+| `make pnr` does not pass. Of its 21 runs, 13 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_response`, `monitor`). `acc_slots` fails setup by 30.9 ps. `fp_datapath`, `ingress`, `lb_wb`, `lb_slot_state`, `line_buffer` and `acc_manager` have not been made, `ingress_beats` has not finished, and `int_alu` and `fp_lane` passed only as flat runs before they became blocks. So the line buffer, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic and beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 8.7 GB and 40 to 70 minutes on the shared machine, so at most two or three run at once. Four routes were killed when the machine ran out of memory. The blocks of a parent must be routed first, which puts the parents last. No run of these has had two real attempts |
 | The accumulate stop from the home interface to the manager misses 2.5 ns by about 147 ps after layout: `hif_acc_stop_o` of the routed `home_if` misses its 200 ps budget by 115.8 ps, and `acc_slots` misses by 30.9 ps on the far side | About 2.2 ns of logic follows the stop in the manager's slot pick and holds. The whole-block synthesis, without wires, gave +285.8 ps on this path. Registering the stop has not been tried, because it delays the manager's view of a drain by a cycle |
 | The ingress beat buffer holds 4,160 bits (16 beats of 260 bits) in flops, over the 4,096 bits above which an array must sit on a RAM macro | It reads two beats each cycle, and the macros have one read port. The flow's memory limit does not catch it, because the beats are a packed array. Two banks of eight beats, each read once per cycle, would fit the rule and have not been tried |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
