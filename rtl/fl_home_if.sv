@@ -94,6 +94,7 @@ module fl_home_if
 
   slot_state_e slot_state_q[NUM_SLOT];
   slot_state_e slot_state_d[NUM_SLOT];
+  logic [NUM_SLOT-1:0] acc_stop_q;
   line_addr_t [NUM_SLOT-1:0] slot_line_q;
   logic [NUM_SLOT-1:0] slot_recall_q;
   logic [NUM_SLOT-1:0] slot_recall_d;
@@ -417,11 +418,13 @@ module fl_home_if
       slot_first_q  <= '0;
       slot_fresh_q  <= '0;
       slot_owned_q  <= '0;
+      acc_stop_q    <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLOT; s++) begin
         slot_state_q[s]  <= slot_state_d[s];
         slot_recall_q[s] <= slot_recall_d[s];
         slot_owned_q[s]  <= (slot_state_d[s] == SLOT_OWNED) || (slot_state_d[s] == SLOT_STOP);
+        acc_stop_q[s]    <= (slot_state_d[s] == SLOT_DRAIN);
         slot_fresh_q[s]  <= grant_ok && (fill_slot == SLOT_W'(s));
 
         // First op since the grant
@@ -452,8 +455,11 @@ module fl_home_if
   assign hif_trk_slot_owned_o  = slot_owned_q;
   assign hif_trk_slot_urgent_o = is_stop & slot_first_q;
 
-  // A stopped slot is drained by the accumulate manager before its release
-  assign hif_acc_stop_o = is_drain;
+  // A stopped slot is drained by the accumulate manager before its release.
+  // The stop comes from a flop of its own that always equals is_drain, so
+  // that the port sees no decode and no load of the slot state; the manager
+  // spends nearly the whole cycle after it.
+  assign hif_acc_stop_o = acc_stop_q;
   assign hif_acc_recall_o = slot_recall_q;
 
   // Grants, slot tags and notices for the monitor unit

@@ -44,5 +44,7 @@ bind fl_home_if fl_home_if_chk u_home_if_chk (
     .hif_csr_acquire_o        (hif_csr_acquire_o),
     .hif_csr_recall_o         (hif_csr_recall_o),
     .hif_csr_eviction_o       (hif_csr_eviction_o),
-    .hif_csr_notice_o         (hif_csr_notice_o)
+    .hif_csr_notice_o         (hif_csr_notice_o),
+    .hif_acc_stop_o           (hif_acc_stop_o),
+    .slot_drain               (is_drain)
 );

@@ -46,7 +46,9 @@ module fl_home_if_chk
     input logic hif_csr_acquire_o,
     input logic hif_csr_recall_o,
     input logic hif_csr_eviction_o,
-    input logic hif_csr_notice_o
+    input logic hif_csr_notice_o,
+    input logic [NUM_SLOT-1:0] hif_acc_stop_o,
+    input logic [NUM_SLOT-1:0] slot_drain
 );
 
   // Cycles each other recall ack in the window may add
@@ -470,5 +472,9 @@ module fl_home_if_chk
   a_acquire_insert_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_hif_acq_valid_i |-> !acq_sent_q[trk_hif_acq_i.id]);
+
+  // The stop flop is a copy of the drain state
+  a_stop_is_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hif_acc_stop_o == slot_drain);
 
 endmodule
