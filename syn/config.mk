@@ -27,6 +27,13 @@ export HOLD_SLACK_MARGIN = 20
 
 export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
 
+# The write-back stage has 7,901 ports, far more than fit two tracks apart
+# around a core sized for its cells. Its pins go one track apart, and its run
+# asks for a low utilization to give them room.
+ifeq ($(DESIGN_NAME),fl_lb_wb)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Blocks
 # A run may place the abstracts of other runs as macros. It names them in a
 # sixth field joined by "+", and make pnr passes their full descriptions in

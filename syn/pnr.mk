@@ -29,7 +29,7 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             ingress:fl_fabric_ingress:reduced:40:F:ingress_beats \
             tracker:fl_tracker:reduced:25 \
             home_if:fl_home_if:reduced:40 \
-            lb_wb:fl_lb_wb:full:40 \
+            lb_wb:fl_lb_wb:full:15 \
             lb_slot_state:fl_lb_slot_state:full:40 \
             lb_response:fl_lb_response:full:40 \
             line_buffer:fl_line_buffer:full:40:I:int_alu+lb_wb+lb_slot_state+lb_response \
