@@ -1,4 +1,5 @@
-/* Flufftail-AMO register map (APB4, 32-bit registers, byte offsets) */
+/* Flufftail-AMO register map (APB4, 32-bit registers, byte offsets).
+   Written by hand, no generator. Keep it in step with fl_pkg.sv and fl_csr.sv. */
 #ifndef FL_AMO_REGS_H
 #define FL_AMO_REGS_H
 
