@@ -274,8 +274,8 @@ DAT in flit
      - Poison, one bit per 64-bit chunk of the beat
 
 A request header is followed by ``req_beats()`` operand beats. READ, DRAIN,
-barrier and monitor requests have none, scalar operations have one and
-lane-wise operations have two. Beats belong to headers in header order. A
+barrier and monitor requests have none. Every other opcode, including one
+that will be refused, has one beat with ``vec`` 0 and two with ``vec`` 1. Beats belong to headers in header order. A
 beat may arrive before, with or after its header. Beats are consumed even
 when the request is retried or refused.
 
@@ -681,13 +681,14 @@ Where requests meet
      - If it can issue within 8 cycles of the recall, it commits in that
        epoch (see the grant-first-op rule)
    * - A grant error and a request for that line
-     - Requests accepted before the D transfer get ST_ERR_HOME, and later
-       ones start a new acquire. A request can get either outcome when the
-       later of its header and its last operand beat arrives within two
-       cycles of the D transfer, before or after it. A scalar request whose
+     - Requests accepted before the D transfer get ST_ERR_HOME, and those
+       accepted in its cycle or later start a new acquire. Acceptance comes
+       two cycles after the later of the header and the last operand beat at
+       the earliest, so a request whose later flit arrives less than three
+       cycles before D always starts a new acquire. A scalar request whose
        header arrives five cycles before D and whose beat arrives one cycle
-       before can get either outcome, and with its beat three cycles before
-       D it gets ST_ERR_HOME.
+       before starts a new acquire. With its beat three cycles before D and
+       no wait at ingress, it gets ST_ERR_HOME.
    * - Two barrier requests to one barrier
      - Applied one at a time in an order that is free, each seeing the other
        complete or not at all
@@ -1208,11 +1209,12 @@ flight, and up to 64 in all. The unit never sends A for a line it owns or
 whose release has not yet left on C.
 
 The home answers each A with exactly one D carrying the same ``id``. The unit
-accepts D only in a cycle where it can write the line into a free line slot
-and E is ready, and it raises E valid with the same ``id`` in that same cycle
-(combinationally from D valid and E ready). A grant error also gets its E.
+accepts a grant only in a cycle where it can write the line into a free line
+slot and E is ready, and it raises E valid with the same ``id`` in that same
+cycle (combinationally from D valid and E ready). A grant error needs no slot.
+It is accepted whenever E is ready, and it also gets its E.
 Accepting D never waits for any request to become ready. When no slot is
-free, D waits until an eviction has freed one. The home's E ready must not
+free, a grant waits on D until an eviction has freed one. The home's E ready must not
 depend on D ready or E valid.
 
 Because E transfers in the cycle D is accepted, the home always receives the
@@ -1220,9 +1222,14 @@ grant ack of a line before any C message of that line. An ``id`` can be used
 for a new acquire as soon as its D has been accepted. A home that holds E
 ready low only delays D.
 
-The unit releases a line on C with WB_DIRTY when an operation changed it
-since the grant (data and poison included) and EVICT_CLEAN otherwise. It may
-release any owned line whose issued operations have committed at any time.
+The unit releases a line on C with WB_DIRTY, which carries data and poison,
+when an operation wrote it since the grant, and with EVICT_CLEAN otherwise.
+Every atomic that executes writes its line, even when the value stays the
+same, apart from a failed compare-and-swap. READ, a request answered
+ST_ERR_POISON and an accumulate add do not write it themselves, and an
+accumulate line is written when it is drained with any element touched. The
+unit may release any owned line whose issued operations have committed at any
+time.
 
 The home's obligations are these:
 
@@ -1480,7 +1487,7 @@ that add's flags.
      - ERR_STATUS
      - RW1C
      - [0] valid, an error is captured. [1] overflow, another error came
-       after the capture. Writing 1 to bit 0 clears both bits and
+       with or after the capture. Writing 1 to bit 0 clears both bits and
        ERR_COUNT. Writing 1 to bit 1 alone clears only the overflow bit.
        An error reported at the clearing edge is captured, with ERR_COUNT 1.
    * - 0x034
@@ -1546,8 +1553,9 @@ that add's flags.
 
 The first error reported while ERR_STATUS.valid is 0 is captured in ERR_INFO
 and ERR_LINE. If several units report in the same cycle, ingress wins over
-the execute pipeline, which wins over the home interface. Every reported
-error counts in ERR_COUNT. The line fields hold ``addr[47:6]`` of the request
+the execute pipeline, which wins over the home interface, and the overflow
+bit is set as well. Every reported error counts in ERR_COUNT. A clear leaves
+ERR_INFO and ERR_LINE as they are until the next capture. The line fields hold ``addr[47:6]`` of the request
 (0 for barrier requests). The error codes are:
 
 .. list-table::
