@@ -275,9 +275,10 @@ DAT in flit
 
 A request header is followed by ``req_beats()`` operand beats. READ, DRAIN,
 barrier and monitor requests have none. Every other opcode, including one
-that will be refused, has one beat with ``vec`` 0 and two with ``vec`` 1. Beats belong to headers in header order. A
-beat may arrive before, with or after its header. Beats are consumed even
-when the request is retried or refused.
+that will be refused, has one beat with ``vec`` 0 and two with ``vec`` 1.
+Beats belong to headers in header order. A beat may arrive before, with or
+after its header. Beats are consumed even when the request is retried or
+refused.
 
 RSP flit
 --------
@@ -1214,8 +1215,8 @@ slot and E is ready, and it raises E valid with the same ``id`` in that same
 cycle (combinationally from D valid and E ready). A grant error needs no slot.
 It is accepted whenever E is ready, and it also gets its E.
 Accepting D never waits for any request to become ready. When no slot is
-free, a grant waits on D until an eviction has freed one. The home's E ready must not
-depend on D ready or E valid.
+free, a grant waits on D until an eviction has freed one. The home's E ready
+must not depend on D ready or E valid.
 
 Because E transfers in the cycle D is accepted, the home always receives the
 grant ack of a line before any C message of that line. An ``id`` can be used
@@ -1555,8 +1556,9 @@ The first error reported while ERR_STATUS.valid is 0 is captured in ERR_INFO
 and ERR_LINE. If several units report in the same cycle, ingress wins over
 the execute pipeline, which wins over the home interface, and the overflow
 bit is set as well. Every reported error counts in ERR_COUNT. A clear leaves
-ERR_INFO and ERR_LINE as they are until the next capture. The line fields hold ``addr[47:6]`` of the request
-(0 for barrier requests). The error codes are:
+ERR_INFO and ERR_LINE as they are until the next capture. The line fields
+hold ``addr[47:6]`` of the request (0 for barrier requests). The error codes
+are:
 
 .. list-table::
    :header-rows: 1
