@@ -201,9 +201,10 @@ manager's registered issue take the issue. The home interface's slot LRU
 takes it one cycle later, from its own flops.
 
 On a hot FP line a long operation could issue every cycle, and every short
-operation would then find its WB cycle taken. So in a cycle in which a short
-operation is held only because its WB cycle is taken, no long operation
-issues. The held operation gets a WB cycle within three cycles.
+operation would then find its WB cycle taken. IS therefore keeps long
+operations out for a cycle when a short operation is held for its WB cycle
+(see Issue rules), and the held operation gets a WB cycle within three
+cycles.
 
 Forwarding
 ----------
@@ -348,12 +349,15 @@ slot table, grants, evictions and stops are in ``fl_home_if``, the acquire
 table and A in ``fl_home_acq``, and recalls, the release pick and the C queue
 in ``fl_home_release``.
 
-An acquire leaves on A once no release of its line is waiting in the C
-queue. When D brings a grant, the home interface writes the line into a free
-slot in a bank whose write port is free in that cycle (the banks are split by
-slot parity), sends E in the same cycle, bumps the epoch counter and tells
-the trackers and the line buffer. D is never held for an operation to get
-ready. It is held only while no slot is free or E is not ready.
+An acquire waits in the table while a slot still holds its line, and it
+leaves on A once the release of that slot has left on C. When D brings a
+grant, the home interface writes the line into a free slot in a bank whose
+write port is free in that cycle (the banks are split by slot parity), sends
+E in the same cycle, bumps the epoch counter and tells the trackers and the
+line buffer. D is never held for an operation to get ready. It is held only
+while no slot is free in a bank whose write port is free, or E is not ready.
+Evictions therefore keep a slot free or on its way out in each bank while
+acquires are outstanding.
 
 To keep slots free, the home interface evicts owned lines whose issued
 operations have committed, least recently used first. The LRU order takes
@@ -370,8 +374,9 @@ the stop cycle is still counted and its result is in the released data.
 
 
 The release read goes like this. The home interface asks for slot *s* at
-cycle *t*. The line buffer blocks issue to that bank at *t*, so the read port
-is free at *t* + 1, and the data comes back at *t* + 2.
+cycle *t*. The line buffer gives that bank's read port to the release at *t*
+and blocks issue to the bank in the same cycle, the row comes out of the RAM
+at *t* + 1, and the data comes back at *t* + 2.
 
 The block reaches the trackers late in the cycle, because it depends on the
 release pick and on the opening pass at IS. The pick therefore runs without
@@ -391,6 +396,17 @@ valid on C, that entry becomes the recall ack. If the line is not held, a
 RACK_NOTHELD goes to the not-held queue, which leaves on C after any message
 for that line already queued. Recall acks leave ahead of evictions of other
 lines.
+
+From the stop until its release is picked, a slot is in state SLOT_DRAIN,
+and in that state the accumulate manager drains an accumulate line before
+the release may be read. The home interface drives this stop
+(``hif_acc_stop_o``) from a flop of its own, loaded from the same next state
+as the slot state, so it always equals the drain state and the port has no
+decode or fan-out of the slot state in front of it. This matters because the
+manager spends over 2 ns after the stop to settle its slot holds, and
+``syn/constraint.sdc`` gives the home interface side only 160 ps of the
+2.5 ns cycle. The checker assertion ``a_stop_is_drain`` compares the flop
+with the drain state in every cycle.
 
 Grant-first-op. After a grant, a recall or eviction of the line first checks
 whether the chain head can issue. If it can, the slot is marked urgent, the
@@ -464,13 +480,14 @@ resend. Once any requester is owed a credit, newcomers without the credit bit
 are retried at once so that they cannot jump the queue.
 
 Ingress keeps ``owed`` and ``unsent`` per requester and an owed queue of
-requester ids. Each cycle in which the queue is not empty and the tracker free
-count exceeds the reserved count and the two-entry grant queue has room, it
-grants the head requester one credit and reserves a tracker. The grant goes to egress, which holds one pending grant,
-puts it on the next COMP or RETRY flit to the same requester, or sends a
-CREDIT flit when none comes. The grant check runs every cycle rather than on
-a tracker freeing, so a free tracker is never left idle while credits are
-owed.
+requester ids. Each cycle in which the queue is not empty and the tracker
+free count exceeds the reserved count and the two-entry grant queue has room,
+it grants the head requester one credit and reserves a tracker. The grant
+goes to egress, which holds one pending grant. Egress puts it on a COMP or
+RETRY flit to the same requester when one is at the head of the pipeline or
+ingress responses, and otherwise sends a CREDIT flit. The grant check runs
+every cycle rather than on a tracker freeing, so a free tracker is never left
+idle while credits are owed.
 
 The unsent counts and the owed queue sit in ``fl_ram_1r1w`` wrappers and are
 read one cycle ahead: the unsent row when a header enters the decide stage,
@@ -482,7 +499,10 @@ bits at which the wrapper places a macro, so today the wrapper still builds
 them from flops, and a register-file macro can replace them later without a
 change to ingress. The beat FIFO (16 beats of 260 bits) stays in flops outside
 any wrapper, because the checks need its two oldest beats in the cycle the
-header is decoded.
+header is decoded. It holds the beats in two banks of 8, even places in one
+and odd places in the other (``fl_ingress_beat_buffer``). The two beats at
+the head always lie in different banks, so each bank is read once per cycle
+like a plain array with one read port.
 
 Egress
 ======
@@ -1189,8 +1209,10 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run below is of commit 0854c03, whose RTL is the current RTL.
-The variant I run is of commit 1ea5678, whose RTL differs from it only in
+variant F run below is of commit 0854c03. Its RTL differs from the current
+RTL only in the accumulate stop of the home interface, which now comes from
+a flop of its own, and in the beat buffer of ingress, now in two banks. The
+variant I run is of commit 1ea5678, whose RTL differs from 0854c03 only in
 the FP datapath, which variant I does not build. Each took about 80 minutes
 on the shared machine.
 
@@ -1358,9 +1380,9 @@ decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
      - -23.0 ps, ``hif_acc_stop_i`` to the tracker holds
 
 That run gave every input 500 ps of the partner's cycle, which is
-pessimistic for ``hif_acc_stop_i``. In the whole block that signal comes
-from the home interface's slot state flops, and the path ends at +285.8 ps
-in variant F.
+pessimistic for ``hif_acc_stop_i``. In the whole-block run above that
+signal came from the home interface's slot state flops, and the path ended
+at +285.8 ps in variant F.
 
 In variant I the worst paths start at the trackers' valid bits and ordered
 predecessor pointers and at the barrier unit's ready, and run through the
@@ -1451,13 +1473,14 @@ over 4,096 bits are fakeram7 and fakeregfile macros, which
 the flow's macro placer took over 10 minutes on three macros.
 
 The accumulate stop is the one port with a different split. The home
-interface drives ``hif_acc_stop_o`` one compare after its slot state flops,
-and the manager's slot holds need over 2 ns after ``hif_acc_stop_i``, so the
-home interface gets 200 ps (an output delay of 2,300 ps) and the manager an
-input delay of 200 ps. With 500 ps on that input, the first ``make
+interface drives ``hif_acc_stop_o`` straight from a flop of its own, and the
+manager's slot holds need over 2 ns after ``hif_acc_stop_i``, so the home
+interface gets 160 ps (an output delay of 2,340 ps) and the manager an input
+delay of 160 ps. With 500 ps on that input, the first ``make
 pnr-acc_slots`` had a worst setup slack of -196 ps after placement, and
 every one of its 1,318 failing endpoints started at that port. The run was
-stopped in clock tree synthesis and made again with the new split.
+stopped in clock tree synthesis and made again with a split of 200 ps, which
+was in force until the stop had its own flop.
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1797,7 +1820,11 @@ side, the stop path misses 2.5 ns by about 147 ps once both units are laid
 out, where the whole-block synthesis without wires gave +285.8 ps. A
 registered stop would remove the path, but the manager would then see a
 drain a cycle later, which the accumulate pick and the recall bound must
-allow for. It has not been tried.
+allow for. It has not been tried. The stop now comes from a flop of its own
+that copies the drain state in the same cycle (see Home interface), which
+takes the decode and the load of the slot state off the port, and the budget is
+160 ps. The ``home_if`` and ``acc_slots`` runs above were made before that
+change.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the
