@@ -29,7 +29,8 @@ fix that is now part of the design, and the test or run that covers it.
      - The WB register is forwarded by slot into EX and F1, and RD takes
        the WB write data or the landed register on a row match. Every op
        behind an FP op on its line waits four cycles, whatever bytes it
-       touches (DR-15)
+       touches (DR-15). Only an accumulate add behind an accumulate add goes
+       back to back, because it takes the next of four partials.
      - ``dr01_same_line_gaps`` (integer and READ pairs and triples at gaps
        0 to 7), ``rand_hot_lines``, ``fp_dr15_gaps`` (FP and integer pairs
        at gaps 0 to 7), ``fp_rand_hot``. Pipeline model counterexamples P1
@@ -216,7 +217,8 @@ fix that is now part of the design, and the test or run that covers it.
      - High
      - Ops on one line reach WB in issue order whatever bytes they touch.
        Any op behind an FP op on its line issues at least four cycles after
-       it.
+       it, except an accumulate add behind an accumulate add, which takes
+       the next partial and reaches WB in issue order anyway.
      - ``fp_dr15_gaps`` (FP then integer on disjoint and shared bytes at
        every gap 0 to 7). Pipeline model counterexample P8.
    * - DR-16

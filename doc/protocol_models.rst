@@ -497,8 +497,12 @@ Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 
 Every property in the two property tables passes, and every cover point is
-hit. The message model has two cover points, a grant that waits for a free
-slot and two retried requests owed at once.
+hit. The message model has nine cover points. Two are on states, a grant
+that waits for a free slot and two retried requests owed at once. The other
+seven sit in rules and show a resend taking its reserved tracker, an ordered
+request retried behind its own retry, a grant error, a recall waiting for
+the first op, a recall turning a queued eviction into its ack, a recall that
+finds the line gone and a release crossing a recall.
 
 The counterexample runs use one thread and stop at the first error.
 
@@ -544,7 +548,9 @@ compiled and run from the repository root. The verifier exits with a nonzero
 status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
 ``make model`` runs the commands below and stops a verifier that runs past
-five minutes, which fails the target.
+20 minutes, which fails the target. The limit is that long because the
+message model once ran past five minutes on the loaded build machine. Each
+run in the Results table took under five minutes.
 
 .. code-block:: sh
 

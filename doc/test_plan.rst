@@ -720,6 +720,13 @@ failed the egress proof within 8 steps.
      - none
      - none
      - ``a_home_rack_for_recall``
+   * - The accumulate stop of every slot equals the slot's drain state in
+       every cycle, so the flop that drives it is an exact copy
+     - ``fl_home_if``
+     - simulation only
+     - none
+     - none
+     - ``a_stop_is_drain`` (in ``fl_home_if_chk.sv``)
    * - Every op reserved at IS and filled at WB leaves RSP exactly once, in
        fill order, and with RSP credits held waits at most 3 cycles
      - ``fl_egress``
@@ -1466,7 +1473,7 @@ What was run
 ============
 
 The last run of ``.ci/run`` was made on a clean clone of commit f7ebe9a,
-whose RTL and tests are those of this document, with an empty HOME, under
+whose tests are those of this document, with an empty HOME, under
 ``taskset -c 0,1`` on the shared 8-core machine while its other work (two
 layout runs and other builds) was kept off cores 0 and 1. It passed every
 step in 36.8 minutes, 13.4 of them in ``make mutants``. ``make test`` passed
@@ -1476,6 +1483,11 @@ logs, ``make coverage`` counted 99.2% of lines and 99.7% of branches with
 every cover point at its minimum, ``make formal`` passed all ten runs, and
 ``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its
 ccache line reported 2,553 hits in 2,729 compiles for the planted copies.
+Its RTL differs from the current RTL only in the accumulate stop of the
+home interface, which now comes from a flop of its own, and in the two banks
+of the ingress beat buffer, and its home interface checker does not have
+``a_stop_is_drain`` yet. The figures of this document were not measured on
+that change.
 
 CI run time
 -----------
@@ -1693,7 +1705,8 @@ The latest runs were made on commit 1ea5678. Its issue path starts the line
 and operand RAM reads and the chain updates from the tracker pick, its slot
 LRU takes touches a cycle late, and its accumulate manager has its slot
 table split by function. The later split of the FP datapath into lane
-modules was not run. Both top-level binaries were built with ``make -j 2
+modules, the accumulate stop flop of the home interface and the two banks of
+the ingress beat buffer were not run. Both top-level binaries were built with ``make -j 2
 JOBS=2 build/top_f/Vfl_tb build/top_i/Vfl_tb`` in 12.3 minutes, and the
 lists were run one after another with ``JOBS=2 REGRESS_JOBS=2`` while layout
 runs and other builds kept the 8-core machine at a load of 11 to 27. The
