@@ -502,7 +502,8 @@ any wrapper, because the checks need its two oldest beats in the cycle the
 header is decoded. It holds the beats in two banks of 8, even places in one
 and odd places in the other (``fl_ingress_beat_buffer``). The two beats at
 the head always lie in different banks, so each bank is read once per cycle
-like a plain array with one read port.
+like a plain array with one read port. Each bank holds 2,080 bits, under the
+4,096 bits above which an array must sit on a RAM macro.
 
 Egress
 ======

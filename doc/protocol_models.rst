@@ -496,8 +496,10 @@ Model             States       Rules fired    Time         Memory   Result
 ``pipeline.m``    497,252      3,355,082      189 s        --       pass
 ================= ============ ============== ============ ======== ========
 
-Every property in the two property tables passes, and every cover point is
-hit. The message model has nine cover points. Two are on states, a grant
+A later ``make model`` on the current models gave the same state and rule
+counts and passed, in 200 s for ``messages.m`` and 126 s for ``pipeline.m``
+on the loaded machine. Every property in the two property tables passes,
+and every cover point is hit. The message model has nine cover points. Two are on states, a grant
 that waits for a free slot and two retried requests owed at once. The other
 seven sit in rules and show a resend taking its reserved tracker, an ordered
 request retried behind its own retry, a grant error, a recall waiting for

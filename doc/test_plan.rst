@@ -1564,8 +1564,10 @@ in ``make bins``.
 
 The top-level binaries were built with
 ``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
-their Makefile targets, and the whole list was run with
-``python3 dv/run_tests.py``. Each run uses ``+verilator+rand+reset+2
+their Makefile targets, and the whole list as it stood at commit 603deb5
+was run with ``python3 dv/run_tests.py``. That list had 298 top-level runs,
+against the 321 of the lists now, so the tests added since are not in the
+table below. Each run uses ``+verilator+rand+reset+2
 +verilator+seed+1`` and the seed of its line in the test lists ``dv/tests/*_tests.txt``
 or in the unit's ``seeds.txt``.
 
