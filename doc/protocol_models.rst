@@ -496,15 +496,16 @@ Model             States       Rules fired    Time         Memory   Result
 ``pipeline.m``    497,252      3,355,082      189 s        --       pass
 ================= ============ ============== ============ ======== ========
 
-A later ``make model`` on the current models gave the same state and rule
-counts and passed, in 200 s for ``messages.m`` and 126 s for ``pipeline.m``
-on the loaded machine. Every property in the two property tables passes,
-and every cover point is hit. The message model has nine cover points. Two are on states, a grant
-that waits for a free slot and two retried requests owed at once. The other
-seven sit in rules and show a resend taking its reserved tracker, an ordered
-request retried behind its own retry, a grant error, a recall waiting for
-the first op, a recall turning a queued eviction into its ack, a recall that
-finds the line gone and a release crossing a recall.
+``make model`` was run again on the current models. It gave the same state
+and rule counts and passed, in 200 s for ``messages.m`` and 126 s for
+``pipeline.m`` on the loaded machine. Every property in the two property
+tables passes, and every cover point is hit. The message model has nine
+cover points. Two are on states, a grant that waits for a free slot and two
+retried requests owed at once. The other seven sit in rules and show a
+resend taking its reserved tracker, an ordered request retried behind its
+own retry, a grant error, a recall waiting for the first op, a recall
+turning a queued eviction into its ack, a recall that finds the line gone
+and a release crossing a recall.
 
 The counterexample runs use one thread and stop at the first error.
 

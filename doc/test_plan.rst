@@ -1483,11 +1483,18 @@ logs, ``make coverage`` counted 99.2% of lines and 99.7% of branches with
 every cover point at its minimum, ``make formal`` passed all ten runs, and
 ``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its
 ccache line reported 2,553 hits in 2,729 compiles for the planted copies.
-Its RTL differs from the current RTL only in the accumulate stop of the
-home interface, which now comes from a flop of its own, and in the two banks
-of the ingress beat buffer, and its home interface checker does not have
-``a_stop_is_drain`` yet. The figures of this document were not measured on
-that change.
+The RTL of f7ebe9a differs from the current RTL only in the accumulate
+stop of the home interface, which now comes from a flop of its own, and in
+the two banks of the ingress beat buffer, and its home interface checker
+does not have ``a_stop_is_drain`` yet. On the current RTL only twelve
+variant F runs were made, on a binary built with ``make -j 2 JOBS=2
+build/top_f/Vfl_tb`` and with the seeds of their lines in the test lists:
+``int_scalar``, ``evict_pressure``, ``dr12_recall_vs_evict``,
+``rand_recall_storm``, ``acc_recall_sweep``, ``acc_recall_eight``,
+``dr22_first_add_recall`` and ``acc_target_hot_line``. All passed with
+``a_stop_is_drain`` in, and the worst recall of ``acc_recall_eight`` was
+again 57 cycles. The other figures of this document were not measured on
+that change, and variant I was not run on it.
 
 CI run time
 -----------
@@ -1562,14 +1569,13 @@ some of their compiles of the top-level test package terminated by a memory
 guard of another job on the machine, once in three mutant builds and once
 in ``make bins``.
 
-The top-level binaries were built with
-``make build/top_f/Vfl_tb build/top_i/Vfl_tb`` and the unit binaries with
-their Makefile targets, and the whole list as it stood at commit 603deb5
-was run with ``python3 dv/run_tests.py``. That list had 298 top-level runs,
-against the 321 of the lists now, so the tests added since are not in the
-table below. Each run uses ``+verilator+rand+reset+2
-+verilator+seed+1`` and the seed of its line in the test lists ``dv/tests/*_tests.txt``
-or in the unit's ``seeds.txt``.
+The top-level binaries were built with ``make build/top_f/Vfl_tb
+build/top_i/Vfl_tb`` and the unit binaries with their Makefile targets, and
+the whole list as it stood at commit 603deb5 was run with ``python3
+dv/run_tests.py``. That list had 298 top-level runs, against the 321 of the
+lists now, so the tests added since are not in the table below. Each run
+uses ``+verilator+rand+reset+2 +verilator+seed+1`` and the seed of its line
+in the test lists ``dv/tests/*_tests.txt`` or in the unit's ``seeds.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1708,14 +1714,14 @@ and operand RAM reads and the chain updates from the tracker pick, its slot
 LRU takes touches a cycle late, and its accumulate manager has its slot
 table split by function. The later split of the FP datapath into lane
 modules, the accumulate stop flop of the home interface and the two banks of
-the ingress beat buffer were not run. Both top-level binaries were built with ``make -j 2
-JOBS=2 build/top_f/Vfl_tb build/top_i/Vfl_tb`` in 12.3 minutes, and the
-lists were run one after another with ``JOBS=2 REGRESS_JOBS=2`` while layout
-runs and other builds kept the 8-core machine at a load of 11 to 27. The
-first five rows of the table used the top-level testbench, model and tests
-of commit b9fdb87, which 1ea5678 leaves unchanged, with the bound checkers
-of 1ea5678. The last row used the testbench with the sync model fix
-described below.
+the ingress beat buffer were not run. Both top-level binaries were built
+with ``make -j 2 JOBS=2 build/top_f/Vfl_tb build/top_i/Vfl_tb`` in 12.3
+minutes, and the lists were run one after another with ``JOBS=2
+REGRESS_JOBS=2`` while layout runs and other builds kept the 8-core machine
+at a load of 11 to 27. The first five rows of the table used the top-level
+testbench, model and tests of commit b9fdb87, which 1ea5678 leaves
+unchanged, with the bound checkers of 1ea5678. The last row used the
+testbench with the sync model fix described below.
 
 .. list-table::
    :header-rows: 1
