@@ -253,8 +253,9 @@ fix that is now part of the design, and the test or run that covers it.
      - The recall bound is restated as 80 cycles with a step-by-step budget
        in the architecture, and drain passes go ahead of new ops at IS
      - ``acc_recall_eight`` recalls eight accumulate lines back to back
-       in FP32, FP16 and BF16. The worst recall takes 57 cycles against 80,
-       and the testbench checks the bound on every recall of every test.
+       in FP32, FP16 and BF16. Its worst recall took 61 cycles against 80
+       (seed 1), and the testbench checks the bound on every recall of
+       every test.
    * - DR-19
      - Set S is empty, and the grant of L and ARM(L) arrive in one cycle.
        The grant reads occupancy 0, the ARM misses the owned-line check,

@@ -1493,7 +1493,7 @@ build/top_f/Vfl_tb`` and with the seeds of their lines in the test lists:
 ``rand_recall_storm``, ``acc_recall_sweep``, ``acc_recall_eight``,
 ``dr22_first_add_recall`` and ``acc_target_hot_line``. All passed with
 ``a_stop_is_drain`` in, and the worst recall of ``acc_recall_eight`` was
-again 57 cycles. The other figures of this document were not measured on
+61 cycles against the bound of 80. The other figures of this document were not measured on
 that change, and variant I was not run on it.
 
 CI run time
