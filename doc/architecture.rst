@@ -356,8 +356,8 @@ write port is free in that cycle (the banks are split by slot parity), sends
 E in the same cycle, bumps the epoch counter and tells the trackers and the
 line buffer. D is never held for an operation to get ready. It is held only
 while no slot is free in a bank whose write port is free, or E is not ready.
-Evictions therefore keep a slot free or on its way out in each bank while
-acquires are outstanding.
+While acquires are outstanding, evictions therefore go first to a bank that
+has no slot free or on its way out.
 
 To keep slots free, the home interface evicts owned lines whose issued
 operations have committed, least recently used first. The LRU order takes
