@@ -144,7 +144,7 @@ model:
 	for m in messages pipeline; do \
 	  rumur --threads 2 --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c && \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread && \
-	  timeout 1200 $(BUILD)/model/$$m || exit 1; \
+	  timeout 300 $(BUILD)/model/$$m || exit 1; \
 	done
 
 clean:

@@ -551,9 +551,10 @@ compiled and run from the repository root. The verifier exits with a nonzero
 status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
 ``make model`` runs the commands below and stops a verifier that runs past
-20 minutes, which fails the target. The limit is that long because the
-message model once ran past five minutes on the loaded build machine. Each
-run in the Results table took under five minutes.
+five minutes, which fails the target. On a heavily loaded machine the
+message model has once taken longer than that, so the target is best run
+while the machine is otherwise quiet. Each run in the Results table took
+under five minutes.
 
 .. code-block:: sh
 
