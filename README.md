@@ -5,8 +5,14 @@ unique ownership of each target line from the home, runs the atomic on its own
 copy in a 32-line buffer, answers the requester with a per-line commit sequence
 number and gives the line back when the home recalls it or the buffer needs
 room. It also holds 256 barriers and 1,024 address monitors, whose wakes
-leave on the fabric's SNP channel. It is written in SystemVerilog for one clock (the fabric clock, 400 MHz
-target on ASAP7) and one active-low reset.
+leave on the fabric's SNP channel. It is written in SystemVerilog for one
+clock (the fabric clock, 400 MHz target on ASAP7) and one active-low reset.
+
+There are two builds of the top `fl_amo` with the same ports, selected by
+its parameter `HAS_FP`. Variant F (`HAS_FP=1`) has every unit. Variant I
+(`HAS_FP=0`) is for CPU-only parts. It leaves out the FP datapath and
+accumulate mode, answers FP, accumulate and DRAIN requests with
+ST_ERR_UNSUPPORTED, and reads FTZ, DRAIN_FLAGS and STICKY as zero.
 
 ```
             fabric                                             home
@@ -44,34 +50,39 @@ target on ASAP7) and one active-low reset.
 
 | folder | content |
 |---|---|
-| `rtl/` | RTL, `fl_amo_f.f` (variant F) and `fl_amo_i.f` (variant I, built with `-GHAS_FP=0`) |
+| `rtl/` | RTL, `fl_amo_f.f` (variant F) and `fl_amo_i.f` (variant I, built with `-GHAS_FP=0`). The two lists hold the same files |
+| `rtl/prim/` | Reset synchronizer, FIFO, arbiter and the RAM wrappers |
 | `rtl/chk/` | Bound checker modules with concurrent assertions, listed in `fl_chk.f` |
 | `dv/unit/` | Unit testbenches of the tracker, line buffer, integer ALU, FP datapath, accumulate manager, barrier unit and monitor table |
 | `dv/fpref/` | Checks of the C FP reference against softfloatpy and exact rationals |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Top-level testbench, reference model and tests |
 | `dv/mutants/` | Planted-fault table and its scripts |
+| `dv/accuracy/` | BF16 accuracy check of accumulate mode against exact rationals |
 | `dv/coverage/`, `dv/regress/`, `dv/gls/` | Coverage report and exclusions, the long random regression, gate-level reset checks |
 | `formal/` | SymbiYosys proofs and their harnesses |
 | `model/` | Murphi models |
 | `syn/` | OpenROAD flow configuration for ASAP7, synthesis and layout runs |
+| `.ci/run` | The CI script |
 
 ## Building and testing
 
-The test command is `make test`. CI runs `.ci/run`, which installs
-softfloatpy into a venv and calls `make lint`, `make fpref`, `make test`,
-`make elab`, `make coverage`, `make formal` and `make mutants`. Each step
-prints one `time:` line with its elapsed seconds and the CPU seconds of its
-processes, and the run ends with its total.
+The test command is `make test`, and `make` alone runs `make lint`, `make
+test` and `make elab`. CI runs `.ci/run`, which installs softfloatpy into a
+venv and then calls `make lint`, `make fpref`, `make bins`, `make test`,
+`make elab`, `make coverage`, `make formal` and `make mutants` in that order.
+Each step prints one `time:` line with its elapsed seconds and the CPU
+seconds of its processes, and the run ends with its total.
 
 | target | what it does |
 |---|---|
 | `make fpref` | Builds the C FP reference and checks it against softfloatpy (FP16, FP32, FP64 add, one million random pairs per format in five modes), exact rationals (BF16, narrowing, FTZ, min and max) and the written cases in `dv/tests/cases` |
 | `make lint` | Verilator `-Wall` and slang on both variants. Waivers are in `rtl/lint_waivers.vlt` and in the source, each with its reason |
+| `make bins` | Builds the unit testbenches, the FP datapath vectors and the top-level testbench of both variants without running them. CI calls it as `make -j$(nproc) bins`, so that every C++ compile shares one job server, and the later steps reuse the binaries |
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files |
+| `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files (`build/cov`). When that folder holds no file, `make coverage` runs `make test` first |
 | `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
-| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`) |
+| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`), and at most two survivors may be waived in `dv/mutants/waivers.txt`, each with its reason |
 | `make accuracy` | Runs the BF16 accuracy test of accumulate mode over 10,000 reductions (`ACCURACY_REDUCTIONS`) and checks the median error ratio against exact rationals (outside CI; `make test` runs 512 reductions) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FP_CHECK=0` runs long integer backpressure, reset and recall storm tests instead |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
@@ -80,14 +91,85 @@ processes, and the run ends with its total.
 | `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
 | `make gls` | Gate-level reset check in Icarus of the synthesized netlists of three units and of the reduced top, and `int_scalar` and `apb_regs` on the synthesized reduced top under Verilator (`make gls-top-test`). `make gls-routed` checks the three units' routed netlists |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with venv and
-the PyPI package softfloatpy 1.2.3.post1 (for `make fpref` and `make test`),
-ccache, and rumur for `make model`. The simulation builds compile through
-ccache when it is installed, with the cache in `build/ccache`. `make -j N bins`
-shares N jobs among all the C++ compiles, and without `-j` each build runs
-`JOBS` jobs. `JOBS` defaults to the core count that `nproc` gives, and it also
-sets how many tests, FP reference checks, proofs and planted copies run at
-once.
+### Tools
+
+The versions below are those we run.
+
+| tool | version | used by |
+|---|---|---|
+| Verilator | 5.052 | `lint`, every simulation build, `gls-top-test` |
+| slang | 11.0.0 | `lint` |
+| Yosys with read_slang, and its yosys-abc | 0.69 | `elab`, `formal`, the proofs of `mutants`, `gls-top-test` |
+| SymbiYosys with Yices | SBY 0.68, Yices 2.7.0 | `formal` |
+| Python 3 with venv, softfloatpy from PyPI | 3.11, 1.2.3.post1 | `fpref`, `test`, `regress` |
+| gcc, make, perl, ccache | gcc 12.4, ccache 4.11 | C++ builds, the FP reference, the mutant draw |
+| rumur | 2025.02.02 | `model` |
+| Icarus Verilog | 13.0 | `gls` |
+| OpenROAD and ORFS with ASAP7, in `$FLOW_HOME` | OpenROAD 26Q2 | `synth`, `pnr`, `gls` |
+
+`.ci/run` installs make, g++, python3, perl and ccache with apt-get when any
+of them is missing, and python3-venv when Python has no `ensurepip`. It then
+makes a fresh venv in `build/fpref_venv` and installs softfloatpy
+1.2.3.post1 there from PyPI. Verilator, slang and Yosys must already be on
+PATH. `.ci/run` tries apt-get for a missing one, but the Debian 13 packages
+are older (Verilator 5.032, Yosys 0.52 without read_slang) and slang has
+none, so these three are installed from their own releases. The other tools
+of the table are not installed by `.ci/run`, and the formal proofs need
+SymbiYosys and Yices on PATH.
+
+To call the targets by hand, make the same venv once. The Makefile takes its
+Python for the FP checks whenever it exists (`FPREF_PYTHON`). Note that
+`make clean` removes it with the rest of `build/`.
+
+```
+python3 -m venv build/fpref_venv
+build/fpref_venv/bin/pip install softfloatpy==1.2.3.post1
+```
+
+The simulation builds compile through ccache when it is installed, with the
+cache in `build/ccache`. `make -j N bins` shares N jobs among all the C++
+compiles, and without `-j` each build runs `JOBS` jobs. `JOBS` defaults to
+the core count that `nproc` gives, and it also sets how many tests, FP
+reference checks, proofs and planted copies run at once. On a shared machine
+give it a small value (`make test JOBS=2`).
+
+### Building one variant and running one test
+
+Each binary has its own target, so one variant or one unit testbench can be
+built alone. The FP datapath testbench also reads the vectors that
+`gen_vectors.py` writes for each of its seeds.
+
+```
+make JOBS=2 build/top_f/Vfl_tb                 # top level, variant F
+make JOBS=2 build/top_i/Vfl_tb                 # top level, variant I
+make JOBS=2 build/unit_tracker/Vfl_tracker_tb  # one unit testbench
+make JOBS=2 build/unit_fp_datapath/Vfl_fp_datapath_tb build/unit_fp_datapath/vectors_s1.txt
+```
+
+`dv/run_tests.py` runs every listed run whose label contains the text of
+`--only`. A top-level run is labelled `<test>.<variant>.s<seed>` after its
+row in `dv/tests/*_tests.txt`, and a unit run `unit.<unit>.s<seed>` after
+the unit's `seeds.txt`. A run can also be started by hand with the plusargs
+that `run_tests.py` gives it. `+trace` prints the testbench's trace.
+
+```
+python3 dv/run_tests.py --only int_scalar.F --jobs 1
+build/top_i/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=int_scalar +seed=1
+```
+
+### Reading the results
+
+`run_tests.py` prints one line per check of a run, `PASS`, `FAIL` or
+`KNOWN` (a run listed in `dv/tests/known_failures.txt`), then every
+`TARGET` line of the runs with its measured value, limit and verdict, and
+last `known failures: N` and `N passed, N failed`. It exits with an error
+when anything failed that is not listed. The output of each run is kept in
+`build/logs/<label>.log`, its coverage in `build/cov/<label>.dat` and the
+FP results of a top-level run in `build/fplog/<label>.txt`. `make test` then
+checks that folder, which can be done by hand after single runs as well
+(`build/fpref_venv/bin/python dv/fpref/check_log.py build/fplog`). Note that
+`check_log.py` fails on a folder without logs, and `run_tests.py` does not
+empty it, while `make test` does.
 
 ## Features in this build
 
