@@ -81,7 +81,7 @@ seconds of its processes, and the run ends with its total.
 | `make test` | Builds the unit testbenches and the top-level testbench for both variants, runs every test with assertions on from random initial state, and prints `N passed, N failed`. It then checks every FP result of the top-level replays with `dv/fpref/check_log.py`: FP16, FP32 and FP64 against softfloatpy, and BF16 and the narrowing of accumulate mode against exact rationals |
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files (`build/cov`). When that folder holds no file, `make coverage` runs `make test` first |
-| `make formal` | SymbiYosys proofs of `formal/` at the formal table sizes and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
+| `make formal` | SymbiYosys proofs of `formal/` at the small table sizes of `fl_pkg` (`FL_FORMAL_SIZES`) and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
 | `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`), and at most two survivors may be waived in `dv/mutants/waivers.txt`, each with its reason |
 | `make accuracy` | Runs the BF16 accuracy test of accumulate mode over 10,000 reductions (`ACCURACY_REDUCTIONS`) and checks the median error ratio against exact rationals (outside CI; `make test` runs 512 reductions) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FP_CHECK=0` runs long integer backpressure, reset and recall storm tests instead |
@@ -137,13 +137,14 @@ give it a small value (`make test JOBS=2`).
 
 Each binary has its own target, so one variant or one unit testbench can be
 built alone. The FP datapath testbench also reads the vectors that
-`gen_vectors.py` writes for each of its seeds.
+`gen_vectors.py` writes for each seed of its `seeds.txt` (1 and 5).
 
 ```
 make JOBS=2 build/top_f/Vfl_tb                 # top level, variant F
 make JOBS=2 build/top_i/Vfl_tb                 # top level, variant I
-make JOBS=2 build/unit_tracker/Vfl_tracker_tb  # one unit testbench
-make JOBS=2 build/unit_fp_datapath/Vfl_fp_datapath_tb build/unit_fp_datapath/vectors_s1.txt
+make JOBS=2 build/unit_int_alu/Vfl_int_alu_tb  # one unit testbench
+make JOBS=2 build/unit_fp_datapath/Vfl_fp_datapath_tb \
+  build/unit_fp_datapath/vectors_s1.txt build/unit_fp_datapath/vectors_s5.txt
 ```
 
 `dv/run_tests.py` runs every listed run whose label contains the text of
@@ -154,6 +155,7 @@ that `run_tests.py` gives it. `+trace` prints the testbench's trace.
 
 ```
 python3 dv/run_tests.py --only int_scalar.F --jobs 1
+python3 dv/run_tests.py --only unit.int_alu --jobs 2
 build/top_i/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=int_scalar +seed=1
 ```
 
@@ -165,11 +167,17 @@ build/top_i/Vfl_tb +verilator+rand+reset+2 +verilator+seed+1 +test=int_scalar +s
 last `known failures: N` and `N passed, N failed`. It exits with an error
 when anything failed that is not listed. The output of each run is kept in
 `build/logs/<label>.log`, its coverage in `build/cov/<label>.dat` and the
-FP results of a top-level run in `build/fplog/<label>.txt`. `make test` then
-checks that folder, which can be done by hand after single runs as well
+FP results of a top-level run in `build/fplog/<label>.txt`. `make test`
+empties `build/fplog` first and checks it with `check_log.py` at the end.
+After single runs the same check can be made by hand
 (`build/fpref_venv/bin/python dv/fpref/check_log.py build/fplog`). Note that
-`check_log.py` fails on a folder without logs, and `run_tests.py` does not
-empty it, while `make test` does.
+it then also reads the logs that earlier runs left there, and that it fails
+on a folder without logs.
+
+`make lint`, `make elab`, `make fpref` and `make formal` end with one line
+(`formal: clean`) and exit with an error on any failure. `make formal`
+prints a line per run before it, for example
+`formal: PASS tracker.proof (abc bmc3, bounded, depth 9, 46 s)`.
 
 ## Features in this build
 
