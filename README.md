@@ -46,7 +46,7 @@ ST_ERR_UNSUPPORTED, and reads FTZ, DRAIN_FLAGS and STICKY as zero.
 | `doc/test_plan.rst` | Testbench, tests, cover points, proofs, planted faults and what was run |
 | `include/fl_amo_regs.h` | C register header |
 
-## Layout
+## Repository layout
 
 | folder | content |
 |---|---|
