@@ -110,12 +110,12 @@ The versions below are those we run.
 `.ci/run` installs make, g++, python3, perl and ccache with apt-get when any
 of them is missing, and python3-venv when Python has no `ensurepip`. It then
 makes a fresh venv in `build/fpref_venv` and installs softfloatpy
-1.2.3.post1 there from PyPI. Verilator, slang and Yosys must already be on
-PATH. `.ci/run` tries apt-get for a missing one, but the Debian 13 packages
-are older (Verilator 5.032, Yosys 0.52 without read_slang) and slang has
-none, so these three are installed from their own releases. The other tools
-of the table are not installed by `.ci/run`, and the formal proofs need
-SymbiYosys and Yices on PATH.
+1.2.3.post1 there from PyPI. Verilator, slang, Yosys with yosys-abc,
+SymbiYosys and Yices must already be on PATH, and `.ci/run` stops at once
+when one is missing. The Debian 13 packages are older (Verilator 5.032,
+Yosys 0.52 without read_slang) and slang has none, so these are installed
+from their own releases. The other tools of the table are not needed by
+`.ci/run`.
 
 To call the targets by hand, make the same venv once. The Makefile takes its
 Python for the FP checks whenever it exists (`FPREF_PYTHON`). Note that
