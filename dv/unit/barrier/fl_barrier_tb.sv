@@ -152,16 +152,7 @@ module fl_barrier_tb;
   int n_late;
   int max_index;
 
-  function automatic bit chance(int per_mille);
-    return $urandom_range(999, 0) < per_mille;
-  endfunction
-
-  task automatic fail(string reason);
-    if (!failed) begin
-      failed = 1'b1;
-      fail_reason = $sformatf("cycle %0d: %s", cycle, reason);
-    end
-  endtask
+  `include "dv/unit/common/fl_unit_check.svh"
 
   function automatic knobs_t knobs_for(string name);
     knobs_t k;
@@ -883,11 +874,7 @@ module fl_barrier_tb;
         "%s: %0d cycles, %0d requests, %0d ok, %0d stale (%0d timed out), %0d unsupported, %0d INIT closes, %0d wakes done, %0d timed out (%0d seen first in a result), %0d late reads, index up to %0d, %0d blocked cycles",
         name, cycle, n_issue, n_ok, n_stale, n_stale_timed_out, n_unsupported, n_init_close,
         n_wake_done, n_wake_timed_out, n_inferred, n_late, max_index, blocked);
-    if (failed) begin
-      $display("TEST %s FAIL %s", name, fail_reason);
-    end else begin
-      $display("TEST %s PASS", name);
-    end
+    report_result(name);
   endtask
 
   // Test selection

@@ -137,13 +137,7 @@ module fl_monitor_tb;
   int max_obliged_wait;
   int n_case_reached;
 
-  task automatic fail(string reason);
-    if (!failed) begin
-      failed = 1'b1;
-      fail_reason = reason;
-      $display("cycle %0d: %s", cycle, reason);
-    end
-  endtask
+  `include "dv/unit/common/fl_unit_check.svh"
 
   // Lines that collide in a few sets
   function automatic line_addr_t line_in_set(int set);
@@ -823,11 +817,7 @@ module fl_monitor_tb;
         "%s: %0d cycles, %0d ARM, %0d DISARM, %0d commits, %0d notices, %0d fills, %0d monitor wakes, %0d set broadcasts, %0d queue broadcasts, %0d covered, %0d spurious targets, longest wait %0d",
         name, cycle, n_arm, n_disarm, n_commit, n_notice, n_fill, n_monitor_wake, n_set_broadcast,
         n_queue_broadcast, n_covered, n_spurious, max_obliged_wait);
-    if (failed) begin
-      $display("TEST %s FAIL %s", name, fail_reason);
-    end else begin
-      $display("TEST %s PASS", name);
-    end
+    report_result(name);
   endtask
 
   // Test selection

@@ -222,16 +222,7 @@ module fl_tracker_tb;
   int n_err_two_pass_busy;
   int n_stale_waiting;
 
-  function automatic bit chance(int per_mille);
-    return $urandom_range(999, 0) < per_mille;
-  endfunction
-
-  task automatic fail(string reason);
-    if (!failed) begin
-      failed = 1'b1;
-      fail_reason = $sformatf("cycle %0d: %s", cycle, reason);
-    end
-  endtask
+  `include "dv/unit/common/fl_unit_check.svh"
 
   // Knobs per test
   function automatic knobs_t knobs_for(string name);
@@ -1211,11 +1202,7 @@ module fl_tracker_tb;
     $display(
         "%s: %0d cycles, %0d allocated, %0d issued, %0d acquires, %0d grant errors, %0d losses, %0d urgent, most passed over %0d",
         name, cycle, n_alloc, n_issue, n_acquire, n_grant_err, n_loss, n_urgent, max_passed);
-    if (failed) begin
-      $display("TEST %s FAIL %s", name, fail_reason);
-    end else begin
-      $display("TEST %s PASS", name);
-    end
+    report_result(name);
   endtask
 
   // Test selection
