@@ -799,11 +799,7 @@ package fl_fp_tests_pkg;
               set.push_back(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
             end
           endcase
-          foreach (set[i]) begin
-            void'(submit(set[i]));
-            if (i + 1 < set.size()) cycles(gap + 1);
-          end
-          wait_idle();
+          submit_spaced(set, gap);
         end
       finish_test();
     endtask
@@ -1584,20 +1580,7 @@ package fl_fp_tests_pkg;
 
     // Recalls every owned line, so that every drain shows as a gap in the commit indices
     task recall_every_line();
-      longint start;
-      wait_idle();
-      env.home_quiet = 1'b1;
-      env.recall_after_grant_pct = 0;
-      env.core_rate_permille = 0;
-      env.hold_line.delete();
-      cycles(20);
-      env.recall_all_request = 1'b1;
-      cycles(4);
-      start = env.now;
-      while ((env.home_owned != 0 || env.home_busy != 0) && env.now - start < 20000) cycles(1);
-      if (env.home_owned != 0 || env.home_busy != 0)
-        env.error($sformatf("recall of every line stuck: %0d lines owned, %0d home transactions open",
-                            env.home_owned, env.home_busy));
+      recall_all_lines("recall of every line", 1'b1);
       cycles(20);
     endtask
 

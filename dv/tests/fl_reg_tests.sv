@@ -15,32 +15,6 @@ package fl_reg_tests_pkg;
   localparam logic [31:0] FP32_SNAN = 32'h7F80_0001;
   localparam logic [15:0] FP16_60000 = 16'h7B53;
 
-  localparam int unsigned NUM_COUNTERS = 10;
-  localparam logic [11:0] COUNTER_ADDRS[NUM_COUNTERS] = '{
-    REG_CNT_COMMIT,
-    REG_CNT_RETRY,
-    REG_CNT_ACQUIRE,
-    REG_CNT_RECALL,
-    REG_CNT_EVICT,
-    REG_CNT_NOTICE,
-    REG_CNT_DRAIN,
-    REG_CNT_BAR_WAKE,
-    REG_CNT_MON_WAKE,
-    REG_CNT_BROADCAST
-  };
-  localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
-    "CNT_COMMIT",
-    "CNT_RETRY",
-    "CNT_ACQUIRE",
-    "CNT_RECALL",
-    "CNT_EVICT",
-    "CNT_NOTICE",
-    "CNT_DRAIN",
-    "CNT_BAR_WAKE",
-    "CNT_MON_WAKE",
-    "CNT_BROADCAST"
-  };
-
   // Monitor set of a line
   function automatic logic [7:0] set_of(line_addr_t line);
     return line[7:0] ^ line[15:8] ^ line[23:16] ^ line[31:24] ^ line[39:32] ^ {6'd0, line[41:40]};
@@ -103,6 +77,17 @@ package fl_reg_tests_pkg;
 
     // Common steps
 
+    // Ends the access at the next rising edge
+    task apb_release();
+      @(posedge vif.clk);
+      #1;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.pstrb = 4'h0;
+      vif.pprot = 3'b000;
+    endtask
+
     // One APB access driven on falling edges. With at set, the access phase falls in cycle
     // at, so a write takes effect at the rising edge inside that cycle and a read returns
     // the state of that cycle. The caller must be just past a falling edge to start at once.
@@ -143,13 +128,7 @@ package fl_reg_tests_pkg;
       rdata = vif.prdata;
       err = vif.pslverr;
       access_cycle = env.now;
-      @(posedge vif.clk);
-      #1;
-      vif.psel = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite = 1'b0;
-      vif.pstrb = 4'h0;
-      vif.pprot = 3'b000;
+      apb_release();
     endtask
 
     task read_exact(logic [11:0] addr, output logic [31:0] value);
@@ -245,38 +224,6 @@ package fl_reg_tests_pkg;
     function void note_sync_features();
       env.model.sync.bar_present = features[2];
       env.model.sync.mon_present = features[3];
-    endfunction
-
-    // Register map
-
-    function void register_map(output reg_desc_t regs[$], input logic [31:0] feature_bits);
-      logic [31:0] fp_mask = has_fp ? 32'hF : 32'h0;
-      regs.delete();
-      regs.push_back('{REG_ID, "ID", ACC_RO, ID_VALUE, 0, 1});
-      regs.push_back('{REG_VERSION, "VERSION", ACC_RO, VERSION_VALUE, 0, 1});
-      regs.push_back('{REG_FEATURES, "FEATURES", ACC_RO, feature_bits, 0, 1});
-      regs.push_back('{REG_CTRL, "CTRL", ACC_RW, 32'(HOLD_RESET), 32'h0000_FFFF, 1});
-      regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, fp_mask, 1});
-      regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, STICKY_SEL_MASK, 1});
-      regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_LINE_LO, "ERR_LINE_LO", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_LINE_HI, "ERR_LINE_HI", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_COUNT, "ERR_COUNT", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, 32'h1, 1});
-      for (int i = 0; i < NUM_COUNTERS; i++)
-        regs.push_back('{COUNTER_ADDRS[i], COUNTER_NAMES[i], ACC_RO, 0, 0, 1});
-
-      // Offsets come from the software header, which must agree with the package
-      foreach (regs[i]) begin
-        int offset = fl_reg_offset(regs[i].name);
-        if (offset < 0) env.error($sformatf("register %s missing from the C header", regs[i].name));
-        else if (offset != int'(regs[i].addr))
-          env.error($sformatf("register %s at 0x%03h in the C header, 0x%03h in the package",
-                              regs[i].name, offset, regs[i].addr));
-      end
     endfunction
 
     function bit mapped(logic [11:0] addr, reg_desc_t regs[$]);
@@ -534,12 +481,7 @@ package fl_reg_tests_pkg;
         env.error("pready is not 1 in the first cycle after reset");
       rdata = vif.prdata;
       err = vif.pslverr;
-      @(posedge vif.clk);
-      #1;
-      vif.psel = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite = 1'b0;
-      vif.pstrb = 4'h0;
+      apb_release();
     endtask
 
     // Registers away from their reset values, with an error, sticky and drain flags set

@@ -173,17 +173,8 @@ package fl_sync_tests_pkg;
 
     // Status counters against the wakes seen since the last reset
     task check_counters();
-      logic [31:0] value;
       int unsigned expected[3] = '{sync().bar_wakes, sync().mon_wake_count, sync().broadcast_count};
-      logic [11:0] addrs[3] = '{BAR_WAKE_COUNTER, MON_WAKE_COUNTER, BROADCAST_COUNTER};
-      string names[3] = '{"CNT_BAR_WAKE", "CNT_MON_WAKE", "CNT_BROADCAST"};
-      foreach (addrs[i]) begin
-        read_reg(addrs[i], value);
-        $display("fl_tb: %s = %0d, SNP carried %0d", names[i], value, expected[i]);
-        if (value != expected[i])
-          env.error($sformatf("%s reads %0d, %0d such wakes left on SNP", names[i], value,
-                              expected[i]));
-      end
+      foreach (expected[i]) expect_counter(FIRST_WAKE_COUNTER + i, expected[i]);
     endtask
 
     // Lets every wake out and checks the counters before the usual end of test

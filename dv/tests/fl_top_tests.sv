@@ -9,6 +9,34 @@ package fl_top_tests_pkg;
   import "DPI-C" function int unsigned fl_reg_version_value();
   import "DPI-C" function int unsigned fl_reg_ctrl_reset();
 
+  // Status counters in register order
+  localparam int unsigned NUM_COUNTERS = 10;
+  localparam logic [11:0] COUNTER_ADDRS[NUM_COUNTERS] = '{
+    REG_CNT_COMMIT,
+    REG_CNT_RETRY,
+    REG_CNT_ACQUIRE,
+    REG_CNT_RECALL,
+    REG_CNT_EVICT,
+    REG_CNT_NOTICE,
+    REG_CNT_DRAIN,
+    REG_CNT_BAR_WAKE,
+    REG_CNT_MON_WAKE,
+    REG_CNT_BROADCAST
+  };
+  localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
+    "CNT_COMMIT",
+    "CNT_RETRY",
+    "CNT_ACQUIRE",
+    "CNT_RECALL",
+    "CNT_EVICT",
+    "CNT_NOTICE",
+    "CNT_DRAIN",
+    "CNT_BAR_WAKE",
+    "CNT_MON_WAKE",
+    "CNT_BROADCAST"
+  };
+  localparam int unsigned FIRST_WAKE_COUNTER = 7;
+
   class fl_top_tests;
     virtual fl_tb_if vif;
     fl_apb_master apb;
@@ -119,28 +147,54 @@ package fl_top_tests_pkg;
       if (err) env.error($sformatf("PSLVERR reading 0x%03h", addr));
     endtask
 
+    // Ops of a set leave gap + 1 cycles apart, then the unit goes idle
+    task submit_spaced(fl_req set[$], int unsigned gap);
+      foreach (set[i]) begin
+        void'(submit(set[i]));
+        if (i + 1 < set.size()) cycles(gap + 1);
+      end
+      wait_idle();
+    endtask
+
+    // The counter is named by its place in COUNTER_ADDRS. Verilator 5.052 frees a string
+    // array element passed into a task that waits, so no name is passed.
+    task expect_counter(int unsigned index, int unsigned expected);
+      logic [31:0] value;
+      read_reg(COUNTER_ADDRS[index], value);
+      $display("fl_tb: %s = %0d, testbench counted %0d", COUNTER_NAMES[index], value, expected);
+      if (value != expected)
+        env.error($sformatf("%s reads %0d, testbench counted %0d", COUNTER_NAMES[index], value,
+                            expected));
+    endtask
+
     function void target(string name, real value, real limit, bit at_most);
       bit pass = at_most ? value <= limit : value >= limit;
       $display("TARGET %s %0.3f %0.3f %s", name, value, limit, pass ? "PASS" : "FAIL");
       if (!pass) env.error($sformatf("target %s missed: %0.3f against %0.3f", name, value, limit));
     endfunction
 
-    // Drains the unit, recalls every line and replays the whole history
-    task finish_test();
+    // Recalls every owned line and waits for the home to go quiet
+    task recall_all_lines(string what, bit stop_cores = 1'b0);
       longint start;
       wait_idle();
       env.home_quiet = 1'b1;
       env.recall_after_grant_pct = 0;
+      if (stop_cores) env.core_rate_permille = 0;
       env.hold_line.delete();
       cycles(20);
       env.recall_all_request = 1'b1;
       cycles(4);
       start = env.now;
-      while ((env.home_owned != 0 || env.home_busy != 0) && env.now - start < 20000) @(posedge vif.clk);
+      while ((env.home_owned != 0 || env.home_busy != 0) && env.now - start < 20000) cycles(1);
       if (env.home_owned != 0 || env.home_busy != 0)
-        env.error($sformatf("final recall sweep stuck: %0d lines owned, %0d home transactions open",
+        env.error($sformatf("%s stuck: %0d lines owned, %0d home transactions open", what,
                             env.home_owned, env.home_busy));
-      else env.model.flushed = 1'b1;
+    endtask
+
+    // Drains the unit, recalls every line and replays the whole history
+    task finish_test();
+      recall_all_lines("final recall sweep");
+      if (env.home_owned == 0 && env.home_busy == 0) env.model.flushed = 1'b1;
       cycles(20);
       if (env.req_credits != REQ_CREDITS || env.dat_credits != DAT_CREDITS)
         env.error($sformatf("link credits not all returned at rest: REQ %0d DAT %0d",
@@ -679,11 +733,7 @@ package fl_top_tests_pkg;
               set.push_back(make_scalar(1, OP_SMAX, 1'b0, SZ_1, {line, 6'd33}, random_value(1)));
             end
           endcase
-          foreach (set[i]) begin
-            void'(submit(set[i]));
-            if (i + 1 < set.size()) cycles(gap + 1);
-          end
-          wait_idle();
+          submit_spaced(set, gap);
         end
       finish_test();
     endtask
@@ -981,6 +1031,37 @@ package fl_top_tests_pkg;
       bit check_reset = 0;
     } reg_desc_t;
 
+    // Register map, checked against the C header
+    function void register_map(output reg_desc_t regs[$], input logic [31:0] feature_bits);
+      logic [31:0] fp_mask = has_fp ? 32'hF : 32'h0;
+      regs.delete();
+      regs.push_back('{REG_ID, "ID", ACC_RO, ID_VALUE, 0, 1});
+      regs.push_back('{REG_VERSION, "VERSION", ACC_RO, VERSION_VALUE, 0, 1});
+      regs.push_back('{REG_FEATURES, "FEATURES", ACC_RO, feature_bits, 0, 1});
+      regs.push_back('{REG_CTRL, "CTRL", ACC_RW, 32'(HOLD_RESET), 32'h0000_FFFF, 1});
+      regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, fp_mask, 1});
+      regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, STICKY_SEL_MASK, 1});
+      regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
+      regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_LINE_LO, "ERR_LINE_LO", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_LINE_HI, "ERR_LINE_HI", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_ERR_COUNT, "ERR_COUNT", ACC_RO, 0, 0, 1});
+      regs.push_back('{REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, 32'h1, 1});
+      for (int i = 0; i < NUM_COUNTERS; i++)
+        regs.push_back('{COUNTER_ADDRS[i], COUNTER_NAMES[i], ACC_RO, 0, 0, 1});
+
+      // Offsets come from the software header, which must agree with the package
+      foreach (regs[i]) begin
+        int offset = fl_reg_offset(regs[i].name);
+        if (offset < 0) env.error($sformatf("register %s missing from the C header", regs[i].name));
+        else if (offset != int'(regs[i].addr))
+          env.error($sformatf("register %s at 0x%03h in the C header, 0x%03h in the package",
+                              regs[i].name, offset, regs[i].addr));
+      end
+    endfunction
+
     task test_apb_regs();
       reg_desc_t regs[$];
       logic [31:0] value;
@@ -994,40 +1075,7 @@ package fl_top_tests_pkg;
       // with the FP datapath, and the model follows whichever it reports.
       feature_bits = {28'd0, 2'b11, features[1] & has_fp, has_fp};
       if (features[1] && !has_fp) env.error("FEATURES reports accumulate mode without FP");
-      regs.push_back('{REG_ID, "ID", ACC_RO, ID_VALUE, 0, 1});
-      regs.push_back('{REG_VERSION, "VERSION", ACC_RO, VERSION_VALUE, 0, 1});
-      regs.push_back('{REG_FEATURES, "FEATURES", ACC_RO, feature_bits, 0, 1});
-      regs.push_back('{REG_CTRL, "CTRL", ACC_RW, HOLD_RESET, 32'h0000_FFFF, 1});
-      regs.push_back('{REG_FTZ, "FTZ", ACC_RW, 0, has_fp ? 32'hF : 32'h0, 1});
-      regs.push_back('{REG_DRAIN_FLAGS, "DRAIN_FLAGS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_STICKY_SEL, "STICKY_SEL", ACC_RW, 0, STICKY_SEL_MASK, 1});
-      regs.push_back('{REG_STICKY, "STICKY", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_ERR_STATUS, "ERR_STATUS", ACC_RW1C, 0, 0, 1});
-      regs.push_back('{REG_ERR_INFO, "ERR_INFO", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_LINE_LO, "ERR_LINE_LO", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_LINE_HI, "ERR_LINE_HI", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_ERR_COUNT, "ERR_COUNT", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, 32'h1, 1});
-      regs.push_back('{REG_CNT_COMMIT, "CNT_COMMIT", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_RETRY, "CNT_RETRY", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_ACQUIRE, "CNT_ACQUIRE", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_RECALL, "CNT_RECALL", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_EVICT, "CNT_EVICT", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_NOTICE, "CNT_NOTICE", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_DRAIN, "CNT_DRAIN", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_BAR_WAKE, "CNT_BAR_WAKE", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_MON_WAKE, "CNT_MON_WAKE", ACC_RO, 0, 0, 1});
-      regs.push_back('{REG_CNT_BROADCAST, "CNT_BROADCAST", ACC_RO, 0, 0, 1});
-
-      // The software header must agree with the package
-      foreach (regs[i]) begin
-        int offset = fl_reg_offset(regs[i].name);
-        if (offset < 0) env.error($sformatf("register %s missing from the C header", regs[i].name));
-        else if (offset != int'(regs[i].addr))
-          env.error($sformatf("register %s at 0x%03h in the C header, 0x%03h in the package",
-                              regs[i].name, offset, regs[i].addr));
-        if (offset >= 0) regs[i].addr = 12'(offset);
-      end
+      register_map(regs, feature_bits);
       if (fl_reg_id_value() != ID_VALUE || fl_reg_version_value() != VERSION_VALUE ||
           fl_reg_ctrl_reset() != HOLD_RESET)
         env.error("identification or CTRL reset value differs between the C header and the package");
@@ -1184,11 +1232,7 @@ package fl_top_tests_pkg;
     endtask
 
     task test_csr_counters();
-      logic [31:0] value;
-      int unsigned expected[10];
-      logic [11:0] addrs[10] = '{REG_CNT_COMMIT, REG_CNT_RETRY, REG_CNT_ACQUIRE, REG_CNT_RECALL,
-                                 REG_CNT_EVICT, REG_CNT_NOTICE, REG_CNT_DRAIN, REG_CNT_BAR_WAKE,
-                                 REG_CNT_MON_WAKE, REG_CNT_BROADCAST};
+      int unsigned expected[NUM_COUNTERS];
       start_test();
       env.core_rate_permille = 30;
       write_reg(REG_CTRL, 4);
@@ -1201,13 +1245,7 @@ package fl_top_tests_pkg;
       // Integer traffic alone drains no line and wakes nobody
       expected = '{env.model.commits, env.cnt_retry, env.cnt_acquire, env.cnt_recall, env.cnt_evict,
                    env.cnt_notice, 0, 0, 0, 0};
-      foreach (addrs[i]) begin
-        read_reg(addrs[i], value);
-        $display("fl_tb: counter 0x%03h = %0d, testbench saw %0d", addrs[i], value, expected[i]);
-        if (value != expected[i])
-          env.error($sformatf("counter at 0x%03h reads %0d, testbench counted %0d", addrs[i], value,
-                              expected[i]));
-      end
+      for (int i = 0; i < NUM_COUNTERS; i++) expect_counter(i, expected[i]);
       finish_test();
     endtask
 
