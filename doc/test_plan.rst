@@ -132,7 +132,11 @@ are bound in every top-level build as well and are not repeated there.
    * - Retry, hold window and credit grants
      - ``hold_expire``, ``pinned_hot_line``, ``dr07_ordered_retry``,
        ``m4_ordered_free_tracker``, ``r2_2_grant_two_requesters``,
-       ``r2_5_retry_no_lock``, ``rand_retry_storm``
+       ``r2_5_retry_no_lock``, ``rand_retry_storm``, ``retry_grant_rotation``
+       (four requesters owed one to four credits each, whose grants must go
+       round them in the order of their first RETRY), ``retry_refused_resend``
+       (resends refused for poison or format give back their credit and
+       reserved tracker, and a forged credit changes no count)
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
@@ -145,7 +149,10 @@ are bound in every top-level build as well and are not repeated there.
    * - Evictions and C order
      - ``evict_pressure``, ``dr12_recall_vs_evict``, ``m5_recall_sweep``,
        ``recall_not_held``, ``grant_during_hot_bank`` (grants keep landing
-       while a hot line writes one bank every cycle)
+       while a hot line writes one bank every cycle), ``release_clean`` (lines
+       reached only by READ, failed CAS, refusals on a poisoned chunk or
+       DRAIN outside accumulate mode go back EVICT_CLEAN or RACK_CLEAN, and
+       lines that were added to go back dirty)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
@@ -201,7 +208,9 @@ are bound in every top-level build as well and are not repeated there.
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
        ``mon_full_queue``, ``mon_arm_grant_same_cycle``,
        ``mon_arm_queued_grant``, ``mon_arm_commit_same_cycle``,
-       ``mon_snp_credit_return``, ``sync_rand``, ``unit.monitor``
+       ``mon_snp_credit_return``, ``mon_arm_repeat`` (repeated ARMs of one
+       line take one way, so a set of four requesters does not overflow, and
+       monitor requests send no acquire), ``sync_rand``, ``unit.monitor``
      - ``fl_monitor_chk.sv``
    * - Registers in both variants, busy and first-cycle accesses
      - ``reg_reset_values``, ``reg_access``, ``reg_first_cycle``,
@@ -233,7 +242,9 @@ are bound in every top-level build as well and are not repeated there.
      - ``fl_fabric_ingress_chk.sv``, ``fl_barrier_chk.sv``,
        ``fl_monitor_chk.sv``
    * - A grant error and requests arriving around its D transfer
-     - ``grant_error_race``
+     - ``grant_error_race``, ``grant_error_early`` (requests complete 3 to
+       11 cycles before the D transfer, in four shapes, must get
+       ST_ERR_HOME, and each grant error counts once in ERR_COUNT)
      - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
 
 Targets
@@ -556,6 +567,13 @@ was reached.
    * - ``grant_error_race``
      - Probe headers 3 to 6 cycles before and after the grant error, and a
        probe whose lagging beat completes it more than 2 cycles before
+     - 1 each
+   * - ``grant_error_early``
+     - For each of its four probe shapes, probes complete 3 to 8 cycles
+       before the grant error
+     - 1 each
+   * - ``release_clean``
+     - For each group, an eviction and a recall of its lines
      - 1 each
 
 Formal proofs

@@ -1345,6 +1345,69 @@ package fl_sync_tests_pkg;
       sync_finish();
     endtask
 
+    // A repeated ARM of a watched line takes no second way, so four requesters still fit in
+    // one set and an atomic brings a monitor wake, not an overflow broadcast. One DISARM then
+    // removes the entry. Round 0 sends the repeats back to back, round 1 spaced out with a
+    // DISARM, and round 2 in an ordered stream. None of these requests may send an acquire.
+    task test_mon_arm_repeat();
+      int unsigned n = 3600;
+      sync_start(1'b0, 1'b1);
+      for (int round = 0; round < 3; round++) begin
+        line_addr_t base = fresh_line(n);
+        line_addr_t watched[int];
+        int unsigned acquires = env.cnt_acquire;
+        fl_req arms[$];
+        int from;
+        int found;
+
+        // Rid 1 on the base line, the others on lines of the same set
+        unique case (round)
+          0: begin
+            for (int i = 0; i < 4; i++) arms.push_back(submit(mon_req(1, OP_MON_ARM, base)));
+            for (int k = 1; k <= 3; k++)
+              arms.push_back(submit(mon_req(1 + k, OP_MON_ARM, set_mate(base, k))));
+            foreach (arms[i]) wait_done(arms[i]);
+            watched[1] = base;
+          end
+          1: begin
+            for (int i = 0; i < 3; i++) run_and_wait(mon_req(1, OP_MON_ARM, base));
+            run_and_wait(mon_req(1, OP_MON_DISARM, base));
+            for (int k = 1; k <= 4; k++) run_and_wait(mon_req(1 + k, OP_MON_ARM, set_mate(base, k)));
+          end
+          default: begin
+            for (int i = 0; i < 3; i++) begin
+              arms.push_back(submit(mon_req(1, OP_MON_ARM, base, 1'b1)));
+              arms.push_back(submit(mon_req(1 + i + 1, OP_MON_ARM, set_mate(base, i + 1), 1'b1)));
+            end
+            arms.push_back(submit(mon_req(1, OP_MON_ARM, base, 1'b1)));
+            foreach (arms[i]) wait_done(arms[i]);
+            watched[1] = base;
+          end
+        endcase
+        for (int k = 1; k <= (round == 1 ? 4 : 3); k++) watched[1 + k] = set_mate(base, k);
+        foreach (arms[i]) expect_status(arms[i], ST_OK);
+        if (env.cnt_acquire != acquires)
+          env.error($sformatf("round %0d: %0d acquires sent for monitor requests alone", round,
+                              env.cnt_acquire - acquires));
+
+        // One atomic per watched line, each waking its own requester by a monitor wake
+        from = env.snp_log.size();
+        if (round == 1) run_and_wait(add_to(9, base));
+        foreach (watched[rid]) begin
+          run_and_wait(add_to(9, watched[rid]));
+          wait_mon_wake(watched[rid], rid, from, 500, found);
+        end
+        cycles(100);
+        for (int i = from; i < env.snp_log.size(); i++)
+          if (env.snp_log[i].kind == WAKE_BROADCAST) begin
+            env.error($sformatf("round %0d: broadcast wake for line 0x%0h, but the set held %0d requesters on distinct lines",
+                                round, env.snp_log[i].line, watched.size()));
+            break;
+          end
+      end
+      sync_finish();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "bar_stale_uninit": test_bar_stale_uninit();
@@ -1368,6 +1431,7 @@ package fl_sync_tests_pkg;
         "sync_model_selftest": test_sync_model_selftest();
         "mon_evicted_line": test_mon_evicted_line();
         "sync_ordered_retry": test_sync_ordered_retry();
+        "mon_arm_repeat": test_mon_arm_repeat();
         default: super.run_test(name);
       endcase
     endtask

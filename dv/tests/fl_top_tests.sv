@@ -1945,6 +1945,342 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Requests complete three or more cycles before the grant error of their line, so each
+    // is accepted before the D transfer and must get ST_ERR_HOME. The probe goes first and
+    // the held grant is let go a chosen number of cycles after it is complete. Shapes: a
+    // scalar with its beat beside the header, a scalar whose beat lags, a lane-wise add and
+    // a store form.
+    localparam int OFFSETS = 1000;
+
+    task test_grant_error_early();
+      int unsigned tried[int];
+      int unsigned refused[int];
+      int unsigned trials = 0;
+      logic [31:0] logged;
+      string shape_name[4] = '{"scalar", "lagging beat", "lane-wise", "store"};
+      start_test();
+      write_reg(REG_ERR_STATUS, 32'h1);
+      for (int shape = 0; shape < 4; shape++)
+        for (int wait_cycles = 0; wait_cycles <= 9; wait_cycles++) begin
+          line_addr_t line = line_at(5600 + 12 * shape + wait_cycles);
+          int unsigned acquires = env.cnt_acquire;
+          int unsigned errors_before = env.model.grant_errors.size();
+          fl_req first;
+          fl_req probe;
+          fl_req late;
+          longint sent_at;
+          longint release_at;
+          int complete;
+          int header;
+
+          env.hold_line[line] = 1'b1;
+          env.latency_of_line[line] = 20;
+          env.force_error[line] = 1;
+          first = submit(make_scalar(1, OP_ADD, 1'b1, SZ_8, {line, 6'd0}, 128'h1));
+          while (env.cnt_acquire == acquires) @(posedge vif.clk);
+          cycles(30);
+
+          unique case (shape)
+            0: probe = make_scalar(2, OP_XOR, 1'b1, SZ_4, {line, 6'd12}, 128'h5A, '0,
+                                   1'($urandom_range(0, 1)));
+            1: probe = make_scalar(3, OP_SWAP, 1'b1, SZ_2, {line, 6'd30}, 128'h1234, '0,
+                                   1'($urandom_range(0, 1)));
+            2: probe = make_vec(4, OP_ADD, 1'b1, SZ_8, line, 64'hFF00_0000_0000_FF00, '1,
+                                1'($urandom_range(0, 1)));
+            default: probe = make_scalar(5, OP_SET, 1'b0, SZ_8, {line, 6'd48}, 128'h80);
+          endcase
+
+          // The lagging beat leaves two to four cycles after its header
+          if (shape == 1) env.dat_lag_pct = 100;
+          void'(submit(probe));
+          wait_sent(probe, sent_at);
+          if (shape == 1) begin
+            cycles($urandom_range(1, 3));
+            env.dat_lag_pct = 0;
+          end
+          while (probe.t_beats == 0 && env.now - sent_at < 50) @(posedge vif.clk);
+
+          // Let the grant go just after an edge, so the home model sees it at the next one and
+          // D transfers one edge later, wait_cycles + 2 cycles after the probe is complete
+          release_at = probe.t_complete() + longint'(wait_cycles);
+          wait_until(release_at);
+          #1;
+          env.hold_line.delete(line);
+
+          wait_done(first);
+          wait_done(probe);
+          late = submit(make_scalar(6, OP_ADD, 1'b1, SZ_8, {line, 6'd8}, 128'h2));
+          wait_done(late);
+          expect_status(first, ST_ERR_HOME);
+          expect_status(late, ST_OK);
+          if (env.model.grant_errors.size() != errors_before + 1) begin
+            env.error($sformatf("%s probe, wait %0d: %0d grant errors logged, expected 1",
+                                shape_name[shape], wait_cycles,
+                                env.model.grant_errors.size() - errors_before));
+            continue;
+          end
+          trials++;
+          complete = int'(probe.t_complete() - env.model.grant_errors[errors_before].t);
+          header = int'(probe.t_sent - env.model.grant_errors[errors_before].t);
+          if (env.trace)
+            $display("fl_tb: %s probe, header %0d and complete %0d from the grant error, %s",
+                     shape_name[shape], header, complete, probe.rsp.status.name());
+          if (!probe.done) continue;
+          tried[OFFSETS * shape + complete]++;
+          if (probe.rsp.status == ST_ERR_HOME) refused[OFFSETS * shape + complete]++;
+          if (complete < -2 && probe.rsp.status != ST_ERR_HOME)
+            env.error($sformatf("%s: header %0d and last beat %0d cycles before the grant error, answered %s",
+                                fl_ref_model::req_name(probe), -header, -complete,
+                                probe.rsp.status.name()));
+          if (complete > 2 && probe.rsp.status == ST_ERR_HOME)
+            env.error($sformatf("%s: complete %0d cycles after the grant error, answered ST_ERR_HOME",
+                                fl_ref_model::req_name(probe), complete));
+        end
+
+      // Every shape reaches the edge of the window and the cycles beyond it
+      for (int shape = 0; shape < 4; shape++) begin
+        for (int k = -16; k <= 16; k++)
+          if (tried.exists(OFFSETS * shape + k))
+            $display("fl_tb: %s probe complete %0d cycles from the grant error: %0d trials, %0d ST_ERR_HOME",
+                     shape_name[shape], k, tried[OFFSETS * shape + k],
+                     refused.exists(OFFSETS * shape + k) ? refused[OFFSETS * shape + k] : 0);
+        for (int k = -8; k <= -3; k++)
+          if (!tried.exists(OFFSETS * shape + k))
+            env.error($sformatf("cover: no %s probe complete %0d cycles before the grant error",
+                                shape_name[shape], -k));
+      end
+
+      // One log entry per grant error, however many requests it answers
+      read_reg(REG_ERR_COUNT, logged);
+      if (logged != trials)
+        env.error($sformatf("ERR_COUNT %0d after %0d grant errors with two waiting requests each",
+                            logged, trials));
+      finish_test();
+    endtask
+
+    // Owed credits are granted round the requesters in the order of their first RETRY, one
+    // credit per turn. Three requesters are retried in a fixed order while every tracker is
+    // pinned, then the trackers free together and the grants must follow the rotation.
+    task test_retry_grant_rotation();
+      fl_req pinned[$];
+      fl_req retried[$];
+      int unsigned order[8] = '{4, 2, 4, 3, 4, 3, 6, 4};
+      int unsigned rotation[$];
+      int unsigned owed[int];
+      int unsigned expected[$];
+      int unsigned first_grant;
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned, 5700);
+      foreach (order[i]) env.requester(order[i]).hold_resend = 1'b1;
+
+      // One request at a time, so ingress decides them in this order
+      foreach (order[i]) begin
+        int unsigned rid = order[i];
+        fl_req r = submit(make_scalar(rid, OP_ADD, 1'(i % 2), SZ_8,
+                                      {line_at(5800 + i), 6'(8 * (i % 8))}, 128'(i + 1), '0,
+                                      i % 3 == 0));
+        while (r.retries == 0 && !r.done && env.now < max_cycles) @(posedge vif.clk);
+        if (r.done) env.error($sformatf("%s accepted while every tracker was pinned",
+                                        fl_ref_model::req_name(r)));
+        retried.push_back(r);
+        if (!owed.exists(rid)) begin
+          owed[rid] = 0;
+          rotation.push_back(rid);
+        end
+        owed[rid]++;
+      end
+      cycles(20);
+      if (env.grant_log.size() != 0)
+        env.error($sformatf("%0d credits granted with no tracker free", env.grant_log.size()));
+
+      // Head of the rotation gets one credit and goes to the tail while still owed
+      while (rotation.size() > 0) begin
+        int unsigned rid = rotation.pop_front();
+        expected.push_back(rid);
+        owed[rid]--;
+        if (owed[rid] > 0) rotation.push_back(rid);
+      end
+
+      first_grant = env.grant_log.size();
+      release_holds();
+      while (env.grant_log.size() < first_grant + expected.size() && env.now < max_cycles)
+        @(posedge vif.clk);
+      cycles(20);
+      if (env.grant_log.size() != first_grant + expected.size())
+        env.error($sformatf("%0d credit grants for %0d RETRY flits", env.grant_log.size() - first_grant,
+                            expected.size()));
+      foreach (expected[i])
+        if (first_grant + i < env.grant_log.size() && env.grant_log[first_grant + i] != expected[i]) begin
+          env.error($sformatf("credit grants went to %p, expected %p", env.grant_log, expected));
+          break;
+        end
+      foreach (order[i]) env.requester(order[i]).hold_resend = 1'b0;
+      wait_idle();
+      foreach (retried[i]) expect_status(retried[i], ST_OK);
+      finish_test();
+    endtask
+
+    // A resend that ingress refuses still uses up its granted credit, so the requester's
+    // unsent count and the reserved tracker are given back. A forged credit changes nothing.
+    task test_retry_refused_resend();
+      fl_req pinned[$];
+      fl_req poisoned;
+      fl_req malformed;
+      fl_req after;
+      fl_req extra[$];
+      fl_req waiting;
+      fl_req forged;
+      fl_requester q;
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned, 6000);
+      q = env.requester(2);
+      q.hold_resend = 1'b1;
+      poisoned = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(6100), 6'd0}, 128'h1, '0,
+                                    1'b1));
+      malformed = submit(make_vec(2, OP_XOR, 1'b1, SZ_4, line_at(6101), 64'h0000_FFFF_0000_00F0,
+                                  '1, 1'b1));
+      while ((poisoned.retries == 0 || malformed.retries == 0) && env.now < max_cycles)
+        @(posedge vif.clk);
+
+      // The resends are refused under the poison rule and the format rule
+      poisoned.poison[0] = 4'b0001;
+      malformed.flit.mask = 64'h0000_FFFF_0000_00F8;
+
+      // Two trackers free, both reserved for the credits granted to rid 2
+      env.hold_line[line_at(6000)] = 1'b0;
+      env.hold_line[line_at(6001)] = 1'b0;
+      while (q.grants < 2 && env.now < max_cycles) @(posedge vif.clk);
+      cycles(20);
+      q.hold_resend = 1'b0;
+      wait_done(poisoned);
+      wait_done(malformed);
+      expect_status(poisoned, ST_ERR_POISON);
+      expect_status(malformed, ST_ERR_UNSUPPORTED);
+      cycles(20);
+
+      // Nothing is left unsent or reserved, so an ordered request is taken at once
+      after = submit(make_scalar(2, OP_ADD, 1'b1, SZ_8, {line_at(6102), 6'd0}, 128'h3, '0, 1'b1));
+      wait_done(after);
+      if (after.retries != 0)
+        env.error("ordered request retried after its refused predecessors used up their credits");
+      expect_status(after, ST_OK);
+
+      // Both freed trackers are open to newcomers
+      for (int i = 0; i < 2; i++) begin
+        env.hold_line[line_at(6110 + i)] = 1'b1;
+        extra.push_back(submit(make_scalar(3, OP_ADD, 1'b0, SZ_8, {line_at(6110 + i), 6'd0},
+                                           128'h1)));
+      end
+      cycles(60);
+      foreach (extra[i])
+        if (extra[i].retries != 0)
+          env.error($sformatf("request %0d of 2 retried with two trackers freed by refused resends",
+                              i));
+
+      // A forged credit while rid 4 waits for a real one is refused and leaves its counts
+      waiting = submit(make_scalar(4, OP_ADD, 1'b1, SZ_8, {line_at(6120), 6'd0}, 128'h4, '0, 1'b1));
+      while (waiting.retries == 0 && !waiting.done && env.now < max_cycles) @(posedge vif.clk);
+      if (waiting.done) env.error("request accepted with every tracker pinned");
+      forged = make_scalar(4, OP_ADD, 1'b1, SZ_8, {line_at(6121), 6'd0}, 128'h5);
+      forged.flit.credit = 1'b1;
+      forged.credit_forged = 1'b1;
+      wait_done(submit(forged));
+      expect_status(forged, ST_ERR_UNSUPPORTED);
+      release_holds();
+      wait_idle();
+      expect_status(waiting, ST_OK);
+      finish_test();
+    endtask
+
+    // Lines whose operations left them unchanged go back clean. Each group takes its lines
+    // with one kind of request that changes nothing (READ, a failed CAS, refusals on a
+    // poisoned chunk, DRAIN outside accumulate mode). Half of each group is recalled and the
+    // rest is evicted by a walk of other lines. A control group adds and must go back dirty.
+    typedef enum int {
+      GROUP_READ,
+      GROUP_CAS_FAIL,
+      GROUP_POISON,
+      GROUP_DRAIN,
+      GROUP_CHANGED
+    } release_group_e;
+
+    task test_release_clean();
+      release_group_e group_of[line_addr_t];
+      int unsigned evicted[5] = '{default: 0};
+      int unsigned recalled[5] = '{default: 0};
+      int unsigned walk = 0;
+      int unsigned from_log;
+      string group_name[5] = '{"READ", "failed CAS", "poisoned chunk", "DRAIN", "add"};
+      bit drain_built;
+      start_test();
+      drain_built = has_fp && features[1];
+      from_log = env.c_log.size();
+      for (int round = 0; round < 2; round++) begin
+        line_addr_t lines[$];
+        for (int g = 0; g < 5; g++)
+          for (int i = 0; i < 4; i++) begin
+            line_addr_t line = line_at(6200 + 100 * round + 10 * g + i);
+            release_group_e group = release_group_e'(g);
+            if (group == GROUP_DRAIN && !drain_built) continue;
+            group_of[line] = group;
+            lines.push_back(line);
+            if (group == GROUP_POISON) env.force_poison[line] = 8'h01 << (2 * i);
+            for (int k = 0; k < 3; k++) begin
+              fl_req r;
+              unique case (group)
+                GROUP_READ: r = make_req(1 + k, OP_READ, 1'b1, size_e'(3 * k), {line, 6'd0});
+                // A random compare value misses the line's bytes except by a fluke of 2^-32
+                GROUP_CAS_FAIL: r = make_scalar(1 + k, OP_CAS, 1'(k % 2), size_e'(k + 2),
+                                                {line, 6'd16},
+                                                {$urandom(), $urandom(), $urandom(), $urandom()},
+                                                128'h77);
+                GROUP_POISON: r = make_vec(1 + k, OP_SET, 1'(k % 2), SZ_8, line,
+                                           64'hFF << (16 * i), '1);
+                GROUP_DRAIN: r = make_req(1 + k, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0});
+                default: r = make_scalar(1 + k, OP_ADD, 1'b1, SZ_8, {line, 6'(8 * k)}, 128'h1);
+              endcase
+              void'(submit(r));
+            end
+          end
+        wait_idle();
+
+        // Recall half, then walk 40 lines of READs through the 32 slots to evict the rest
+        foreach (lines[i]) if (i % 2 == 0) env.recall_request[lines[i]] = 1'b1;
+        cycles(150);
+        for (int i = 0; i < 40; i++)
+          void'(submit(make_req(5, OP_READ, 1'b1, SZ_8, {line_at(6500 + walk++), 6'd0})));
+        wait_idle();
+        cycles(100);
+      end
+
+      for (int i = from_log; i < env.c_log.size(); i++) begin
+        home_c_t c = env.c_log[i];
+        release_group_e group;
+        if (!group_of.exists(c.line) || c.kind == HC_RACK_NOTHELD) continue;
+        group = group_of[c.line];
+        if (c.kind inside {HC_RACK_DATA, HC_RACK_CLEAN}) recalled[group]++;
+        else evicted[group]++;
+        if (group == GROUP_CHANGED) begin
+          if (!(c.kind inside {HC_WB_DIRTY, HC_RACK_DATA}))
+            env.error($sformatf("line 0x%0h went back %s after adds changed it", c.line,
+                                c.kind.name()));
+        end else if (!(c.kind inside {HC_EVICT_CLEAN, HC_RACK_CLEAN})) begin
+          env.error($sformatf("line 0x%0h went back %s, but only %s requests reached it", c.line,
+                              c.kind.name(), group_name[group]));
+        end
+      end
+      for (int g = 0; g < 5; g++) begin
+        if (g == GROUP_DRAIN && !drain_built) continue;
+        $display("fl_tb: %s lines: %0d evicted, %0d recalled", group_name[g], evicted[g],
+                 recalled[g]);
+        if (evicted[g] == 0 || recalled[g] == 0)
+          env.error($sformatf("cover: %s lines were not both evicted and recalled", group_name[g]));
+      end
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -1998,6 +2334,10 @@ package fl_top_tests_pkg;
         "p7_release_same_bank": test_p7_release_same_bank();
         "recall_first_op_egress_held": test_recall_first_op_egress_held();
         "grant_error_race": test_grant_error_race();
+        "grant_error_early": test_grant_error_early();
+        "retry_grant_rotation": test_retry_grant_rotation();
+        "retry_refused_resend": test_retry_refused_resend();
+        "release_clean": test_release_clean();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");
