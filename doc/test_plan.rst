@@ -140,7 +140,9 @@ are bound in every top-level build as well and are not repeated there.
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
-       every test with fetches
+       ``ingress_response_order`` (refusals, poisoned operands, forged
+       credits and RETRY flits of two requesters leave RSP in header order
+       while RSP credits trickle back), every test with fetches
      - ``fl_egress_chk.sv``
    * - Home handshake and grant ack
      - ``m1_release_after_ack``, ``m2_ack_reuse``, every test through the
@@ -152,7 +154,9 @@ are bound in every top-level build as well and are not repeated there.
        while a hot line writes one bank every cycle), ``release_clean`` (lines
        reached only by READ, failed CAS, refusals on a poisoned chunk or
        DRAIN outside accumulate mode go back EVICT_CLEAN or RACK_CLEAN, and
-       lines that were added to go back dirty)
+       lines that were added to go back dirty), ``recall_ack_priority`` (with
+       C held low while new lines push dirty lines out, a recall
+       acknowledge leaves behind at most the message already valid on C)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
@@ -575,6 +579,10 @@ was reached.
    * - ``release_clean``
      - For each group, an eviction and a recall of its lines
      - 1 each
+   * - ``recall_ack_priority``
+     - Releases of other lines that leave C within 8 cycles after a recall
+       acknowledge, over four trials
+     - 4
 
 Formal proofs
 =============
@@ -1480,6 +1488,20 @@ both give one RACK_DATA. ``p7_release_same_bank`` does not know which bank a
 line sits in and relies on eight lines covering both. ``m2_ack_reuse``
 depends on 63 pinned trackers leaving exactly one free.
 
+Some rules of the Interface Specification have no test of their own yet.
+The epoch skipping 0 when it wraps needs 2^24 grants and is out of reach in
+simulation. The initial REQ and DAT credit pulses are checked only for their
+totals and the cycle of the first one, not for one pulse per cycle. No test
+checks that ``home_b_ready_o`` and ``home_d_ready_o`` stay low in the first
+cycle after reset, that a recall is held on B only while the queue of
+not-held acknowledges is full, or that ingress makes no new credit grant
+while three grants wait for RSP. BAR_ARRIVE is always sent with
+``arg[31:24]`` at 0, and barrier requests are not checked for sending no
+acquire (monitor requests are, in ``mon_arm_repeat``).
+``recall_ack_priority`` cannot see which releases were queued inside the
+unit when the recall came, so its cover counts releases that leave right
+behind the acknowledge.
+
 What was run
 ============
 
@@ -1494,6 +1516,19 @@ logs, ``make coverage`` counted 99.2% of lines and 99.7% of branches with
 every cover point at its minimum, ``make formal`` passed all ten runs, and
 ``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its
 ccache line reported 2,553 hits in 2,729 compiles for the planted copies.
+
+Seven top-level tests came after that run: ``grant_error_early``,
+``retry_grant_rotation``, ``retry_refused_resend``, ``release_clean``,
+``ingress_response_order``, ``recall_ack_priority`` and ``mon_arm_repeat``.
+We built both binaries with ``make -j 2 JOBS=2 build/top_f/Vfl_tb
+build/top_i/Vfl_tb`` and ran each test alone with ``python3 dv/run_tests.py
+--build build --jobs 2 --only <test>`` (seed 1), and then by hand with seed
+2, in both variants. Six pass in all four runs. ``recall_ack_priority``
+fails in all four and is listed in ``dv/tests/known_failures.txt``. Once the
+recall has been taken on B, three or four writebacks of other lines leave C
+before its RACK_DATA, where only the one already valid on C may. None of
+the seven sends an FP operation, so ``check_log.py`` was not run on their
+logs, and ``make test`` was not run.
 
 CI run time
 -----------

@@ -2281,6 +2281,144 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Responses made at ingress leave RSP in the order ingress decided them. With every
+    // tracker pinned, two requesters send bursts that mix requests bound for RETRY with
+    // format refusals, poisoned operands and forged credits while RSP credits trickle back.
+    task test_ingress_response_order();
+      fl_req pinned[$];
+      fl_req burst[$];
+      fl_req by_port[$];
+      int unsigned kinds[4] = '{default: 0};
+      longint last = 0;
+      start_test();
+      write_reg(REG_CTRL, 8);
+      pin_trackers(1, 1'b0, pinned, 6600);
+      for (int rid = 2; rid <= 3; rid++) env.requester(rid).hold_resend = 1'b1;
+      env.rsp_credit_pct = 20;
+      for (int i = 0; i < 40; i++) begin
+        int unsigned rid = 2 + $urandom_range(0, 1);
+        line_addr_t line = line_at(6700 + i % 5);
+        int unsigned kind = i == 0 ? 3 : $urandom_range(0, 3);
+        fl_req r;
+        unique case (kind)
+          0: r = make_scalar(rid, OP_ADD, 1'b1, SZ_8, {line, 6'd4}, 128'h1);
+          1: begin
+            r = make_vec(rid, OP_XOR, 1'($urandom_range(0, 1)), SZ_8, line, '1, '1);
+            r.poison[$urandom_range(0, 1)] = 4'h2;
+          end
+          2: begin
+            r = make_scalar(rid, OP_SET, 1'b1, SZ_4, {line, 6'd8}, 128'h1);
+            r.flit.credit = 1'b1;
+            r.credit_forged = 1'b1;
+          end
+          default: r = make_scalar(rid, OP_ADD, 1'($urandom_range(0, 1)), SZ_8, {line, 6'd0},
+                                   128'(i + 1), '0, 1'($urandom_range(0, 1)));
+        endcase
+        kinds[kind]++;
+        burst.push_back(submit(r));
+      end
+      foreach (burst[i])
+        while (burst[i].retries == 0 && !burst[i].done && env.now < max_cycles) @(posedge vif.clk);
+      $display("fl_tb: %0d misaligned, %0d poisoned, %0d forged credits, %0d for RETRY", kinds[0],
+               kinds[1], kinds[2], kinds[3]);
+
+      // Header order on REQ against the cycle of each ingress answer
+      by_port = burst;
+      by_port.sort(x) with (x.port_seq);
+      foreach (by_port[i]) begin
+        fl_req r = by_port[i];
+        longint answered = r.retries > 0 ? r.t_retry : r.t_done;
+        if (answered <= last) begin
+          env.error($sformatf("%s answered at ingress in cycle %0d, after a later header was answered in cycle %0d",
+                              fl_ref_model::req_name(r), answered, last));
+          break;
+        end
+        last = answered;
+      end
+
+      env.rsp_credit_pct = 100;
+      for (int rid = 2; rid <= 3; rid++) env.requester(rid).hold_resend = 1'b0;
+      release_holds();
+      wait_idle();
+      finish_test();
+    endtask
+
+    // Recall acknowledges go ahead of writebacks and evictions of other lines. C is held
+    // low while new lines push dirty lines out of a full buffer, then an idle line is
+    // recalled and C opens. Only the message already valid on C may leave before the
+    // acknowledge.
+    task test_recall_ack_priority();
+      int unsigned held_ahead = 0;
+      int unsigned queued_behind = 0;
+      start_test();
+      env.home_latency_min = 20;
+      env.home_latency_max = 30;
+      for (int trial = 0; trial < 4; trial++) begin
+        line_addr_t target = line_at(7000 + 100 * trial + NUM_SLOT - 1);
+        int unsigned start;
+        int unsigned recalls;
+        longint recalled_at;
+        int ack = -1;
+        int ahead = 0;
+        for (int i = 0; i < NUM_SLOT; i++)
+          void'(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {line_at(7000 + 100 * trial + i), 6'd0},
+                                   128'h1)));
+        wait_idle();
+        wait_done(submit(make_scalar(2, OP_ADD, 1'b0, SZ_8, {target, 6'd8}, 128'h1)));
+        cycles(100);
+
+        env.home_c_ready_pct = 0;
+        start = env.c_log.size();
+        for (int i = 0; i < 4 + 2 * trial; i++)
+          void'(submit(make_scalar(3, OP_ADD, 1'b0, SZ_8, {line_at(7050 + 100 * trial + i), 6'd0},
+                                   128'h1)));
+        cycles(150);
+        recalls = env.cnt_recall;
+        env.recall_request[target] = 1'b1;
+        while (env.cnt_recall == recalls && env.now < max_cycles) @(posedge vif.clk);
+        recalled_at = env.now;
+        cycles(30);
+        env.home_c_ready_pct = 100;
+        wait_idle();
+        cycles(50);
+
+        // Releases of other lines that left after the recall was taken on B
+        for (int i = start; i < env.c_log.size(); i++) begin
+          if (env.c_log[i].line == target) begin
+            ack = i;
+            break;
+          end
+          if (env.c_log_time[i] > recalled_at) ahead++;
+        end
+        if (ack < 0) begin
+          env.error($sformatf("trial %0d: no recall acknowledge for line 0x%0h", trial, target));
+          continue;
+        end
+
+        // A release of the recalled line itself that was already valid on C is answered
+        // RACK_NOTHELD after it, which is not the case sought
+        if (!(env.c_log[ack].kind inside {HC_RACK_DATA, HC_RACK_CLEAN})) begin
+          $display("fl_tb: trial %0d: line 0x%0h left by %s before its recall", trial, target,
+                   env.c_log[ack].kind.name());
+          continue;
+        end
+        if (ahead > 1)
+          env.error($sformatf("trial %0d: %0d releases of other lines left C after the recall of line 0x%0h and ahead of its acknowledge",
+                              trial, ahead, target));
+        held_ahead += ahead;
+        for (int i = ack + 1; i < env.c_log.size(); i++)
+          if (env.c_log_time[i] <= env.c_log_time[ack] + 8 &&
+              env.c_log[i].kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN})
+            queued_behind++;
+      end
+      $display("fl_tb: %0d releases ahead of the recall acknowledges, %0d right behind them",
+               held_ahead, queued_behind);
+      if (queued_behind < 4)
+        env.error($sformatf("cover: only %0d releases of other lines were waiting behind the recall acknowledges",
+                            queued_behind));
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -2338,6 +2476,8 @@ package fl_top_tests_pkg;
         "retry_grant_rotation": test_retry_grant_rotation();
         "retry_refused_resend": test_retry_refused_resend();
         "release_clean": test_release_clean();
+        "ingress_response_order": test_ingress_response_order();
+        "recall_ack_priority": test_recall_ack_priority();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");
