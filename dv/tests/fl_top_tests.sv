@@ -2059,7 +2059,7 @@ package fl_top_tests_pkg;
     endtask
 
     // Owed credits are granted round the requesters in the order of their first RETRY, one
-    // credit per turn. Three requesters are retried in a fixed order while every tracker is
+    // credit per turn. Four requesters are retried in a fixed order while every tracker is
     // pinned, then the trackers free together and the grants must follow the rotation.
     task test_retry_grant_rotation();
       fl_req pinned[$];
