@@ -1522,9 +1522,10 @@ Seven top-level tests came after that run: ``grant_error_early``,
 ``ingress_response_order``, ``recall_ack_priority`` and ``mon_arm_repeat``.
 We built both binaries with ``make -j 2 JOBS=2 build/top_f/Vfl_tb
 build/top_i/Vfl_tb`` and ran each test alone with ``python3 dv/run_tests.py
---build build --jobs 2 --only <test>`` (seed 1), and then by hand with seed
-2, in both variants. Six pass in all four runs. ``recall_ack_priority``
-fails in all four and is listed in ``dv/tests/known_failures.txt``. Once the
+--build build --jobs 2 --only <test>`` (seed 1), and then by hand with
+seeds 2 to 5 (seed 2 only for ``recall_ack_priority``), in both variants.
+Six pass in all ten of their runs. ``recall_ack_priority`` fails in all
+four of its runs and is listed in ``dv/tests/known_failures.txt``. Once the
 recall has been taken on B, three or four writebacks of other lines leave C
 before its RACK_DATA, where only the one already valid on C may. None of
 the seven sends an FP operation, so ``check_log.py`` was not run on their
