@@ -132,11 +132,17 @@ are bound in every top-level build as well and are not repeated there.
    * - Retry, hold window and credit grants
      - ``hold_expire``, ``pinned_hot_line``, ``dr07_ordered_retry``,
        ``m4_ordered_free_tracker``, ``r2_2_grant_two_requesters``,
-       ``r2_5_retry_no_lock``, ``rand_retry_storm``
+       ``r2_5_retry_no_lock``, ``rand_retry_storm``, ``retry_grant_rotation``
+       (four requesters owed one to four credits each, whose grants must go
+       round them in the order of their first RETRY), ``retry_refused_resend``
+       (resends refused for poison or format give back their credit and
+       reserved tracker, and a forged credit changes no count)
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
-       every test with fetches
+       ``ingress_response_order`` (refusals, poisoned operands, forged
+       credits and RETRY flits of two requesters leave RSP in header order
+       while RSP credits trickle back), every test with fetches
      - ``fl_egress_chk.sv``
    * - Home handshake and grant ack
      - ``m1_release_after_ack``, ``m2_ack_reuse``, every test through the
@@ -145,7 +151,12 @@ are bound in every top-level build as well and are not repeated there.
    * - Evictions and C order
      - ``evict_pressure``, ``dr12_recall_vs_evict``, ``m5_recall_sweep``,
        ``recall_not_held``, ``grant_during_hot_bank`` (grants keep landing
-       while a hot line writes one bank every cycle)
+       while a hot line writes one bank every cycle), ``release_clean`` (lines
+       reached only by READ, failed CAS, refusals on a poisoned chunk or
+       DRAIN outside accumulate mode go back EVICT_CLEAN or RACK_CLEAN, and
+       lines that were added to go back dirty), ``recall_ack_priority`` (with
+       C held low while new lines push dirty lines out, a recall
+       acknowledge leaves behind at most the message already valid on C)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
@@ -201,7 +212,9 @@ are bound in every top-level build as well and are not repeated there.
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
        ``mon_full_queue``, ``mon_arm_grant_same_cycle``,
        ``mon_arm_queued_grant``, ``mon_arm_commit_same_cycle``,
-       ``mon_snp_credit_return``, ``sync_rand``, ``unit.monitor``
+       ``mon_snp_credit_return``, ``mon_arm_repeat`` (repeated ARMs of one
+       line take one way, so a set of four requesters does not overflow, and
+       monitor requests send no acquire), ``sync_rand``, ``unit.monitor``
      - ``fl_monitor_chk.sv``
    * - Registers in both variants, busy and first-cycle accesses
      - ``reg_reset_values``, ``reg_access``, ``reg_first_cycle``,
@@ -233,7 +246,9 @@ are bound in every top-level build as well and are not repeated there.
      - ``fl_fabric_ingress_chk.sv``, ``fl_barrier_chk.sv``,
        ``fl_monitor_chk.sv``
    * - A grant error and requests arriving around its D transfer
-     - ``grant_error_race``
+     - ``grant_error_race``, ``grant_error_early`` (requests complete 3 to
+       11 cycles before the D transfer, in four shapes, must get
+       ST_ERR_HOME, and each grant error counts once in ERR_COUNT)
      - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
 
 Targets
@@ -557,6 +572,17 @@ was reached.
      - Probe headers 3 to 6 cycles before and after the grant error, and a
        probe whose lagging beat completes it more than 2 cycles before
      - 1 each
+   * - ``grant_error_early``
+     - For each of its four probe shapes, probes complete 3 to 8 cycles
+       before the grant error
+     - 1 each
+   * - ``release_clean``
+     - For each group, an eviction and a recall of its lines
+     - 1 each
+   * - ``recall_ack_priority``
+     - Releases of other lines that leave C within 8 cycles after a recall
+       acknowledge, over four trials
+     - 4
 
 Formal proofs
 =============
@@ -1469,6 +1495,20 @@ both give one RACK_DATA. ``p7_release_same_bank`` does not know which bank a
 line sits in and relies on eight lines covering both. ``m2_ack_reuse``
 depends on 63 pinned trackers leaving exactly one free.
 
+Some rules of the Interface Specification have no test of their own yet.
+The epoch skipping 0 when it wraps needs 2^24 grants and is out of reach in
+simulation. The initial REQ and DAT credit pulses are checked only for their
+totals and the cycle of the first one, not for one pulse per cycle. No test
+checks that ``home_b_ready_o`` and ``home_d_ready_o`` stay low in the first
+cycle after reset, that a recall is held on B only while the queue of
+not-held acknowledges is full, or that ingress makes no new credit grant
+while three grants wait for RSP. BAR_ARRIVE is always sent with
+``arg[31:24]`` at 0, and barrier requests are not checked for sending no
+acquire (monitor requests are, in ``mon_arm_repeat``).
+``recall_ack_priority`` cannot see which releases were queued inside the
+unit when the recall came, so its cover counts releases that leave right
+behind the acknowledge.
+
 What was run
 ============
 
@@ -1495,6 +1535,20 @@ build/top_f/Vfl_tb`` and with the seeds of their lines in the test lists:
 ``a_stop_is_drain`` in, and the worst recall of ``acc_recall_eight`` was
 61 cycles against the bound of 80. The other figures of this document were not measured on
 that change, and variant I was not run on it.
+
+Seven top-level tests came after that run: ``grant_error_early``,
+``retry_grant_rotation``, ``retry_refused_resend``, ``release_clean``,
+``ingress_response_order``, ``recall_ack_priority`` and ``mon_arm_repeat``.
+We built both binaries with ``make -j 2 JOBS=2 build/top_f/Vfl_tb
+build/top_i/Vfl_tb`` and ran each test alone with ``python3 dv/run_tests.py
+--build build --jobs 2 --only <test>`` (seed 1), and then by hand with
+seeds 2 to 5 (seed 2 only for ``recall_ack_priority``), in both variants.
+Six pass in all ten of their runs. ``recall_ack_priority`` fails in all
+four of its runs and is listed in ``dv/tests/known_failures.txt``. Once the
+recall has been taken on B, three or four writebacks of other lines leave C
+before its RACK_DATA, where only the one already valid on C may. None of
+the seven sends an FP operation, so ``check_log.py`` was not run on their
+logs, and ``make test`` was not run.
 
 CI run time
 -----------
