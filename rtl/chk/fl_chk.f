@@ -31,3 +31,5 @@ rtl/chk/fl_tracker_proof_chk.sv
 rtl/chk/fl_tracker_proof_bind.sv
 rtl/chk/fl_home_if_proof_chk.sv
 rtl/chk/fl_home_if_proof_bind.sv
+rtl/chk/fl_ingress_beat_buffer_proof_chk.sv
+rtl/chk/fl_ingress_beat_buffer_proof_bind.sv
