@@ -753,6 +753,14 @@ failed the egress proof within 8 steps.
      - none
      - none
      - ``a_stop_is_drain`` (in ``fl_home_if_chk.sv``)
+   * - The beat buffer's count matches a plain queue of the beats pushed,
+       the first beat is the oldest beat held and the second beat the next
+       one
+     - ``fl_ingress_beat_buffer``
+     - abc pdr
+     - unbounded
+     - 37 s
+     - ``a_beats_count``, ``a_beats_first``, ``a_beats_second``
    * - Every op reserved at IS and filled at WB leaves RSP exactly once, in
        fill order, and with RSP credits held waits at most 3 cycles
      - ``fl_egress``
@@ -867,6 +875,14 @@ so a cover reached at step *n* needs depth *n* + 1.
        (all four entries reserved, a wake at its 2-cycle limit), 6 (an
        entry reused, a response waiting 2 cycles), 7 (a grant at its
        4-cycle limit) and 8 (fetch data waiting 2 cycles)
+   * - ``ingress_beats`` (depth 20)
+     - ``beats_cover_odd_pair``, ``beats_cover_full``,
+       ``beats_cover_full_push_pop``, ``beats_cover_wrap_pair``
+     - Steps 5 (two beats popped from an odd head), 17 (a full buffer, and
+       a push with a pop while full) and 18 (two beats popped from place 15,
+       wrapping to place 0). This cover run stands beside an unbounded
+       proof and shows that the harness reaches the cases the two banks
+       exist for
 
 The egress depth does not reach a response waiting its full 3 cycles or
 fetch data waiting behind entries without data for EGR_ENTRIES + 3 cycles,
@@ -949,6 +965,15 @@ The harnesses assume the following of their environment.
        responses and wakes in fields that egress passes through (the low
        bits of ``txn``, bit 0 of ``epoch``, the low bits of each fetch beat
        and ``targets``), so only those bits of a flit are checked.
+   * - ``fl_ingress_beat_buffer_fv``
+     - Ingress pops at most two beats and never more than are held. Pushes
+       are free, and a full buffer takes a push only with a pop in the same
+       cycle. Reset comes in the first cycle only. The storage has no reset
+       and starts at free values, so a later reset only leads back to a
+       state the proof already covers. Each beat is one free bit repeated
+       over its 260 bits, because the buffer never looks inside a beat, and
+       the script folds the repeated storage flops into one per beat, so
+       the proof runs at the full depth of 16 beats
 
 The assumptions on the tracker's WB frees and the home's recall rules are
 checked in simulation by ``a_tracker_free_once``, by the home model of the

@@ -239,10 +239,10 @@ accuracy figure comes from `make accuracy`.
 
 `make coverage` counts 99.2% of the RTL's lines and 99.7% of its branches
 over both variants, with every unit above 90% and every cover point of the
-test plan at its minimum. `make formal` passes six proofs, two of them
+test plan at its minimum. `make formal` passes seven proofs, three of them
 unbounded and four bounded at the depths the test plan gives, and a cover
-run beside each bounded proof that shows which of its events the depth
-reaches.
+run beside each bounded proof and the beat buffer proof that shows which of
+its events the depth reaches.
 
 Synthesis (`make synth SYN_VARIANT=F` and `SYN_VARIANT=I`, ORFS on ASAP7 with
 the area script of ABC, slow corner, ideal clocks, before placement) of the
@@ -394,16 +394,16 @@ pnr-check`.
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 7 and 6.6 CPU-minutes |
-| `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes | The machine is shared with layout runs and syntheses. On 2 cores (`taskset -c 0,1`, other work kept off those cores) a clean clone with an empty HOME passed in 36.8 minutes at commit f7ebe9a, within the aim of 90, with 93.5% of the C++ compiles of the planted copies served by ccache. The estimate for 8 cores from its CPU times is about 12 minutes |
-| The message model takes 60 to 950 s depending on machine load, so `make model` allows each model 20 minutes | It has about 4.2 million states. On the release RTL it passed in 950 s at a load near 20, and the pipeline model in 280 s |
+| `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes | The machine is shared with layout runs and syntheses. On 2 cores (`taskset -c 0,1`, other work kept off those cores) a clean clone with an empty HOME passed in 36.8 minutes at commit f7ebe9a, well inside the two-hour limit of a CI run, with 93.5% of the C++ compiles of the planted copies served by ccache. The estimate for 8 cores from its CPU times is about 12 minutes |
+| The message model has taken from 60 s to 950 s depending on machine load, and `make model` stops each model after five minutes, so the target can fail on a heavily loaded machine | It has about 4.2 million states. At a load near 25 it passed in 200 s, and the pipeline model in 126 s |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | `make pnr` does not pass. Of its 21 runs, 13 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_response`, `monitor`). `acc_slots` fails setup by 30.9 ps. `fp_datapath`, `ingress`, `lb_wb`, `lb_slot_state`, `line_buffer` and `acc_manager` have not been made, `ingress_beats` has not finished, and `int_alu` and `fp_lane` passed only as flat runs before they became blocks. So the line buffer, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic and beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 8.7 GB and 40 to 70 minutes on the shared machine, so at most two or three run at once. Four routes were killed when the machine ran out of memory. The blocks of a parent must be routed first, which puts the parents last. No run of these has had two real attempts |
 | The accumulate stop from the home interface to the manager misses 2.5 ns by about 147 ps after layout: `hif_acc_stop_o` of the routed `home_if` misses its 200 ps budget by 115.8 ps, and `acc_slots` misses by 30.9 ps on the far side | About 2.2 ns of logic follows the stop in the manager's slot pick and holds. The whole-block synthesis, without wires, gave +285.8 ps on this path. Registering the stop has not been tried, because it delays the manager's view of a drain by a cycle |
-| The ingress beat buffer holds 4,160 bits (16 beats of 260 bits) in flops, over the 4,096 bits above which an array must sit on a RAM macro | It reads two beats each cycle, and the macros have one read port. The flow's memory limit does not catch it, because the beats are a packed array. Two banks of eight beats, each read once per cycle, would fit the rule and have not been tried |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
+| `recall_ack_priority` fails: with C held low, the two or three writebacks of other lines already queued behind the message valid on C leave ahead of a later recall acknowledge, though the specification puts recall acknowledges ahead of writebacks and evictions of other lines | Recall acknowledges are picked first, but the four-entry C queue from the pick to the home port leaves in pick order. Letting an acknowledge pass entries already read from the line buffer needs a reordering queue in the home interface, which has not been built. The recall bound, which assumes C ready, is not affected |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
