@@ -1209,12 +1209,8 @@ Area and timing
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
-because ABC takes far longer on one large module than on its pieces. The
-variant F run below is of commit 0854c03. Its RTL differs from the current
-RTL only in the accumulate stop of the home interface, which now comes from
-a flop of its own, and in the beat buffer of ingress, now in two banks. The
-variant I run is of commit 1ea5678, whose RTL differs from 0854c03 only in
-the FP datapath, which variant I does not build. Each took about 80 minutes
+because ABC takes far longer on one large module than on its pieces. Both
+runs below are of commit 052bae8 and took 97 minutes (F) and 85 minutes (I)
 on the shared machine.
 
 .. list-table::
@@ -1229,52 +1225,52 @@ on the shared machine.
      - I flops
      - I macros
    * - Ingress
-     - 81,470
+     - 79,460
      - 12,967
      - 0
-     - 79,693
+     - 81,379
      - 12,967
      - 0
    * - Tracker
-     - 191,159
+     - 191,780
      - 13,638
      - 9
-     - 147,221
+     - 148,234
      - 13,510
      - 9
    * - of which the pick
-     - 97,134
+     - 98,031
      - 4,144
      - 0
-     - 52,483
+     - 53,970
      - 4,144
      - 0
    * - of which the search
-     - 26,169
+     - 25,899
      - 0
      - 0
-     - 26,539
+     - 26,174
      - 0
      - 0
    * - Home interface
-     - 55,737
-     - 8,546
+     - 57,083
+     - 8,578
      - 0
-     - 55,924
+     - 55,955
      - 8,546
      - 0
    * - Line buffer
-     - 214,739
+     - 214,893
      - 15,159
      - 16
-     - 65,371
+     - 65,445
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,313
+     - 21,467
      - 0
      - 0
-     - 21,508
+     - 21,582
      - 0
      - 0
    * - of which the FP datapath
@@ -1299,10 +1295,10 @@ on the shared machine.
      - 1,723
      - 3
    * - Monitors
-     - 33,007
+     - 33,075
      - 4,172
      - 1
-     - 33,285
+     - 33,007
      - 4,172
      - 1
    * - Egress
@@ -1313,10 +1309,10 @@ on the shared machine.
      - 2,494
      - 9
    * - Registers
-     - 11,045
+     - 10,897
      - 1,745
      - 0
-     - 2,914
+     - 3,000
      - 424
      - 0
    * - Top level (reset synchronizer)
@@ -1327,18 +1323,21 @@ on the shared machine.
      - 2
      - 0
    * - Total
-     - 651,665
-     - 64,758
+     - 651,696
+     - 64,790
      - 70
-     - 405,240
+     - 407,852
      - 50,833
      - 38
 
-The worst setup slack is +285.8 ps in variant F and +559.7 ps in variant I,
+The worst setup slack is +371.4 ps in variant F and +521.7 ps in variant I,
 so both meet 2.5 ns before placement with more than the 250 ps we set aside
 for wires. Variant F went from -916 ps to +56 ps over two changes of the
-accumulate manager (see Frames), and to +285.8 ps when the line and operand
-RAM reads moved to the pick and the slot LRU was touched a cycle late.
+accumulate manager (see Frames), to +285.8 ps when the line and operand RAM
+reads moved to the pick and the slot LRU was touched a cycle late, and to
++371.4 ps when the accumulate stop left the home interface from a flop of
+its own. The 32 stop flops are the only flops that variant F gained. Variant
+I drops them, because it has no manager to take the stop.
 
 .. list-table:: Worst paths of variant F
    :header-rows: 1
@@ -1346,15 +1345,17 @@ RAM reads moved to the pick and the slot LRU was touched a cycle late.
 
    * - Slack
      - Path
-   * - +285.8 ps, +294.4 ps
-     - Home interface ``slot_state_q`` through the manager's stop into its
-       tracker and home slot holds
-   * - +334.0 ps to +392.0 ps
-     - The same start into the manager's slot valid, touched, live, key and
-       victim state and its slot LRU
+   * - +371.4 ps, +379.7 ps
+     - The manager's slot lines (``line_q``) through its victim choice into
+       its tracker and home slot holds
+   * - +419.3 ps to +464.5 ps
+     - The same start into the manager's slot touched, valid and live state,
+       its slot LRU and its slot lines
+   * - +419.8 ps to +447.7 ps
+     - The tracker's slot index (``slot_q``) into the line buffer's slot busy
+       and in-flight counts and the tracker's issued stream bits
 
-The tracker's ``slot_q`` no longer starts any of the ten worst paths. The
-pick still selects the accumulate state of a line slot for each of the 64
+The pick still selects the accumulate state of a line slot for each of the 64
 trackers every cycle, which is why it is 97,134 cells in variant F against
 52,483 in variant I, where that state is constant.
 
@@ -1382,14 +1383,15 @@ decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
 
 That run gave every input 500 ps of the partner's cycle, which is
 pessimistic for ``hif_acc_stop_i``. In the whole-block run above that
-signal came from the home interface's slot state flops, and the path ended
-at +285.8 ps in variant F.
+signal comes from the home interface's stop flops, and no path from it is
+among the ten worst of variant F.
 
-In variant I the worst paths start at the trackers' valid bits and ordered
-predecessor pointers and at the barrier unit's ready, and run through the
-issue into the acquire table of the home interface (+559.7 ps), the line
-buffer's EX register and slot busy and in-flight counts (+622.3 ps to
-+673.6 ps) and the first-op bits of the home interface (+678.2 ps).
+In variant I the worst paths start at the trackers' ordered predecessor
+pointers and valid bits and at the barrier unit's ready, and run through the
+issue into the line buffer's slot busy and in-flight counts (+521.7 ps and
++528.1 ps), the tracker's stream and slot state (+539.3 ps to +655.9 ps),
+the acquire table of the home interface (+542.5 ps), its first-op bits
+(+600.6 ps) and the line buffer's EX register (+628.7 ps).
 
 Hold at the fast corner is -2 ps in both variants on flops that drive a RAM
 macro pin directly. We leave it to hold repair in layout, because the clocks
@@ -1409,8 +1411,8 @@ with the buffered reset tree.
 Most of the area sits in flops that a search or a same-cycle read of many
 entries needs: the tracker descriptors, the pick's age matrix, the acquire
 table and the monitor's valid bits. Arrays read at one index per cycle can
-move into RAMs. These are the beat buffer of ingress (4,160 bits), the
-tracker's issue-only descriptor fields and arguments, the sticky flags, the
+move into RAMs. These are the two banks of the ingress beat buffer (2,080
+bits each), the tracker's issue-only descriptor fields and arguments, the sticky flags, the
 owed counts, the C queue of the home interface and the barrier wake queue.
 
 Layout

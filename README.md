@@ -251,13 +251,12 @@ the architecture document.
 
 | variant | commit | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|---|
-| F | 0854c03 | 651,665 | 64,758 | 70 | 101,387 µm² | +285.8 ps | 81 min |
-| I | 1ea5678 | 405,240 | 50,833 | 38 | 66,754 µm² | +559.7 ps | 81 min |
+| F | 052bae8 | 651,696 | 64,790 | 70 | 101,253 µm² | +371.4 ps | 97 min |
+| I | 052bae8 | 407,852 | 50,833 | 38 | 66,783 µm² | +521.7 ps | 85 min |
 
 Both variants meet 2.5 ns before placement with more than the 250 ps set
-aside for wires. The RTL of 0854c03 is the current RTL. That of 1ea5678
-differs from it only in the FP datapath, which variant I does not build.
-Both runs shared the machine with layout runs and other builds. No
+aside for wires. The RTL of 052bae8 is that of this release. Both runs
+shared the machine with layout runs and other builds. No
 placement or routing of the whole block has been run.
 
 ## Layout runs
