@@ -90,8 +90,14 @@ package fl_top_tests_pkg;
         env.error($sformatf("no response for %s within %0d cycles", fl_ref_model::req_name(r), limit));
     endtask
 
+    // The limits are set for output credits returned at 10% of cycles or more. We stretch
+    // them when the fabric returns RSP or DAT out credits more slowly, because every response
+    // then waits for its credit and a slow run is not a hung one.
     task wait_idle(longint limit = 200000);
       longint start = env.now;
+      int unsigned slowest = env.rsp_credit_pct < env.dato_credit_pct ? env.rsp_credit_pct :
+                             env.dato_credit_pct;
+      if (slowest < 10) limit = limit * 10 / (slowest > 0 ? slowest : 1);
       while (env.busy() != 0 && env.now - start < limit) @(posedge vif.clk);
       if (env.busy() != 0) begin
         env.error($sformatf("%0d requests still open after %0d cycles", env.busy(), limit));
