@@ -1689,7 +1689,224 @@ only, so the long list runs with ``REGRESS_FP_CHECK=0``. A run fails on any
 check of the testbench, at its cycle watchdog, and after 900 seconds of
 wall-clock time.
 
-The latest runs were made on commit 1ea5678. Its issue path starts the line
+Five more lists run the random tests at settings that stress ingress, the
+home interface and the accumulate drains, through the plusargs the tests
+already take. ``dv/regress/stress_credits.txt`` returns RSP and DAT out
+credits in 2 to 8% of cycles while headers or operand beats lag, and
+``stress_credits_slow.txt`` in 2 to 4%. ``stress_beats.txt`` sends lane-wise requests in number, with their beats
+well ahead of or behind their headers. ``stress_acc.txt`` keeps accumulate
+lines draining through recalls, evictions and slot rotation, and
+``stress_recalls.txt`` recalls lines at up to 600 per 1,000 cycles beside
+accumulate and FP traffic. A list names each test once, because a run is
+labelled by its test, variant and seed alone. When the fabric returns RSP or
+DAT out credits in fewer than 10% of cycles, the tests multiply their idle
+waits by ten over that percentage (by five at 2%), because every response
+then waits for its credit.
+
+Runs on commit 052bae8
+~~~~~~~~~~~~~~~~~~~~~~
+
+Commit 052bae8 has the home interface drive its accumulate stop from a flop
+of its own and the ingress beat buffer hold its 16 beats in two banks of
+eight. Neither was meant to change a cycle. Both top-level binaries were
+built with ``make -j 2 JOBS=2 build/top_f/Vfl_tb build/top_i/Vfl_tb`` in
+16 minutes at a load near 30, and every list was run with ``JOBS=2
+REGRESS_JOBS=2`` under ``nice -n 10`` while layout runs and other builds
+shared the machine. The last column of the table says whether a row ran on
+the testbench of 052bae8 or on the one with the stretched idle wait, which
+changes nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 7 7 12 9 13
+
+   * - Command, each with ``JOBS=2 REGRESS_JOBS=2``
+     - Seeds
+     - Runs
+     - Failed
+     - FP results
+     - Wall time
+     - Testbench
+   * - ``make regress REGRESS_SEEDS=2 REGRESS_FIRST_SEED=5001``
+     - 5001 to 5002
+     - 60
+     - 0
+     - 181,045
+     - 2.5 min
+     - 052bae8
+   * - ``make regress REGRESS_SEEDS=8 REGRESS_FIRST_SEED=5003``
+     - 5003 to 5010
+     - 240
+     - 0
+     - 615,858
+     - 7.8 min
+     - 052bae8
+   * - ``make regress REGRESS_FIRST_SEED=5011``
+     - 5011 to 5020
+     - 300
+     - 0
+     - 786,159
+     - 7.2 min
+     - stretched wait
+   * - ``make regress REGRESS_SEEDS=5 REGRESS_FIRST_SEED=5021``
+     - 5021 to 5025
+     - 150
+     - 0
+     - 428,159
+     - 3.9 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/long_tests.txt
+       REGRESS_FP_CHECK=0 REGRESS_SEEDS=2 REGRESS_FIRST_SEED=6001``
+     - 6001 to 6002
+     - 12
+     - 0
+     - not checked
+     - 3.7 min
+     - 052bae8
+   * - ``make regress REGRESS_LIST=dv/regress/long_tests.txt
+       REGRESS_FP_CHECK=0 REGRESS_SEEDS=4 REGRESS_FIRST_SEED=6003``
+     - 6003 to 6006
+     - 24
+     - 0
+     - not checked
+     - 6.3 min, with a second copy of the run beside it for 4 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/stress_beats.txt
+       REGRESS_SEEDS=4 REGRESS_FIRST_SEED=7001``
+     - 7001 to 7004
+     - 64
+     - 0
+     - 458,980
+     - 2.9 min
+     - 052bae8
+   * - The same with ``REGRESS_FIRST_SEED=7201``
+     - 7201 to 7204
+     - 64
+     - 0
+     - 466,243
+     - 2.7 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/stress_acc.txt
+       REGRESS_SEEDS=4 REGRESS_FIRST_SEED=7001``, with ``mix_distinct_rate F
+       +acc_pct=50`` added to the list
+     - 7001 to 7004
+     - 52
+     - 4
+     - 1,254,640
+     - 2.9 min
+     - 052bae8
+   * - The same with ``REGRESS_FIRST_SEED=7201``
+     - 7201 to 7204
+     - 52
+     - 4
+     - 1,278,251
+     - 2.8 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/stress_recalls.txt
+       REGRESS_SEEDS=4 REGRESS_FIRST_SEED=7301``, with ``mix_distinct_rate F
+       +acc_pct=80 +requests=4000`` added to the list
+     - 7301 to 7304
+     - 32
+     - 4
+     - 736,142
+     - 1.8 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/stress_credits.txt
+       REGRESS_SEEDS=2 REGRESS_FIRST_SEED=7101``
+     - 7101 to 7102
+     - 30
+     - 0
+     - 100,709
+     - 5.0 min
+     - stretched wait
+   * - The same with ``REGRESS_FIRST_SEED=7103``
+     - 7103 to 7104
+     - 30
+     - 0
+     - 75,303
+     - 4.8 min
+     - stretched wait
+   * - ``make regress REGRESS_LIST=dv/regress/stress_credits_slow.txt
+       REGRESS_SEEDS=4 REGRESS_FIRST_SEED=7001``
+     - 7001 to 7004
+     - 60
+     - 19
+     - 154,081
+     - 20.4 min
+     - 052bae8
+   * - The same with ``REGRESS_SEEDS=2``
+     - 7001 to 7002
+     - 30
+     - 0
+     - 83,091
+     - 7.5 min
+     - stretched wait
+
+The ten tests that measure the targets (``dr06_distinct_rate``,
+``dr08_ordered_hot``, ``target_int_latency``, ``target_hot_line``,
+``fp_dr17_int_beside_fp``, ``fp_target_latency``, ``acc_target_hot_line``,
+``mix_distinct_rate``, ``retry_vec_operands`` and
+``grant_during_hot_bank``) ran at seed 1 in 18 runs and gave exactly the
+figures of the README, from 7 cycles of integer fetch latency to 0.991
+accumulate adds per cycle. No run found a fault of the design, and
+``check_log.py`` found no mismatch in the 6,778,168 FP results of these runs.
+Over the 1,242 runs of the table, the targets and the checks below, the
+model replayed 3,740,215 commits, the home model sent 1,120,404 recalls, the
+unit released 1,319,381 lines by eviction, and the worst recall took 63
+cycles (``acc_recall_eight``) against the bound of
+80. The longest run lasted 603,456 cycles (``rand_backpressure``, seed
+6005).
+
+The fabric model sends operand beats ahead of a header only for the next
+request, so the unit can hold all 16 beats only when nearly all of the
+eight headers it holds are lane-wise. ``retry_vec_operands`` queues ten
+lane-wise requests behind pinned trackers, which can fill it, and the random
+lists reach it seldom. No test counts how often the buffer was full.
+
+The failures were faults of the testbench or of settings that a test does
+not support.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Run
+     - Failure
+     - Cause and fix
+   * - ``rand_traffic`` seed 7002, F and I, ``+rsp_credit_pct=3
+       +dato_credit_pct=3 +hdr_lag_pct=60``
+     - 46 requests still open after 200,000 cycles
+     - The fabric returned an RSP credit in 3% of cycles, and the 3,000
+       requests and 2,326 RETRY flits needed them all. The last response
+       came at cycle 201,720 and every other check passed. The idle wait of
+       the tests was set for full-rate credits. It now stretches when either
+       output credit rate is below 10%, and the seed is a line of
+       ``dv/tests/top_tests.txt``. The other 18 failures of
+       ``stress_credits_slow.txt`` (``rand_traffic``, ``rand_home100``,
+       ``rand_retry_storm`` and ``fp_rand_mix``) were the same, each with
+       this one error.
+   * - ``mix_distinct_rate`` with ``+acc_pct=50``, seeds 7001 to 7004 and
+       7201 to 7204, F
+     - Rate target missed, 0.164 to 0.172 against 0.55
+     - The target holds for the mix without accumulate adds, and the known
+       issues give the rate with them. The replay found no error.
+   * - ``mix_distinct_rate`` with ``+acc_pct=80 +requests=4000``, seeds 7301
+       to 7304, F
+     - Rate target missed (0.104 or 0.105), and in seeds
+       7301 and 7304 no lane-wise FMINNUM or FMAX fetch executed
+     - As above, and the shape check needs every form to execute, which 800
+       requests outside accumulate mode do not give. The replay found no
+       error.
+
+After the change of the idle wait, the directed run passed in both
+variants, the 30 runs of ``stress_credits_slow.txt`` at seeds 7001 and 7002
+passed, and so did the 22 runs of the ``make test`` rows whose tests
+withhold output credits (``recall_first_op_egress_held``,
+``rand_backpressure``, ``rand_dato_starved``, ``fp_rand_backpressure``,
+``acc_rand_mix`` and ``acc_mode_change_held_egress`` at seeds 1 and 2). The
+rest of ``make test`` was not run on it.
+
+The latest runs before were made on commit 1ea5678. Its issue path starts the line
 and operand RAM reads and the chain updates from the tracker pick, its slot
 LRU takes touches a cycle late, and its accumulate manager has its slot
 table split by function. The later split of the FP datapath into lane
