@@ -1537,29 +1537,19 @@ behind the acknowledge.
 What was run
 ============
 
-The last run of ``.ci/run`` was made on a clean clone of commit f7ebe9a,
-whose tests are those of this document, with an empty HOME, under
-``taskset -c 0,1`` on the shared 8-core machine while its other work (two
-layout runs and other builds) was kept off cores 0 and 1. It passed every
-step in 36.8 minutes, 13.4 of them in ``make mutants``. ``make test`` passed
-474 runs (153 unit and 321 top-level) with none failed and no known
-failures, ``check_log.py`` found no mismatch in 796,470 FP results from 319
-logs, ``make coverage`` counted 99.2% of lines and 99.7% of branches with
-every cover point at its minimum, ``make formal`` passed all ten runs, and
-``make mutants`` killed 28 rows, proved M32 equivalent and waived M29. Its
-ccache line reported 2,553 hits in 2,729 compiles for the planted copies.
-The RTL of f7ebe9a differs from the current RTL only in the accumulate
-stop of the home interface, which now comes from a flop of its own, and in
-the two banks of the ingress beat buffer, and its home interface checker
-does not have ``a_stop_is_drain`` yet. On the current RTL only twelve
-variant F runs were made, on a binary built with ``make -j 2 JOBS=2
-build/top_f/Vfl_tb`` and with the seeds of their lines in the test lists:
-``int_scalar``, ``evict_pressure``, ``dr12_recall_vs_evict``,
-``rand_recall_storm``, ``acc_recall_sweep``, ``acc_recall_eight``,
-``dr22_first_add_recall`` and ``acc_target_hot_line``. All passed with
-``a_stop_is_drain`` in, and the worst recall of ``acc_recall_eight`` was
-61 cycles against the bound of 80. The other figures of this document were not measured on
-that change, and variant I was not run on it.
+The last run of ``.ci/run`` was made on a clean clone of commit a30ebb4,
+whose RTL and tests are those of this document, with an empty HOME, under
+``taskset -c 0,1`` on the shared 8-core machine while its other work (five
+layout runs) was kept off cores 0 and 1. It passed every step in 39.1
+minutes, 17.7 of them in ``make mutants`` and 9.9 in building the
+testbenches. ``make test`` passed 488 runs (153 unit and 335 top-level)
+with none failed, and ``recall_ack_priority`` failed in both variants as its
+known failure says. ``check_log.py`` found no mismatch in 796,470 FP results
+from 335 logs, ``make coverage`` counted 99.2% of lines and 99.7% of
+branches with every cover point at its minimum, ``make formal`` passed all
+twelve runs, and ``make mutants`` killed 28 rows, proved M32 equivalent and
+waived M29. Its ccache line reported 2,114 hits in 2,751 compiles for the
+planted copies.
 
 Seven top-level tests came after that run: ``grant_error_early``,
 ``retry_grant_rotation``, ``retry_refused_resend``, ``release_clean``,

@@ -278,40 +278,43 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-barrier` | fl_barrier (full) | 9,531 | +1204.2 ps | +3.2 ps | 0 | 0 | pass |
 | `make pnr-csr` | fl_csr (full) | 11,570 | +806.2 ps | +32.3 ps | 0 | 0 | pass |
 | `make pnr-egress` | fl_egress (full) | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass, second run |
-| `make pnr-int_alu` | fl_int_alu (full) | 19,440 | +26.2 ps | +52.8 ps | 0 | 0 | pass as a flat run at 50%, not made as a block |
+| `make pnr-int_alu` | fl_int_alu (full, block) | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
 | `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
-| `make pnr-fp_lane` | fl_fp_lane (full) | 11,190 | +461.4 ps | +42.3 ps | 0 | 0 | pass as a flat run, not made as a block |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not made with the block scheme, and an earlier run with the flow's own blocks stopped in power grid generation |
+| `make pnr-fp_lane` | fl_fp_lane (full, block) |  |  |  |  |  | not finished as a block. As a flat run routed up to M7 it passed with 11,190 cells, +461.4 ps and +42.3 ps |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `fp_lane` abstract. An earlier run with the flow's own blocks stopped in power grid generation |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) |  |  |  |  |  | not finished |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) |  |  |  |  |  | not finished, with the beats in two banks |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `ingress_beats` abstract |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
-| `make pnr-home_if` | fl_home_if (reduced) | 20,474 | +876.9 ps | +19.8 ps | 0 | 0 | pass with the SDC of before the stop budget, -115.8 ps against it |
-| `make pnr-lb_wb` | fl_lb_wb (full, block) |  |  |  |  |  | not made |
-| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) |  |  |  |  |  | not made |
+| `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against its 160 ps budget |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) |  |  |  |  |  | not finished. Its 7,901 ports need a core at 15% utilization |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
-| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made |
+| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `lb_wb` abstract |
 | `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,072 | -30.9 ps | +25.5 ps | 0 | 0 | fails setup, second run |
-| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made |
+| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `acc_slots` abstract |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
-pnr-check`. 13 of the 21 runs passed it, `home_if` with the SDC of before
-the stop budget, and `make pnr` as a whole does not pass yet (see known
-issues). The RTL of every unit that was laid out is that of
-the current commit. The runs were made in clones of main at several commits, so
-not every run saw the current `syn/` files:
+pnr-check`. 13 of the 21 runs pass it, and `make pnr` as a whole does not
+pass yet (see known issues). The RTL of every unit that was laid out is
+that of the current commit. The runs were made in clones of main at several
+commits, which differ in `syn/` only where this list says so:
 
-- `int_alu` was made before the port delays were counted from a flop of
-  the unit. It has no flops, so its constraints are unchanged.
-  `int_alu` and `fp_lane` were made as flat runs routed up to M7. Both are now blocks of a parent run, routed up to M5, and have not
-  been made that way.
-- `home_if` was made before the accumulate stop got its own budget (see the
-  architecture document). Timed against the current SDC on its routed
-  design, with the same parasitics, `hif_acc_stop_o` misses its 200 ps by
-  115.8 ps. Every other endpoint meets it.
+- `int_alu`, `lb_slot_state`, `lb_response` and `fp_lane` ran with the
+  accumulate stop budget at 200 ps, before it became 160 ps. None of them
+  has that port.
+- `home_if` was first made before the stop had a budget of its own and,
+  timed again against the 200 ps budget, missed it by 115.8 ps, because the
+  port came through a decode of the heavily loaded slot state flops. Its
+  second run has the stop flop and meets the 160 ps budget with 21.8 ps to
+  spare. The path is 91 ps from clock to output, an inverter and the output
+  buffer.
+- `lb_wb` first stopped in pin placement: its 7,901 ports need a die
+  perimeter of 759 µm with pins two tracks apart, and its core at 40%
+  utilization gave 286 µm. It now runs at 15% with its pins one track apart.
 - The first `egress` run stopped in clock tree synthesis, when hold repair
   reached its buffer limit on 3,258 endpoints, most of them fed by inputs
   that the old port delays timed against an ideal clock edge.
@@ -393,7 +396,7 @@ pnr-check`.
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 7 and 6.6 CPU-minutes |
-| `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes | The machine is shared with layout runs and syntheses. On 2 cores (`taskset -c 0,1`, other work kept off those cores) a clean clone with an empty HOME passed in 36.8 minutes at commit f7ebe9a, well inside the two-hour limit of a CI run, with 93.5% of the C++ compiles of the planted copies served by ccache. The estimate for 8 cores from its CPU times is about 12 minutes |
+| `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes | The machine is shared with layout runs and syntheses. On 2 cores (`taskset -c 0,1`, other work kept off those cores) a clean clone of a30ebb4 with an empty HOME passed in 39.1 minutes, well inside the two-hour limit of a CI run, with 2,114 of the 2,751 C++ compiles of the planted copies served by ccache. Its steps used about 4,700 s of CPU time, which gives about 12 minutes on 8 cores |
 | The message model has taken from 60 s to 950 s depending on machine load, and `make model` stops each model after five minutes, so the target can fail on a heavily loaded machine | It has about 4.2 million states. At a load near 25 it passed in 200 s, and the pipeline model in 126 s |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
