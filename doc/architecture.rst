@@ -1641,13 +1641,13 @@ run and ``make pnr-check``.
      - 0
      - pass, second run
    * - ``make pnr-int_alu``
-     - ``fl_int_alu`` (full)
-     - 19,440
-     - +26.2 ps
+     - ``fl_int_alu`` (full, block)
+     - 19,435
+     - +21.7 ps
      - +52.8 ps
      - 0
      - 0
-     - pass as a flat run at 50%, not made as a block
+     - pass
    * - ``make pnr-fp_unit``
      - ``fl_fp_unit`` (full)
      - 5,647
@@ -1657,13 +1657,13 @@ run and ``make pnr-check``.
      - 0
      - pass
    * - ``make pnr-fp_lane``
-     - ``fl_fp_lane`` (full)
-     - 11,190
-     - +461.4 ps
-     - +42.3 ps
-     - 0
-     - 0
-     - pass as a flat run, not made as a block
+     - ``fl_fp_lane`` (full, block)
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished as a block. As a flat run routed up to M7 it passed with 11,190 cells, +461.4 ps and +42.3 ps
    * - ``make pnr-fp_datapath``
      - ``fl_fp_datapath`` (full, 8 lane blocks)
      - --
@@ -1671,7 +1671,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made with the block scheme, see below
+     - not made, synthesized only, see below
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
      - 2,793
@@ -1711,7 +1711,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not made, synthesized only
    * - ``make pnr-tracker``
      - ``fl_tracker`` (reduced)
      - 13,798
@@ -1722,12 +1722,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-home_if``
      - ``fl_home_if`` (reduced)
-     - 20,474
-     - +876.9 ps
-     - +19.8 ps
+     - 20,413
+     - +21.8 ps
+     - +19.5 ps
      - 0
      - 0
-     - pass with the SDC of before the stop budget, -115.8 ps against it
+     - pass, second run
    * - ``make pnr-lb_wb``
      - ``fl_lb_wb`` (full, block)
      - --
@@ -1735,15 +1735,15 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not finished
    * - ``make pnr-lb_slot_state``
      - ``fl_lb_slot_state`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not made
+     - 11,749
+     - +1285.7 ps
+     - +32.6 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-lb_response``
      - ``fl_lb_response`` (full, block)
      - 6,070
@@ -1759,7 +1759,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not made, synthesized only
    * - ``make pnr-acc_slots``
      - ``fl_acc_slots`` (full, block)
      - 26,072
@@ -1775,7 +1775,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made
+     - not made, synthesized only
    * - ``make pnr-monitor``
      - ``fl_monitor`` (reduced)
      - 25,471
