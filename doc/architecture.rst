@@ -1762,12 +1762,12 @@ run and ``make pnr-check``.
      - not made, synthesized only
    * - ``make pnr-acc_slots``
      - ``fl_acc_slots`` (full, block)
-     - 26,072
-     - -30.9 ps
-     - +25.5 ps
+     - 25,857
+     - -46.2 ps
+     - +25.3 ps
      - 0
      - 0
-     - fails setup, second run
+     - fails setup and 15 slew limits, third run
    * - ``make pnr-acc_manager``
      - ``fl_acc_manager`` (full, 1 block)
      - --
@@ -1787,15 +1787,15 @@ run and ``make pnr-check``.
 
 The ``acc_slots`` run with the 200 ps budget of the accumulate stop had a
 worst setup slack of +11.6 ps after clock tree synthesis and +10.9 ps after
-global routing, both estimated at the WC corner. Its first detailed route
-was killed when the machine ran out of memory at 7.8 GB. The second, made
-from global routing, took 67 minutes on M2 to M5 and ended with no
-violations (10,431 after its first pass, 2,067, 1,688 and 42 after the
-next). With extracted parasitics the worst setup slack is -30.9 ps at WC on
-60 endpoints, every one a path from ``hif_acc_stop_i`` through the slot
-pick into the tracker and home interface holds (``u_holds``). Hold is +25.5 ps at BC. That path is about 2.2 ns of logic
-after the port, so a further run will not close it without a change to the
-RTL, such as taking the stop from a register.
+global routing, both estimated at the WC corner. Its detailed route took 67
+minutes on M2 to M5 and ended with no violations. With extracted parasitics
+the worst setup slack was -30.9 ps at WC on 60 endpoints, every one a path
+from ``hif_acc_stop_i`` through the slot pick into the tracker and home
+interface holds (``u_holds``). The third run, with the 160 ps budget that
+came with the stop flop, ended at -46.2 ps on 68 endpoints of the same
+kind, with 15 nets over the slew limit. Its worst path spends 177 ps in the
+input buffer and an x1 inverter that drives the stop's fan-out, and about
+2.2 ns in the pick and holds after it. Hold is +25.3 ps at BC.
 
 The ``acc_manager`` run was taken only through floorplanning, with the
 flow's ``floorplan`` target and the arguments that ``make pnr`` passes, to
@@ -1813,21 +1813,27 @@ rows of the operand RAM macros reached past the top of the core. At 25% it
 passes, with +21.5 ps of hold slack at BC on the flop-to-macro paths that
 were -2 ps before placement.
 
-The ``home_if`` run was made before the accumulate stop had its own budget.
-We timed its routed design again against the current SDC, with the same
-extracted parasitics. Every endpoint meets it but ``hif_acc_stop_o``, which
-arrives 311 ps after the clock at the unit's flops (121 ps clock to output,
-an OR3 and two inverters, and the output buffer) and misses the 200 ps
-budget by 115.8 ps. With the 30.9 ps that ``acc_slots`` misses on the far
-side, the stop path misses 2.5 ns by about 147 ps once both units are laid
-out, where the whole-block synthesis without wires gave +285.8 ps. A
-registered stop would remove the path, but the manager would then see a
-drain a cycle later, which the accumulate pick and the recall bound must
-allow for. It has not been tried. The stop now comes from a flop of its own
-that copies the drain state in the same cycle (see Home interface), which
-takes the decode and the load of the slot state off the port, and the budget is
-160 ps. The ``home_if`` and ``acc_slots`` runs above were made before that
-change.
+The first ``home_if`` run was made before the accumulate stop had its own
+budget, when the stop came through a compare of the slot state flops. Timed
+again against a 200 ps budget, ``hif_acc_stop_o`` arrived 311 ps after the
+clock at the unit's flops (121 ps clock to output on a heavily loaded flop,
+an OR3 and two inverters, and the output buffer) and missed by 115.8 ps. The
+stop now comes from a flop of its own that copies the drain state in the
+same cycle (see Home interface). In the second run the path is 91 ps clock
+to output, an inverter and the output buffer, 138 ps in all, and meets the
+160 ps budget with 21.8 ps to spare. Together with the 46.2 ps that
+``acc_slots`` misses on the far side, the stop path misses 2.5 ns by about
+25 ps once both units are laid out, against about 147 ps before the stop
+flop. The whole-block synthesis without wires has no stop path among its
+ten worst. A stop registered a cycle later would remove the path, but the
+manager would then see a drain a cycle late, which the accumulate pick and
+the recall bound must allow for. It has not been tried.
+
+The write-back stage ``fl_lb_wb`` has 7,901 ports, for the line images it
+takes in and writes out. Its first run stopped in pin placement, because
+with pins two tracks apart they need a die perimeter of 759 µm, and a core
+at 40% utilization gave 286 µm. Its run now places its pins one track apart
+(``PLACE_PINS_ARGS`` in ``syn/config.mk``) at 15% utilization.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

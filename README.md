@@ -293,7 +293,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `lb_wb` abstract |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,072 | -30.9 ps | +25.5 ps | 0 | 0 | fails setup, second run |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 25,857 | -46.2 ps | +25.3 ps | 0 | 0 | fails setup on 68 endpoints and the slew limit on 15 nets, third run. The second run, with a 200 ps budget, missed setup by 30.9 ps |
 | `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `acc_slots` abstract |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
@@ -325,8 +325,9 @@ commits, which differ in `syn/` only where this list says so:
   counts as an attempt.
 - The first `acc_slots` run failed setup by 196 ps after placement on paths
   from `hif_acc_stop_i` and was stopped, and the budget of that port was
-  changed. The second was killed for memory in detailed routing, was made
-  again from global routing, and failed setup on the same paths by 30.9 ps.
+  changed. The second, with 200 ps on the home interface side, failed setup
+  on the same paths by 30.9 ps. The third, with 160 ps, failed by 46.2 ps,
+  again only on paths from `hif_acc_stop_i` into the slot holds.
 - `ingress_beats` was made as a flat run before it became a block, and was
   stopped in detailed routing with 578 violations left in its second pass.
   Two later runs were killed for memory or stopped.
@@ -401,8 +402,8 @@ pnr-check`.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| `make pnr` does not pass. Of its 21 runs, 13 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_response`, `monitor`). `acc_slots` fails setup by 30.9 ps. `fp_datapath`, `ingress`, `lb_wb`, `lb_slot_state`, `line_buffer` and `acc_manager` have not been made, `ingress_beats` has not finished, and `int_alu` and `fp_lane` passed only as flat runs before they became blocks. So the line buffer, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic and beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 8.7 GB and 40 to 70 minutes on the shared machine, so at most two or three run at once. Four routes were killed when the machine ran out of memory. The blocks of a parent must be routed first, which puts the parents last. No run of these has had two real attempts |
-| The accumulate stop from the home interface to the manager misses 2.5 ns by about 147 ps after layout: `hif_acc_stop_o` of the routed `home_if` misses its 200 ps budget by 115.8 ps, and `acc_slots` misses by 30.9 ps on the far side | About 2.2 ns of logic follows the stop in the manager's slot pick and holds. The whole-block synthesis, without wires, gave +285.8 ps on this path. Registering the stop has not been tried, because it delays the manager's view of a drain by a cycle |
+| `make pnr` does not pass. Of its 21 runs, 13 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). `fp_lane`, `ingress_beats` and `lb_wb` were still in detailed routing when this was written, so their parents `fp_datapath`, `ingress` and `line_buffer`, and `acc_manager`, went no further than synthesis. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic, ingress's own logic and the beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. The parents and the three unfinished blocks have not had two real attempts |
+| The accumulate stop from the home interface to the manager misses 2.5 ns by about 25 ps after layout. `acc_slots` misses its side by 46.2 ps, the third run of that unit, and `home_if` meets its 160 ps side with 21.8 ps to spare | The stop now leaves the home interface from a flop of its own, which took the miss down from about 147 ps. About 2.2 ns of logic follows the stop in the manager's slot pick and holds, and the timing repair left a small inverter driving the stop's wide fan-out. The whole-block synthesis, without wires, gives the path more than +371.4 ps. A stop registered a cycle later would remove the path, but the manager would then see a drain a cycle late, which the accumulate pick and the recall bound must allow for. It has not been tried |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
 | A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Faults of both kinds, planted by hand in copies with that assertion removed, passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. Whether a stop one cycle late can change anything at the ports has not been worked out |
