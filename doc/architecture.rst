@@ -1658,12 +1658,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-fp_lane``
      - ``fl_fp_lane`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished as a block. As a flat run routed up to M7 it passed with 11,190 cells, +461.4 ps and +42.3 ps
+     - 11,191
+     - +482.1 ps
+     - +42.4 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-fp_datapath``
      - ``fl_fp_datapath`` (full, 8 lane blocks)
      - --
