@@ -1730,12 +1730,12 @@ run and ``make pnr-check``.
      - pass, second run
    * - ``make pnr-lb_wb``
      - ``fl_lb_wb`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 23,015
+     - +393.6 ps
+     - +32.1 ps
+     - 0
+     - 0
+     - pass, second run
    * - ``make pnr-lb_slot_state``
      - ``fl_lb_slot_state`` (full, block)
      - 11,749
@@ -1833,7 +1833,8 @@ The write-back stage ``fl_lb_wb`` has 7,901 ports, for the line images it
 takes in and writes out. Its first run stopped in pin placement, because
 with pins two tracks apart they need a die perimeter of 759 µm, and a core
 at 40% utilization gave 286 µm. Its run now places its pins one track apart
-(``PLACE_PINS_ARGS`` in ``syn/config.mk``) at 15% utilization.
+(``PLACE_PINS_ARGS`` in ``syn/config.mk``) at 15% utilization, where it
+passes with 23,015 cells, many of them buffers on its ports.
 
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the

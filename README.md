@@ -289,7 +289,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `ingress_beats` abstract |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against its 160 ps budget |
-| `make pnr-lb_wb` | fl_lb_wb (full, block) |  |  |  |  |  | not finished. Its 7,901 ports need a core at 15% utilization |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass, second run, at 15% utilization for its 7,901 ports |
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `lb_wb` abstract |
@@ -298,7 +298,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
-pnr-check`. 14 of the 21 runs pass it, and `make pnr` as a whole does not
+pnr-check`. 15 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
 that of the current commit. The runs were made in clones of main at several
 commits, which differ in `syn/` only where this list says so:
@@ -314,7 +314,7 @@ commits, which differ in `syn/` only where this list says so:
   buffer.
 - `lb_wb` first stopped in pin placement: its 7,901 ports need a die
   perimeter of 759 µm with pins two tracks apart, and its core at 40%
-  utilization gave 286 µm. It now runs at 15% with its pins one track apart.
+  utilization gave 286 µm. At 15% with its pins one track apart it passes.
 - The first `egress` run stopped in clock tree synthesis, when hold repair
   reached its buffer limit on 3,258 endpoints, most of them fed by inputs
   that the old port delays timed against an ideal clock edge.
@@ -402,7 +402,7 @@ pnr-check`.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| `make pnr` does not pass. Of its 21 runs, 14 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). `ingress_beats` and `lb_wb` were still in detailed routing or writing their abstracts when this was written, so their parents `ingress` and `line_buffer`, and `acc_manager`, went no further than synthesis, and `fp_datapath` had only started placement. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic, ingress's own logic and the beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. The parents and the three unfinished blocks have not had two real attempts |
+| `make pnr` does not pass. Of its 21 runs, 15 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). `ingress_beats` was still in detailed routing when this was written, so its parent `ingress`, and `acc_manager`, went no further than synthesis, `fp_datapath` was in detailed routing and `line_buffer` had just started. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic, ingress's own logic and the beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. The parents and the three unfinished blocks have not had two real attempts |
 | The accumulate stop from the home interface to the manager misses 2.5 ns by about 25 ps after layout. `acc_slots` misses its side by 46.2 ps, the third run of that unit, and `home_if` meets its 160 ps side with 21.8 ps to spare | The stop now leaves the home interface from a flop of its own, which took the miss down from about 147 ps. About 2.2 ns of logic follows the stop in the manager's slot pick and holds, and the timing repair left a small inverter driving the stop's wide fan-out. The whole-block synthesis, without wires, gives the path more than +371.4 ps. A stop registered a cycle later would remove the path, but the manager would then see a drain a cycle late, which the accumulate pick and the recall bound must allow for. It has not been tried |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
