@@ -1690,12 +1690,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-ingress_beats``
      - ``fl_ingress_beat_buffer`` (full, block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 24,126
+     - +877.2 ps
+     - +31.7 ps
+     - 0
+     - 0
+     - pass
    * - ``make pnr-ingress_credit``
      - ``fl_ingress_credit_return`` (full)
      - 44

@@ -284,7 +284,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `fp_lane` abstract. An earlier run with the flow's own blocks stopped in power grid generation |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) |  |  |  |  |  | not finished, with the beats in two banks |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass, with the beats in two banks |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `ingress_beats` abstract |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
@@ -298,7 +298,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
-pnr-check`. 15 of the 21 runs pass it, and `make pnr` as a whole does not
+pnr-check`. 16 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
 that of the current commit. The runs were made in clones of main at several
 commits, which differ in `syn/` only where this list says so:
@@ -330,7 +330,8 @@ commits, which differ in `syn/` only where this list says so:
   again only on paths from `hif_acc_stop_i` into the slot holds.
 - `ingress_beats` was made as a flat run before it became a block, and was
   stopped in detailed routing with 578 violations left in its second pass.
-  Two later runs were killed for memory or stopped.
+  Two later runs were killed for memory or stopped. The run with the beats
+  in two banks passes.
 
 `make gls` simulates synthesized netlists in Icarus with the platform's cell
 models and our RAM macro models, every flop starting unknown, and requires
@@ -402,7 +403,7 @@ pnr-check`.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| `make pnr` does not pass. Of its 21 runs, 15 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). `ingress_beats` was still in detailed routing when this was written, so its parent `ingress`, and `acc_manager`, went no further than synthesis, `fp_datapath` was in detailed routing and `line_buffer` had just started. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic, ingress's own logic and the beat buffer have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. The parents and the three unfinished blocks have not had two real attempts |
+| `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). The four parent runs were started last, each once its blocks had passed. When this was written `acc_manager` had gone no further than synthesis, `fp_datapath` was in detailed routing, and `line_buffer` and `ingress` were in placement or earlier. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. No parent run has had two real attempts |
 | The accumulate stop from the home interface to the manager misses 2.5 ns by about 25 ps after layout. `acc_slots` misses its side by 46.2 ps, the third run of that unit, and `home_if` meets its 160 ps side with 21.8 ps to spare | The stop now leaves the home interface from a flop of its own, which took the miss down from about 147 ps. About 2.2 ns of logic follows the stop in the manager's slot pick and holds, and the timing repair left a small inverter driving the stop's wide fan-out. The whole-block synthesis, without wires, gives the path more than +371.4 ps. A stop registered a cycle later would remove the path, but the manager would then see a drain a cycle late, which the accumulate pick and the recall bound must allow for. It has not been tried |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
