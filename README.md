@@ -255,7 +255,7 @@ the architecture document.
 | I | 052bae8 | 407,852 | 50,833 | 38 | 66,783 µm² | +521.7 ps | 85 min |
 
 Both variants meet 2.5 ns before placement with more than the 250 ps set
-aside for wires. The RTL of 052bae8 is that of this release. Both runs
+aside for wires. The RTL of 052bae8 is the current RTL. Both runs
 shared the machine with layout runs and other builds. No
 placement or routing of the whole block has been run.
 
