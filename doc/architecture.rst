@@ -1597,8 +1597,11 @@ lays out the header FIFO (7,689), decode (5,227), retry bookkeeping (2,717)
 and ingress's own logic (2,974). An earlier ``fp_datapath`` run with the
 flow's own ``BLOCKS`` stopped in power grid generation (PDN-0006), because
 the lane had been routed up to M7 and its abstract blocked M7 over its M6
-power pins. A block routed only up to M5 avoids this. Neither run has been
-made with the scheme above.
+power pins. A block routed only up to M5 avoids this. With the scheme above,
+``fp_datapath``, ``line_buffer`` and ``ingress`` passed floorplanning and
+the power grid with their blocks in place, and went on into placement and
+routing, but none of the three had finished when these figures were
+written.
 
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
 report that ``syn/pnr_report.tcl`` writes from each routed design with
