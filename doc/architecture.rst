@@ -1807,8 +1807,8 @@ box (26,608 cells with the 32 RAM macros), the macro rows placed the block
 at the bottom left, and the power grid inserted ``block_grid`` on the block
 and ``ram_grid`` on the RAMs. The worst setup slack with ideal clocks was
 -17.2 ps, from ``hif_acc_stop_i`` into the block's timing model, which is
-the path that fails inside ``acc_slots``. No parent run has been placed or
-routed, so the power connection of a block and its pin access are
+the path that fails inside ``acc_slots``. No parent run has finished
+routing, so the power connection of a block and its pin access are
 unchecked.
 
 The tracker run at 40% utilization stopped in macro placement, because the
