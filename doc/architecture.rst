@@ -1674,7 +1674,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made, synthesized only, see below
+     - not finished, see below
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
      - 2,793
@@ -1714,7 +1714,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made, synthesized only
+     - not finished
    * - ``make pnr-tracker``
      - ``fl_tracker`` (reduced)
      - 13,798
@@ -1762,7 +1762,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made, synthesized only
+     - not finished
    * - ``make pnr-acc_slots``
      - ``fl_acc_slots`` (full, block)
      - 25,857
@@ -1778,7 +1778,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made, synthesized only
+     - not made past synthesis
    * - ``make pnr-monitor``
      - ``fl_monitor`` (reduced)
      - 25,471

@@ -281,20 +281,20 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-int_alu` | fl_int_alu (full, block) | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
 | `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
 | `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,191 | +482.1 ps | +42.4 ps | 0 | 0 | pass |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `fp_lane` abstract. An earlier run with the flow's own blocks stopped in power grid generation |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its eight lane blocks and was in detailed routing when this was written. An earlier run with the flow's own blocks stopped in power grid generation |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
 | `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass, with the beats in two banks |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `ingress_beats` abstract |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its block and was in placement when this was written |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against its 160 ps budget |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass, second run, at 15% utilization for its 7,901 ports |
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
-| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not made. Its synthesis ran and waits for the `lb_wb` abstract |
+| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its four blocks and was in placement when this was written |
 | `make pnr-acc_slots` | fl_acc_slots (full, block) | 25,857 | -46.2 ps | +25.3 ps | 0 | 0 | fails setup on 68 endpoints and the slew limit on 15 nets, third run. The second run, with a 200 ps budget, missed setup by 30.9 ps |
-| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made. Its synthesis ran and waits for the `acc_slots` abstract |
+| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made past synthesis |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
