@@ -85,13 +85,19 @@ pnr-check:
 	python3 $(PNR_DIR)/check_pnr.py --work $(PNR_WORK) $(PNR_RUNS)
 
 # Gate-level reset check
-# The synthesized netlists of three unit runs and of the reduced top (variant
-# I, 187,000 cells, too large to lay out here) start from unknown state in
-# Icarus, with the platform's cell models and our own models of the RAM
-# macros. After the layout runs the routed netlists of the units get the
-# same check.
+# The synthesized netlists of three unit runs and of the reduced top (187,000
+# cells in variant I and 363,000 in F, too large to lay out here) start from
+# unknown state in Icarus, with the platform's cell models and our own models
+# of the RAM macros. After the layout runs the routed netlists of the units
+# get the same check. GLS_VARIANT picks the variant of the reduced top, and
+# make gls checks both.
 GLS_UNITS ?= barrier egress tracker
-GLS_TOP_RUN = top_i:fl_amo:reduced:40:I
+GLS_VARIANT ?= I
+ifeq ($(filter F I,$(GLS_VARIANT)),)
+$(error GLS_VARIANT must be F or I)
+endif
+GLS_TOP_NAME = $(if $(filter F,$(GLS_VARIANT)),top_f,top_i)
+GLS_TOP_RUN = $(GLS_TOP_NAME):fl_amo:reduced:40:$(GLS_VARIANT)
 GLS_DIR := $(abspath dv/gls)
 GLS_WORK := $(abspath $(or $(BUILD),build))/gls
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -112,7 +118,12 @@ endef
 .PHONY: gls-top gls-top-test gls-top-test-all gls-top-test-run gls-routed \
         $(addprefix gls-,$(GLS_UNITS)) $(addprefix gls-routed-,$(GLS_UNITS))
 
-gls: $(addprefix gls-,$(GLS_UNITS)) gls-top gls-top-test
+gls: $(addprefix gls-,$(GLS_UNITS))
+	@status=0; \
+	for variant in I F; do \
+	  $(MAKE) --no-print-directory gls-top gls-top-test GLS_VARIANT=$$variant || status=1; \
+	done; \
+	exit $$status
 
 gls-routed: $(addprefix gls-routed-,$(GLS_UNITS))
 
@@ -125,9 +136,15 @@ $(addprefix gls-,$(GLS_UNITS)): gls-%:
 $(addprefix gls-routed-,$(GLS_UNITS)): gls-routed-%:
 	$(call gls_run,$*,$*_routed,$(or $(GLS_NETLIST),$(PNR_WORK)/results/asap7/fl_$*/$*/6_final.v))
 
+# At the top GLS_NETLIST= takes a netlist synthesized elsewhere as it is, and
+# the flow is not called. Through the flow, the synthesis of another checkout
+# runs again whenever the sources here are newer than its results.
+GLS_TOP_NETLIST = $(or $(GLS_NETLIST),$(PNR_WORK)/results/asap7/fl_amo/$(GLS_TOP_NAME)/1_2_yosys.v)
+GLS_TOP_SYNTH = $(if $(GLS_NETLIST),,$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth)
+
 gls-top:
-	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
-	$(call gls_run,top,top_synth,$(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v)
+	$(GLS_TOP_SYNTH)
+	$(call gls_run,top,$(GLS_TOP_NAME)_synth,$(GLS_TOP_NETLIST))
 
 # Top-level tests of the synthesized reduced top
 # Verilator cannot read the UDP tables of the platform's cell models, so
@@ -136,28 +153,38 @@ gls-top:
 # the reduced sizes to match. The netlist has lost the HAS_FP parameter that
 # the testbench sets, so it is put back into the module header.
 # GLS_TEST takes test names, each with an optional seed (rand_traffic:2).
-# gls-top-test-all runs every top-level and register test row of variant I.
+# gls-top-test-all runs every top-level and register test row of the
+# variant, and in variant F the FP and accumulate rows as well.
+ifeq ($(GLS_VARIANT),F)
+GLS_TEST ?= int_scalar fp_ops_sweep acc_recall_sweep
+GLS_HAS_FP = 1
+GLS_VARIANT_FLAGS =
+GLS_TEST_LISTS = dv/tests/top_tests.txt dv/tests/reg_tests.txt dv/tests/fp_tests.txt
+else
 GLS_TEST ?= int_scalar apb_regs
-GLS_TEST_ALL = $(shell awk '!/^\#/ && NF >= 3 && $$3 ~ /I/ {print $$1 ":" $$2}' \
-                 dv/tests/top_tests.txt dv/tests/reg_tests.txt)
-GLS_TOP_NETLIST = $(PNR_WORK)/results/asap7/fl_amo/top_i/1_2_yosys.v
+GLS_HAS_FP = 0
+GLS_VARIANT_FLAGS = $(VARIANT_I)
+GLS_TEST_LISTS = dv/tests/top_tests.txt dv/tests/reg_tests.txt
+endif
+GLS_TEST_ALL = $(shell awk '!/^\#/ && NF >= 3 && $$3 ~ /$(GLS_VARIANT)/ {print $$1 ":" $$2}' \
+                 $(GLS_TEST_LISTS))
 GLS_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                 AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                 OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                 SIMPLE_RVT_SS_nldm_211120.lib.gz)
-GLS_TEST_DIR = $(GLS_WORK)/top_test
+GLS_TEST_DIR = $(GLS_WORK)/$(GLS_TOP_NAME)_test
 GLS_TEST_GATES = $(GLS_TEST_DIR)/fl_amo_gates.v
 GLS_TEST_BIN = $(GLS_TEST_DIR)/obj/Vfl_tb
 GLS_TEST_JOBS ?= 2
 GLS_VFLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
              --x-initial unique --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O0 \
-             -DFL_REDUCED_SIZES $(VARIANT_I)
+             -DFL_REDUCED_SIZES $(GLS_VARIANT_FLAGS)
 
 # The flow decides whether synthesis is stale, and a second make then
-# reads the netlist dates, so the 4 GB Verilator build runs only when the
-# netlist or the testbench has changed.
+# reads the netlist dates, so the Verilator build (3.8 GB in variant I and
+# 7.8 GB in F) runs only when the netlist or the testbench has changed.
 gls-top-test:
-	$(PNR_FLOW) FL_RUN=$(GLS_TOP_RUN) synth
+	$(GLS_TOP_SYNTH)
 	@test -s $(GLS_TOP_NETLIST) || { echo "gls: $(GLS_TOP_NETLIST) is missing"; exit 1; }
 	$(MAKE) --no-print-directory gls-top-test-run
 
@@ -169,7 +196,7 @@ $(GLS_TEST_GATES): $(GLS_TOP_NETLIST) $(wildcard $(GLS_DIR)/macros/fake*.v)
 	$(YOSYS) -q -l $(GLS_TEST_DIR)/flatten.log -p "read_liberty -ignore_miss_func $(GLS_LIBERTY); \
 	  read_verilog -lib $(GLS_DIR)/macros/fake*.v; read_verilog $(GLS_TOP_NETLIST); \
 	  hierarchy -top fl_amo; flatten -noscopeinfo; opt_clean; write_verilog -noattr $@.tmp"
-	sed -i 's/^module fl_amo(/module fl_amo #(parameter bit HAS_FP = 1'"'"'b0) (/' $@.tmp
+	sed -i 's/^module fl_amo(/module fl_amo #(parameter bit HAS_FP = 1'"'"'b$(GLS_HAS_FP)) (/' $@.tmp
 	@grep -q '^module fl_amo #(parameter bit HAS_FP' $@.tmp
 	mv $@.tmp $@
 
