@@ -89,7 +89,7 @@ seconds of its processes, and the run ends with its total.
 | `make synth` | ASAP7 synthesis and timing at the slow corner of variant F, or of variant I with `SYN_VARIANT=I`, with a table by unit and the ten worst paths (outside CI) |
 | `make pnr` | Every layout run of `syn/pnr.mk` on ASAP7 in turn, then `make pnr-check`, `make gls` and `make gls-routed` (outside CI). `make pnr-NAME` makes one run |
 | `make pnr-check` | Reads the sign-off report of each run and fails on any violation (`syn/check_pnr.py`) |
-| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of three units and of the reduced top, and `int_scalar` and `apb_regs` on the synthesized reduced top under Verilator (`make gls-top-test`). `make gls-routed` checks the three units' routed netlists |
+| `make gls` | Gate-level reset check in Icarus of the synthesized netlists of three units and of the reduced top of each variant, and a few top-level tests on each synthesized reduced top under Verilator (`make gls-top-test`, with `GLS_VARIANT=F` for variant F). `make gls-routed` checks the three units' routed netlists |
 
 ### Tools
 
@@ -340,23 +340,44 @@ every valid, ready and credit output (at the top also `irq_o`,
 after reset. For the tracker the checked outputs are its valids, the free
 tracker count it returns to ingress and the slot waiting flags.
 
-`make gls-top-test` runs top-level tests on the synthesized reduced top of
-variant I in the top-level testbench under Verilator, which cannot read the
-cell models, so Yosys first rebuilds the netlist from the cell functions of
-the Liberty files. It runs `int_scalar` and `apb_regs` unless `GLS_TEST`
-names others (`GLS_TEST="rand_traffic:2 reg_busy"`), and `make
-gls-top-test-all` runs every row of variant I in `dv/tests/top_tests.txt`
-and `dv/tests/reg_tests.txt`. The testbench is built with
-`FL_REDUCED_SIZES`, and the register tests take the width of STICKY_SEL from
-`fl_pkg` (4 bits for the 16 requesters of the reduced sizes, against 8 in the
-product). Verilation of the flattened netlist (346,000 gates and 28,800
-flops) peaks at 3.8 GB and took 5 to 9 minutes with two jobs.
+`make gls-top` and `make gls-top-test` take the reduced top of variant I,
+or of variant F with `GLS_VARIANT=F`, and `make gls` runs both variants.
+`make gls-top-test` runs top-level tests on the synthesized reduced top in
+the top-level testbench under Verilator, which cannot read the cell models,
+so Yosys first rebuilds the netlist from the cell functions of the Liberty
+files. It runs `int_scalar` and `apb_regs` in variant I, and `int_scalar`,
+`fp_ops_sweep` and `acc_recall_sweep` in variant F, unless `GLS_TEST` names
+others (`GLS_TEST="rand_traffic:2 reg_busy"`). `make gls-top-test-all` runs
+every row of the variant in `dv/tests/top_tests.txt` and
+`dv/tests/reg_tests.txt`, and in variant F also those of
+`dv/tests/fp_tests.txt`. The testbench is built with `FL_REDUCED_SIZES`, and
+the register tests take the width of STICKY_SEL from `fl_pkg` (4 bits for the
+16 requesters of the reduced sizes, against 8 in the product). A netlist
+synthesized in another checkout is taken as it is with `GLS_NETLIST=`, and
+the flow is then not called. Through the flow it would be synthesized again
+whenever the sources here are newer than its results.
+
+The two reduced tops differ mostly in the FP datapath, which keeps its full
+size in variant F. Their figures are below, with two Verilator jobs on the
+shared machine.
+
+| figure | variant I | variant F |
+|---|---|---|
+| cells after synthesis | 187,000 | 362,927, with 18 `fakeregfile_64x64` macros |
+| flattened netlist | 346,000 gates, 28,800 flops | 706,000 gates, 49,894 flops |
+| Icarus reset check (`make gls-top`) | not recorded | 7.0 minutes, 3.6 GB |
+| Yosys rebuild of the netlist | not recorded | 3.5 minutes, 4.0 GB |
+| Verilator build | 5 to 9 minutes, 3.8 GB | 17.8 minutes, 7.8 GB |
+| one test on gates | up to 43 s (`rand_retry_storm`, seed 2) | 5 s (`int_scalar`) to 34 s (`acc_recall_eight`) |
 
 | netlist | check | result |
 |---|---|---|
 | reduced top of variant I, synthesized (`make gls-top`) | 13 control outputs | known after reset |
 | reduced top of variant I, synthesized (`make gls-top-test`) | `int_scalar` and `apb_regs`, seed 1 | pass (`int_scalar` replays 300 responses against the model) |
 | reduced top of variant I, synthesized (`make gls-top-test-all`) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
+| reduced top of variant F, synthesized (`make gls-top GLS_VARIANT=F`) | 13 control outputs | known after reset |
+| reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F`) | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep`, seed 1 | pass, with the summary lines and FP results of RTL |
+| reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F GLS_TEST="acc_recall_eight fp_corner"`) | `acc_recall_eight` and `fp_corner`, seed 1 | pass, with the summary lines and FP results of RTL |
 | `fl_barrier`, synthesized (`make gls-barrier`) | 4 control outputs | known after reset |
 | `fl_egress`, synthesized (`make gls-egress`) | 8 control outputs | known after reset |
 | `fl_tracker`, synthesized (`make gls-tracker`) | 14 control outputs | known after reset |
@@ -377,6 +398,20 @@ simulation in all, `rand_retry_storm` (seed 2) the longest at 43 seconds.
 | `dr06_distinct_rate` (1), `r2_5_retry_no_lock` (1) | 8 trackers carry 0.069 ops per cycle, against the 0.55 and 0.25 set for 64 |
 | `reg_reset_values` (1) | The sync model expects barrier requests to wait out the 256-cycle clear of the full table, and the 16-entry table answered one 103 cycles after reset |
 | `reg_err_codes` (1), `reg_counters` (1, 2) | The tests pack barrier arguments with the 8-bit barrier field of the full size. The reduced field has 4 bits, so the participant count moves and a BAR_INIT of 1,025 participants is answered OK |
+
+The variant F netlist was synthesized from commit 60a1271 in another
+checkout and taken with `GLS_NETLIST=`. We compared its five runs with the
+RTL of the same commit built by hand at the reduced sizes
+(`-DFL_REDUCED_SIZES`, `HAS_FP` left at 1), with the plusargs that
+`gls-top-test` gives and `+fplog=` added on both. Every run printed the same
+summary lines on both (3,812 responses in all, with the same commit, retry,
+acquire, recall, eviction and cycle counts), and the FP logs of the two
+matched line for line (29,048 lines, every FP and accumulate result with its
+flags). `acc_recall_sweep` reached 46 recalls, 20 of which split a run, with
+the worst recall at 21 cycles, and `acc_recall_eight` saw its worst recall at
+23 cycles against the bound of 80. The FP logs of these runs were not checked
+against softfloatpy, and `make gls-top-test-all` has not been run on variant
+F (147 runs).
 
 The routed tracker was checked on the `6_final.v` of the second `tracker`
 run, taken from that run's own work folder with `GLS_NETLIST=` while it was
