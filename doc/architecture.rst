@@ -402,11 +402,12 @@ and in that state the accumulate manager drains an accumulate line before
 the release may be read. The home interface drives this stop
 (``hif_acc_stop_o``) from a flop of its own, loaded from the same next state
 as the slot state, so it always equals the drain state and the port has no
-decode or fan-out of the slot state in front of it. This matters because the
-manager spends over 2 ns after the stop to settle its slot holds, and
-``syn/constraint.sdc`` gives the home interface side only 160 ps of the
-2.5 ns cycle. The checker assertion ``a_stop_is_drain`` compares the flop
-with the drain state in every cycle.
+decode or fan-out of the slot state in front of it. The checker assertion
+``a_stop_is_drain`` compares the flop with the drain state in every cycle.
+The manager registers the stop again before its pick uses it, so it acts on
+a stop one cycle after the slot enters SLOT_DRAIN. In that first cycle the
+manager holds the release of the slot itself, which keeps the release pick
+from running ahead of the manager (see Stops in the manager).
 
 Grant-first-op. After a grant, a recall or eviction of the line first checks
 whether the chain head can issue. If it can, the slot is marked urgent, the
@@ -439,36 +440,45 @@ ready.
        grant-first-op wait of 8 cycles
      - 10
      - 10
-   * - Frame of another line decided just before the drain request was
-       seen, then the first drain frame six cycles behind it
+   * - Stop registered in the manager
+     - 1
+     - 11
+   * - Frame of another line decided just before the manager saw the
+       stop, then the first drain frame six cycles behind it
      - 7
-     - 17
+     - 18
    * - Drain frames of the first seven lines, six cycles each
      - 42
-     - 59
+     - 60
    * - Last line's frame start to its second outer pass at IS
      - 8
-     - 67
+     - 68
    * - Outer pass from IS to WB, slot no longer busy
      - 7
-     - 74
+     - 75
    * - Release pick, read and C register
      - 4
-     - 78
+     - 79
    * - Less the seven cycles between the first and the last recall
      - -7
-     - 71
+     - 72
 
-That leaves nine cycles of margin. The last add to a line is issued in its
+That leaves eight cycles of margin. The last add to a line is issued in its
 stop cycle at the latest, and its frame starts at least four cycles later in
 every row above, so the partial forwarding never stretches the schedule.
 Drain frames of recalled lines go ahead of every other frame, and no frame
 of another kind starts while one is waiting. An opening pass can hold the
-release read port for at most two cycles, which the margin covers.
+release read port for at most two cycles, which the margin covers. An
+opening or a frame that the manager decides for a stopped line in the cycle
+before it sees the stop is the frame of the second row, because only one
+frame can be decided in six cycles.
 
 An integer or direct FP line needs no drain, and its recall takes 2 cycles
 of lookup, 8 of first-op wait, 4 or 7 for the last operation to reach WB and
-4 for the release, 21 cycles at most. The testbench has seen at most 17.
+4 for the release, 21 cycles at most. The manager's hold in the first cycle
+of the stop costs a line with nothing in flight one cycle, but not this
+worst case, where the last operation reaches WB later. The testbench has
+seen at most 17.
 
 Retry
 =====
@@ -820,12 +830,88 @@ and the holds, which come from the next state. So every line slot works out
 its own action from flops before the round-robin grant, and after the grant
 each record takes its new value through an AND-OR over the one-hot grant
 rather than through a mux on the granted index. A victim needs no request,
-stop or add in RD on its line. We test that on the decoded line of each
+registered stop or add in RD on its line. We test that on the decoded line of each
 accumulate slot. Whether there is a victim at all comes from the candidates
 directly, because the LRU age matrix is a total order and always has an
 oldest candidate. The holds use the line of each accumulate slot before the
 decision. Only an opening changes that line, and an opening accumulate slot
 holds its line slot through the mode bit and the open frame instead.
+
+Stops in the manager
+--------------------
+
+The stop and recall bits of the home interface go into flops of the manager
+(``hif_acc_stop_q`` and ``hif_acc_recall_q``) before anything uses them.
+The pick, its grant and the holds behind it take most of the cycle, and a
+stop that came straight from the home interface missed 2.5 ns after layout
+with only 160 ps left to the home interface side. Every decision of the
+manager, the stop requests, their classes, the victim choice and the
+opening requests that a stop cancels, therefore acts on a stop one cycle
+after the slot enters SLOT_DRAIN. For a stop raised in cycle *T* the cycles
+run as follows.
+
+.. list-table:: A stop raised in cycle *T*
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - Home interface and trackers
+     - Manager
+   * - *T* - 1
+     - The stop is chosen (SLOT_STOP to SLOT_DRAIN) and the trackers are
+       told the slot is lost. An operation or a request of the trackers
+       can still reach the slot in this cycle.
+     - Decides without the stop
+   * - *T*
+     - SLOT_DRAIN, stop raised. The trackers see the slot as not owned, so
+       nothing new reaches it.
+     - Decides without the stop. The release hold of the slot is high
+       whatever the registered hold says.
+   * - *T* + 1
+     - The release can be picked once hold and busy are low
+     - Decides with the stop. The release hold is the registered one, made
+       at *T* from the next state, so it includes every decision of *T*.
+   * - *T* + 3
+     -
+     - First pass at IS of a drain decided at *T* + 1
+
+The hold of *T* comes from a flop loaded at *T* - 1 and cannot know of the
+stop. A slot whose hold is low at *T* is clean (not in accumulate mode, no
+kept flags, no request of the trackers and no accumulate slot bound to it),
+and nothing can reach it from *T* on, so the manager would do nothing with
+it in *T* either. We still force the hold in that cycle with the raw stop,
+one AND-OR term on the way out, so that no release is ever picked before
+the manager has seen its stop. It costs a recall of an idle line one cycle.
+
+The last add to a stopped line issues at *T* - 1 at the latest and is in RD
+at *T*, so the line is settled at *T* + 1 and the drain can be decided in
+the same cycle as when the stop came straight in. Its first inner pass then
+issues four or more cycles behind the add, which the partial forwarding
+covers. With the last add at *T* - 2 or *T* - 3 the drain is decided one
+cycle later than before, and the distance grows to five or six.
+
+A decision that the manager takes at *T* on the stopped line is allowed to
+run, and none is cancelled, because each of them ends in a state that the
+stop then drains.
+
+- An opening, whose request the trackers sent at *T* - 1, runs its open
+  frame. The line settles with no live add and is freed without a pass, and
+  the release follows about eleven cycles after *T*.
+- The stopped line can be chosen as the victim of another line's opening.
+  That opening then waits for a drain that the recall makes anyway, at
+  recall priority.
+- A combine runs to its end. After a snapshot the line is still in
+  accumulate mode and is drained again for the stop. After a carried drain
+  the flags are kept, and the stop gets a commit frame. A combine for a
+  change of key keeps the opening request, which the stop then clears.
+- A frame of another line takes the frame slot, so the drain is decided up
+  to six cycles later. The Recall bound counts one such frame.
+
+The registered stop stays high for one cycle after the home interface picks
+the release. The slot is clean and in SLOT_SEND then, and no grant can fill
+it before its release has left on C three or more cycles later, so the extra
+cycle does nothing. An eviction that a recall takes over changes class one
+cycle later too, because the recall bit is registered with the stop.
 
 Events
 ------
@@ -864,7 +950,8 @@ Events
      - The tracker asks for a drain. The combine frame ends with the drain
        ``cidx`` and flags to DRAIN_FLAGS, then the operation issues.
    * - Recall or eviction
-     - The home interface stops the slot. A combine frame drains the line
+     - The home interface stops the slot, and the manager acts on the stop
+       from the next cycle. A combine frame drains the line
        with its ``cidx`` and flags to DRAIN_FLAGS. A slot still keeping
        flags for a DRAIN gets a commit frame instead, which takes the drain
        ``cidx`` and sends the flags to DRAIN_FLAGS. The release read waits
@@ -1005,14 +1092,17 @@ lookup takes the line address from the home interface's slot tags.
    * - ``hif_acc_stop_i[s]``, ``hif_acc_recall_i[s]``
      - flop
      - Line slot *s* is stopped for release (state SLOT_DRAIN), and whether
-       by a recall
+       by a recall. The manager registers both before use and acts on them
+       one cycle later.
    * - ``acc_hif_slot_hold_o[s]``
-     - flop
+     - flop, and the stop in its first cycle
      - The release of *s* must wait: the line is in accumulate mode, a frame
        on it has not reached its last WB, a DRAIN's flags are still kept, or
        a request of the trackers for *s* is still pending. A request can
-       come in while the slot waits for its first op after a grant. The home
-       interface adds it to the busy bit for the release pick.
+       come in while the slot waits for its first op after a grant. The hold
+       is also high in the first cycle of a stop, which the manager has not
+       yet seen. The home interface adds it to the busy bit for the release
+       pick.
 
 The manager also gives ``fl_csr`` the DRAIN_FLAGS updates
 (``acc_csr_drain_flags_valid_o``, ``acc_csr_drain_flags_o``) and a pulse per
@@ -1475,15 +1565,17 @@ over 4,096 bits are fakeram7 and fakeregfile macros, which
 ``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
 the flow's macro placer took over 10 minutes on three macros.
 
-The accumulate stop is the one port with a different split. The home
-interface drives ``hif_acc_stop_o`` straight from a flop of its own, and the
-manager's slot holds need over 2 ns after ``hif_acc_stop_i``, so the home
-interface gets 160 ps (an output delay of 2,340 ps) and the manager an input
-delay of 160 ps. With 500 ps on that input, the first ``make
-pnr-acc_slots`` had a worst setup slack of -196 ps after placement, and
-every one of its 1,318 failing endpoints started at that port. The run was
-stopped in clock tree synthesis and made again with a split of 200 ps, which
-was in force until the stop had its own flop.
+The accumulate stop used to be the one port with a different split, because
+the manager's slot pick and holds took over 2 ns after ``hif_acc_stop_i``.
+With 500 ps on that input, the first ``make pnr-acc_slots`` had a worst
+setup slack of -196 ps after placement, and every one of its 1,318 failing
+endpoints started at that port. Splits of 200 ps and then 160 ps to the
+home interface side still missed after routing (see the results below). The
+manager now registers the stop and the recall bit (see Stops in the
+manager), so the stop port has the same 500 ps split as every other port.
+Behind the input there are only the two flops and the AND-OR term that
+holds the release in the first cycle of a stop, a path from the home
+interface's stop flop through the manager back into its release pick.
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1828,9 +1920,8 @@ to output, an inverter and the output buffer, 138 ps in all, and meets the
 ``acc_slots`` misses on the far side, the stop path misses 2.5 ns by about
 25 ps once both units are laid out, against about 147 ps before the stop
 flop. The whole-block synthesis without wires has no stop path among its
-ten worst. A stop registered a cycle later would remove the path, but the
-manager would then see a drain a cycle late, which the accumulate pick and
-the recall bound must allow for. It has not been tried.
+ten worst. The manager now registers the stop, which removes the path, and
+neither unit has been laid out again since.
 
 The write-back stage ``fl_lb_wb`` has 7,901 ports, for the line images it
 takes in and writes out. Its first run stopped in pin placement, because
