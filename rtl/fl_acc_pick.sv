@@ -31,8 +31,9 @@ module fl_acc_pick
     input logic     touch_valid_i,
     input acc_idx_t touch_acc_i,
 
-    input logic [NUM_SLOT-1:0] hif_acc_stop_i,
-    input logic [NUM_SLOT-1:0] hif_acc_recall_i,
+    // Stops and recalls one cycle after the home interface raised them
+    input logic [NUM_SLOT-1:0] stop_i,
+    input logic [NUM_SLOT-1:0] recall_i,
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     input logic                frame_legal_i,
 
@@ -76,7 +77,7 @@ module fl_acc_pick
   // because the victim feeds the action pick.
   always_comb begin
     logic [NUM_SLOT-1:0] line_blocked;
-    line_blocked = prep_valid_i | hif_acc_stop_i | add_slot_rd_i;
+    line_blocked = prep_valid_i | stop_i | add_slot_rd_i;
     free_idx = '0;
     for (int i = NUM_ACC - 1; i >= 0; i--) begin
       acc_free[i] = (state_i[i] == ACC_FREE);
@@ -114,7 +115,7 @@ module fl_acc_pick
       settled = mode_i[s] && (state_i[a] == ACC_RUN) && !add_slot_rd_i[s];
       want[s] = ACT_NONE;
       want_end[s] = END_OWN;
-      if (hif_acc_stop_i[s]) begin
+      if (stop_i[s]) begin
         if (carry_i[s] && (state_i[a] == ACC_CARRY)) begin
           want[s] = ACT_COMMIT;
         end else if (settled) begin
@@ -173,8 +174,8 @@ module fl_acc_pick
       slot_halves[s] = {
         touched_i[a][LINE_UNITS-1:HALF_UNITS] != '0, touched_i[a][HALF_UNITS-1:0] != '0
       };
-      class0[s] = hif_acc_stop_i[s] && hif_acc_recall_i[s];
-      class1[s] = hif_acc_stop_i[s] && !hif_acc_recall_i[s];
+      class0[s] = stop_i[s] && recall_i[s];
+      class1[s] = stop_i[s] && !recall_i[s];
     end
   end
 

@@ -149,6 +149,24 @@ module fl_acc_slots
   acc_frame_t frame_new;
   logic [NUM_SLOT-1:0] opening_slots;
 
+  // Stops of the home interface, registered
+  // The pick and the holds after it take most of the cycle, so every decision
+  // acts on the stop one cycle after the home interface raises it. The hold
+  // towards the home interface needs no term for that first cycle, because a
+  // line slot whose hold is low then has nothing left for us to do.
+  logic [NUM_SLOT-1:0] hif_acc_stop_q;
+  logic [NUM_SLOT-1:0] hif_acc_recall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hif_acc_stop_q   <= '0;
+      hif_acc_recall_q <= '0;
+    end else begin
+      hif_acc_stop_q   <= hif_acc_stop_i;
+      hif_acc_recall_q <= hif_acc_recall_i;
+    end
+  end
+
   fl_acc_issue u_issue (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -198,8 +216,8 @@ module fl_acc_slots
       .touched_i         (touched_q),
       .touch_valid_i     (add_rd),
       .touch_acc_i       (acc_rd),
-      .hif_acc_stop_i    (hif_acc_stop_i),
-      .hif_acc_recall_i  (hif_acc_recall_i),
+      .stop_i            (hif_acc_stop_q),
+      .recall_i          (hif_acc_recall_q),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
       .frame_legal_i     (frame_legal),
       .pick_grant_o      (pick_grant),
@@ -259,7 +277,7 @@ module fl_acc_slots
       grant_discard[s] = pick_grant[s] && (want[s] == ACT_DISCARD);
       grant_open[s] = pick_grant[s] && (want[s] == ACT_OPEN);
       grant_victim[s] = pick_grant[s] && (want[s] == ACT_VICTIM);
-      prep_keep[s] = prep_valid_q[s] && (prep_kind_q[s] == PREP_OPEN) && !hif_acc_stop_i[s];
+      prep_keep[s] = prep_valid_q[s] && (prep_kind_q[s] == PREP_OPEN) && !hif_acc_stop_q[s];
       for (int unsigned a = 0; a < NUM_ACC; a++) begin
         combine_acc[a] |= grant_combine[s] && (slot_acc_q[s] == ACC_W'(a));
         discard_acc[a] |= grant_discard[s] && (slot_acc_q[s] == ACC_W'(a));

@@ -25,6 +25,7 @@ module fl_acc_manager_chk
     input logic                       fp_acc_valid_i,
     input acc_wb_t                    acc_lb_wb_o,
     input logic        [NUM_SLOT-1:0] hif_acc_stop_i,
+    input logic        [NUM_SLOT-1:0] hif_acc_recall_i,
     input logic        [NUM_SLOT-1:0] acc_hif_slot_hold_o,
     input logic                       acc_csr_drain_flags_valid_o,
     input fp_flags_t                  acc_csr_drain_flags_o,
@@ -35,6 +36,13 @@ module fl_acc_manager_chk
     input acc_state_e [ NUM_ACC-1:0] state_q,
     input slot_idx_t  [ NUM_ACC-1:0] line_q,
     input logic       [NUM_SLOT-1:0] add_slot_rd,
+    input logic       [NUM_SLOT-1:0] hif_acc_stop_q,
+    input logic       [NUM_SLOT-1:0] hif_acc_recall_q,
+    input logic       [NUM_SLOT-1:0] prep_valid_q,
+    input logic       [NUM_SLOT-1:0] pick_grant,
+    input logic       [NUM_SLOT-1:0] grant_open,
+    input logic       [NUM_SLOT-1:0] grant_victim,
+    input acc_idx_t                  victim_idx,
     input logic       [ NUM_ACC-1:0] lru_candidate,
     input logic       [ NUM_ACC-1:0] lru_oldest,
     input logic                      rd_valid,
@@ -166,6 +174,62 @@ module fl_acc_manager_chk
   a_no_issue_when_stopped :
   assert property (issue_on_line |-> !hif_acc_stop_i[issue_slot]);
 
+  // The stop reaches the pick one cycle late, and the release waits for it
+  logic [NUM_SLOT-1:0] stop_last_q;
+  logic [NUM_SLOT-1:0] recall_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_last_q   <= '0;
+      recall_last_q <= '0;
+    end else begin
+      stop_last_q   <= hif_acc_stop_i;
+      recall_last_q <= hif_acc_recall_i;
+    end
+  end
+
+  a_stop_seen_next_cycle :
+  assert property (hif_acc_stop_q == stop_last_q);
+
+  a_recall_seen_next_cycle :
+  assert property (hif_acc_recall_q == recall_last_q);
+
+  a_no_prep_when_stopped :
+  assert property (trk_acc_prep_valid_i |-> !hif_acc_stop_i[trk_acc_prep_i.slot]);
+
+  // A release picked in the first cycle of a stop, or a stop still seen in the
+  // cycle after the release, must find the line slot clean, with nothing for
+  // the pick to do
+  logic [NUM_SLOT-1:0] slot_bound;
+  logic [NUM_SLOT-1:0] slot_work;
+  logic [NUM_SLOT-1:0] release_unseen;
+  logic [NUM_SLOT-1:0] stop_stale;
+
+  always_comb begin
+    slot_bound = '0;
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      if (state_q[a] != ACC_FREE) begin
+        slot_bound[line_q[a]] = 1'b1;
+      end
+    end
+  end
+
+  assign slot_work = acc_trk_slot_mode_o | carry_q | prep_valid_q | slot_bound | add_slot_rd;
+  assign release_unseen = hif_acc_stop_i & ~hif_acc_stop_q & ~acc_hif_slot_hold_o;
+  assign stop_stale = hif_acc_stop_q & ~hif_acc_stop_i;
+
+  a_release_unseen_clean :
+  assert property ((release_unseen & (slot_work | pick_grant)) == '0);
+
+  a_stale_stop_clean :
+  assert property ((stop_stale & (slot_work | pick_grant)) == '0);
+
+  a_no_open_after_stop_seen :
+  assert property ((grant_open & hif_acc_stop_q) == '0);
+
+  a_no_victim_after_stop_seen :
+  assert property ((grant_victim != '0) |-> !hif_acc_stop_q[line_q[victim_idx]]);
+
   a_prep_not_held :
   assert property (trk_acc_prep_valid_i |-> !acc_trk_slot_hold_o[trk_acc_prep_i.slot]);
 
@@ -267,6 +331,15 @@ module fl_acc_manager_chk
 
   c_recall_in_mode :
   cover property ((hif_acc_stop_i & acc_trk_slot_mode_o) != '0);
+
+  c_release_before_stop_seen :
+  cover property (release_unseen != '0);
+
+  c_open_in_first_stop_cycle :
+  cover property ((grant_open & hif_acc_stop_i) != '0);
+
+  c_victim_in_first_stop_cycle :
+  cover property ((grant_victim != '0) && hif_acc_stop_i[line_q[victim_idx]]);
 
   c_all_slots_busy :
   cover property ($countones(acc_trk_slot_mode_o) == NUM_ACC);
