@@ -54,20 +54,6 @@ set_input_delay -min $input_delay_min -clock $clk {*}$reference $data_inputs
 set_output_delay -max $output_delay_max -clock $clk {*}$reference [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk {*}$reference [all_outputs]
 
-# The accumulate stop leaves the home interface straight from a flop of its
-# own, and the manager needs over 2 ns after it to settle its slot holds. It
-# gets 160 ps on the home interface side instead of a fifth of the cycle, and
-# the manager gets the rest.
-set stop_budget 160
-set stop_inputs [get_ports -quiet hif_acc_stop_i*]
-if { [llength $stop_inputs] > 0 } {
-  set_input_delay -max $stop_budget -clock $clk {*}$reference $stop_inputs
-}
-set stop_outputs [get_ports -quiet hif_acc_stop_o*]
-if { [llength $stop_outputs] > 0 } {
-  set_output_delay -max [expr { $clk_period - $stop_budget }] -clock $clk {*}$reference $stop_outputs
-}
-
 # Reset
 # At the top rst_ni may change at any time and its release goes through the
 # two-flop synchronizer, so it is not timed there. A unit gets its rst_ni from
