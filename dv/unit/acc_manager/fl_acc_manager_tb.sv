@@ -390,14 +390,19 @@ module fl_acc_manager_tb;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
+  // The directed stop cases drive the tracker ports themselves
+  bit directed = 0;
+
   // Tracker model: one prep and one issue per cycle
   always @(negedge clk) begin
-    prep_valid <= 1'b0;
-    issue_valid <= 1'b0;
-    issue_poisoned <= 1'b0;
-    issue <= '0;
-    halves <= '0;
-    if (rst_n) begin
+    if (!directed) begin
+      prep_valid <= 1'b0;
+      issue_valid <= 1'b0;
+      issue_poisoned <= 1'b0;
+      issue <= '0;
+      halves <= '0;
+    end
+    if (rst_n && !directed) begin
       automatic bit prep_done = 0;
       automatic bit issued = 0;
       automatic int start = $urandom_range(0, LINES - 1);
@@ -641,7 +646,7 @@ module fl_acc_manager_tb;
   // Recalls: the tracker stops issuing, the line is drained and released
   task automatic recall(int l);
     automatic int start = cycle;
-    // The trackers lose the slot one cycle before the stop reaches the manager
+    // The trackers lose the slot one cycle before the stop is raised
     stopping[l] = 1'b1;
     @(posedge clk);
     stop[l] = 1'b1;
@@ -659,6 +664,228 @@ module fl_acc_manager_tb;
     @(negedge clk);
     stop[l] = 1'b0;
     stopping[l] = 1'b0;
+  endtask
+
+  // Directed stop cases
+  // A stop raised in cycle T reaches the pick in T + 1. A drain decided then
+  // injects its first pass in T + 3, or later when the frame spacing of six or
+  // nine cycles forbids T + 1. An opening asked for in T - 1 and granted in T
+  // runs its passes in T + 2 and T + 3 and is freed in T + 10, so its release
+  // hold drops in T + 11. Eight stops in a row are drained in round-robin
+  // order, which can leave the first line stopped for last. Each step waits
+  // for a negative edge and samples the ports of that cycle a moment later.
+  // The tracker ports are driven with blocking assignments here, because two
+  // nonblocking ones from two tasks in one time step did not keep their order.
+  task automatic next_cycle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic wait_quiet();
+    repeat (24) next_cycle();
+    if (is_busy || next_busy || u_dut.u_slots.u_frames.frame_q[0].valid ||
+        u_dut.u_slots.u_frames.frame_q[1].valid) begin
+      error("directed: manager not idle");
+    end
+  endtask
+
+  task automatic directed_prep(int l, acc_prep_e kind, acc_key_t k);
+    prep_valid = 1'b1;
+    prep = '{slot: SLOT_W'(l), kind: kind, key: k};
+  endtask
+
+  task automatic directed_add(int l, acc_key_t k, bit both_halves);
+    automatic op_t op = random_op(k);
+    logic [1:0] h;
+    op.kind = K_ADD;
+    op.mask = both_halves ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_0000_00FF;
+    h = both_halves ? 2'b11 : 2'b01;
+    if (is_busy || (both_halves && next_busy)) error("directed: add into a taken IS cycle");
+    issue_valid = 1'b1;
+    issue_poisoned = 1'b0;
+    issue.slot = SLOT_W'(l);
+    issue.desc.opcode = OP_FADD;
+    issue.desc.acc = 1'b1;
+    issue.desc.fmt = k.fmt;
+    issue.desc.rm = k.rm;
+    halves = h;
+    operand_pending = '{data: op.data, mask: op.mask};
+    apply_issue(l, op, h, 1'b0);
+  endtask
+
+  task automatic directed_idle();
+    prep_valid = 1'b0;
+    issue_valid = 1'b0;
+    issue_poisoned = 1'b0;
+    issue = '0;
+    halves = '0;
+  endtask
+
+  task automatic directed_open(int l, acc_key_t k, bit both_halves);
+    directed_prep(l, PREP_OPEN, k);
+    next_cycle();
+    directed_idle();
+    for (int c = 0; !mode[l] || hold[l] || is_busy || next_busy; c++) begin
+      if (c == 200) begin
+        error($sformatf("directed: line %0d does not open (prep %b want %0d legal %b states %p)", l,
+                        u_dut.u_slots.prep_valid_q[l], u_dut.u_slots.want[l],
+                        u_dut.u_slots.frame_legal, u_dut.u_slots.state_q));
+        return;
+      end
+      next_cycle();
+    end
+    directed_add(l, k, both_halves);
+    next_cycle();
+    directed_idle();
+  endtask
+
+  // First injected pass on line slot l from cycle 0 to last, -1 if none
+  task automatic first_pass(int l, int last, output int found);
+    found = -1;
+    for (int c = 0; c <= last; c++) begin
+      if (found < 0 && inject_valid && (inject.slot == SLOT_W'(l))) found = c;
+      next_cycle();
+    end
+  endtask
+
+  task automatic lower_stop(int l);
+    while (release_hold[l] || slot_busy[l]) next_cycle();
+    checks++;
+    if (mode[l] || model[l].mode) error($sformatf("directed: line %0d released in mode", l));
+    if (ram[l] !== model[l].line) error($sformatf("directed: line %0d released data differs", l));
+    stop[l] = 1'b0;
+    while (hold[l]) next_cycle();
+  endtask
+
+  task automatic directed_stops();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic int found;
+    automatic int open_passes;
+    automatic int order[$];
+    automatic bit started[LINES];
+    automatic int expected[8] = '{2, 3, 4, 5, 6, 7, 8, 1};
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+
+    // A clean line: nothing holds its release, not even in the first stop cycle
+    if (mode[3] || release_hold[3]) error("directed: clean line not idle");
+    stop[3] = 1'b1;
+    #1;
+    for (int c = 0; c <= 3; c++) begin
+      checks++;
+      if (release_hold[3]) error($sformatf("directed: clean line held in T + %0d", c));
+      next_cycle();
+    end
+    lower_stop(3);
+    wait_quiet();
+
+    // A settled accumulate line: the drain injects its first pass in T + 3
+    directed_open(4, k, 1'b0);
+    wait_quiet();
+    stop[4] = 1'b1;
+    #1;
+    first_pass(4, 8, found);
+    checks++;
+    if (found != 3) error($sformatf("directed: first drain pass in T + %0d, expected T + 3", found));
+    lower_stop(4);
+    wait_quiet();
+
+    // An opening asked for in T - 1 is granted in T and then freed
+    if (mode[5] || release_hold[5]) error("directed: opened line not idle");
+    directed_prep(5, PREP_OPEN, k);
+    next_cycle();
+    directed_idle();
+    stop[5] = 1'b1;
+    #1;
+    open_passes = 0;
+    for (int c = 0; c <= 14; c++) begin
+      if (inject_valid && (inject.slot == SLOT_W'(5))) begin
+        checks++;
+        if (!inject.read_line || (c != 2 && c != 3)) begin
+          error($sformatf("directed: pass on the opened line in T + %0d", c));
+        end
+        open_passes++;
+      end
+      if (wb.drain_commit || wb.line_write) error("directed: the opened line was drained");
+      checks++;
+      if (release_hold[5] != (c <= 10)) begin
+        error($sformatf("directed: release hold %b in T + %0d", release_hold[5], c));
+      end
+      next_cycle();
+    end
+    if (open_passes != 2) error($sformatf("directed: %0d open passes, expected 2", open_passes));
+    lower_stop(5);
+    wait_quiet();
+
+    // A snapshot frame decided six cycles before the stop of another line:
+    // T + 1 and T + 2 are seven and eight cycles after it, so the drain is
+    // decided in T + 3 and injects in T + 5
+    directed_open(6, k, 1'b0);
+    directed_open(7, k, 1'b0);
+    wait_quiet();
+    directed_prep(6, PREP_SNAP, k);
+    next_cycle();
+    directed_idle();
+    first_pass(6, 5, found);
+    checks++;
+    if (found != 2) error($sformatf("directed: snapshot pass %0d cycles after its request", found));
+    stop[7] = 1'b1;
+    #1;
+    first_pass(7, 10, found);
+    checks++;
+    if (found != 5) error($sformatf("directed: drain behind a frame in T + %0d, expected T + 5", found));
+    stop[6] = 1'b1;
+    lower_stop(7);
+    lower_stop(6);
+    wait_quiet();
+
+    // Eight stops in cycles 10 to 17 with line 1 first. Line 1 opens last, so
+    // the round-robin pointer sits just past it. Its two-pass add in cycle 9
+    // is settled only in cycle 12, where line 2 is settled too and wins, and
+    // every later frame finds line 1 and a line after it waiting. The drains
+    // are decided every six cycles from 12 in line order 2 to 8 and then 1,
+    // so line 1 injects in 56, its second outer pass in 64, reaches WB in 70
+    // and drops its release hold in 71.
+    for (int l = 2; l <= 8; l++) directed_open(l, k, 1'b1);
+    directed_open(1, k, 1'b1);
+    wait_quiet();
+    for (int c = 0; c <= 80; c++) begin
+      if (c >= 2 && c <= 8) directed_add(c, k, 1'b0);
+      if (c == 9) directed_add(1, k, 1'b1);
+      if (c == 10) stop[1] = 1'b1;
+      if (c >= 11 && c <= 17) stop[c-9] = 1'b1;
+      #1;
+      if (inject_valid && !inject.second_half) begin
+        automatic int l = int'(inject.slot);
+        if (!started[l]) begin
+          started[l] = 1'b1;
+          checks++;
+          if (c != 14 + 6 * order.size()) begin
+            error($sformatf("directed: drain of line %0d starts in %0d", l, c));
+          end
+          order.push_back(l);
+        end
+      end
+      if (c == 70 || c == 71) begin
+        checks++;
+        if (release_hold[1] != (c == 70)) begin
+          error($sformatf("directed: line 1 release hold %b in %0d", release_hold[1], c));
+        end
+      end
+      next_cycle();
+      directed_idle();
+    end
+    checks++;
+    if (order.size() != 8) error($sformatf("directed: %0d drains started", order.size()));
+    else
+      for (int i = 0; i < 8; i++)
+        if (order[i] != expected[i]) error($sformatf("directed: drain order %p", order));
+    for (int l = 1; l <= 8; l++) lower_stop(l);
+    wait_quiet();
+    directed = 0;
+    $display("acc_manager: directed stops, drain order %p", order);
   endtask
 
   // A stuck request fails the test rather than hanging it
@@ -726,6 +953,7 @@ module fl_acc_manager_tb;
       queue[l].push_back('{kind: K_DRAIN, key: '0, data: '0, mask: '0});
     end
     repeat (2000) @(posedge clk);
+    directed_stops();
     for (int l = 0; l < LINES; l++) begin
       if (queue[l].size() != 0)
         error($sformatf("line %0d has %0d requests left", l, queue[l].size()));
