@@ -405,9 +405,10 @@ as the slot state, so it always equals the drain state and the port has no
 decode or fan-out of the slot state in front of it. The checker assertion
 ``a_stop_is_drain`` compares the flop with the drain state in every cycle.
 The manager registers the stop again before its pick uses it, so it acts on
-a stop one cycle after the slot enters SLOT_DRAIN. In that first cycle the
-manager holds the release of the slot itself, which keeps the release pick
-from running ahead of the manager (see Stops in the manager).
+a stop one cycle after the slot enters SLOT_DRAIN. Its release hold in that
+first cycle was made before it saw the stop. That is safe, because a slot
+whose hold is low then has nothing left to drain (see Stops in the
+manager).
 
 Grant-first-op. After a grant, a recall or eviction of the line first checks
 whether the chain head can issue. If it can, the slot is marked urgent, the
@@ -421,13 +422,17 @@ we do not want the recall bound to depend on the fabric.
 Recall bound
 ------------
 
-RECALL_BOUND is 80 cycles. The worst case is eight accumulate lines recalled
-in cycles 0 to 7, each with both halves touched, and the first of them just
-granted with its opening add issued at the end of the 8-cycle first-op wait.
-Every drain needs six passes, and the accumulate manager runs drains in
-frames that start six cycles apart (see FP datapath and accumulate manager).
-The table follows the last line, counting from the first recall, with C
-ready.
+RECALL_BOUND is 80 cycles. The worst case we know is eight accumulate lines
+recalled in cycles 0 to 7, each just granted with its first add held (by
+egress, for example) until its first-op wait ends, so that the stops are
+raised one per cycle in cycles 10 to 17. Line 1, recalled first, gets a
+two-pass add in its stop cycle, and every line has both halves touched, so
+each drain needs six passes. The manager runs drains in frames that start
+six cycles apart (see FP datapath and accumulate manager) and picks among
+the stopped lines round robin, not in the order of their stops, so line 1
+can be drained last. Recall acknowledges leave in the order of the stops,
+so no other acknowledge waits ahead of line 1's. The table follows line 1
+with C ready.
 
 .. list-table::
    :header-rows: 1
@@ -436,49 +441,49 @@ ready.
    * - Step
      - Cycles
      - Cycle reached
-   * - First recall registered, looked up, slot stopped after the
+   * - First recall registered, looked up, stop raised after the
        grant-first-op wait of 8 cycles
      - 10
      - 10
-   * - Stop registered in the manager
-     - 1
-     - 11
-   * - Frame of another line decided just before the manager saw the
-       stop, then the first drain frame six cycles behind it
-     - 7
-     - 18
-   * - Drain frames of the first seven lines, six cycles each
+   * - Stop registered in the manager, and the half 1 pass of the two-pass
+       add still in RD, so the line is settled
+     - 2
+     - 12
+   * - Drain frames of the other seven lines, decided six cycles apart from
+       this cycle on
      - 42
-     - 60
-   * - Last line's frame start to its second outer pass at IS
+     - 54
+   * - Line 1's frame decided, its first pass at IS
+     - 2
+     - 56
+   * - Its second outer pass at IS
      - 8
-     - 68
+     - 64
    * - Outer pass from IS to WB, slot no longer busy
      - 7
-     - 75
+     - 71
    * - Release pick, read and C register
      - 4
-     - 79
-   * - Less the seven cycles between the first and the last recall
-     - -7
-     - 72
+     - 75
+   * - Two opening passes in the bank of the release read
+     - 2
+     - 77
 
-That leaves eight cycles of margin. The last add to a line is issued in its
-stop cycle at the latest, and its frame starts at least four cycles later in
-every row above, so the partial forwarding never stretches the schedule.
-Drain frames of recalled lines go ahead of every other frame, and no frame
-of another kind starts while one is waiting. An opening pass can hold the
-release read port for at most two cycles, which the margin covers. An
-opening or a frame that the manager decides for a stopped line in the cycle
-before it sees the stop is the frame of the second row, because only one
-frame can be decided in six cycles.
+That leaves three cycles of margin. No frame of another kind comes before
+cycle 12 here, because the eight accumulate slots belong to the recalled
+lines and each of them waits for its first add, so none has a request for a
+snapshot or a drain. From cycle 12 until line 1's drain is decided, stopped
+lines ask for frames, and no frame of a lower class starts. Openings that
+wait for the freed slots start only after that, and two of their passes can
+take the bank of line 1's release read, which the last row counts. The last
+add to a line is issued in its stop cycle at the latest, and its frame
+starts at least four cycles later, so the partial forwarding never
+stretches the schedule. This is a count of the worst case found, not a
+proof that no case is worse.
 
 An integer or direct FP line needs no drain, and its recall takes 2 cycles
 of lookup, 8 of first-op wait, 4 or 7 for the last operation to reach WB and
-4 for the release, 21 cycles at most. The manager's hold in the first cycle
-of the stop costs a line with nothing in flight one cycle, but not this
-worst case, where the last operation reaches WB later. The testbench has
-seen at most 17.
+4 for the release, 21 cycles at most. The testbench has seen at most 17.
 
 Retry
 =====
@@ -865,8 +870,8 @@ run as follows.
    * - *T*
      - SLOT_DRAIN, stop raised. The trackers see the slot as not owned, so
        nothing new reaches it.
-     - Decides without the stop. The release hold of the slot is high
-       whatever the registered hold says.
+     - Decides without the stop. The release hold is the registered one,
+       made at *T* - 1.
    * - *T* + 1
      - The release can be picked once hold and busy are low
      - Decides with the stop. The release hold is the registered one, made
@@ -876,27 +881,37 @@ run as follows.
      - First pass at IS of a drain decided at *T* + 1
 
 The hold of *T* comes from a flop loaded at *T* - 1 and cannot know of the
-stop. A slot whose hold is low at *T* is clean (not in accumulate mode, no
-kept flags, no request of the trackers and no accumulate slot bound to it),
-and nothing can reach it from *T* on, so the manager would do nothing with
-it in *T* either. We still force the hold in that cycle with the raw stop,
-one AND-OR term on the way out, so that no release is ever picked before
-the manager has seen its stop. It costs a recall of an idle line one cycle.
+stop, but it is enough. A slot whose hold is low at *T* is clean (not in
+accumulate mode, no kept flags, no request of the trackers and no
+accumulate slot bound to it), and nothing can reach it from *T* on, so the
+manager has nothing to do for it in *T* whether it sees the stop or not. We
+do not force the hold high in *T* with the raw stop. That term would change
+nothing but the recall time of an idle line, and it would make a path from
+the home interface's stop flop through the manager back into the release
+pick, which neither unit's own timing run sees as a whole. The checker
+asserts instead that a slot whose release may go before the manager has
+seen the stop is clean and gets no action.
 
 The last add to a stopped line issues at *T* - 1 at the latest and is in RD
-at *T*, so the line is settled at *T* + 1 and the drain can be decided in
-the same cycle as when the stop came straight in. Its first inner pass then
-issues four or more cycles behind the add, which the partial forwarding
-covers. With the last add at *T* - 2 or *T* - 3 the drain is decided one
-cycle later than before, and the distance grows to five or six.
+at *T*. A single-pass add leaves the line settled at *T* + 1, so the drain
+can be decided in the same cycle as when the stop came straight in. The
+half 1 pass of a two-pass add is in RD at *T* + 1, and the line settles at
+*T* + 2. Either way the first inner pass issues four or more cycles behind
+the last add pass, which the partial forwarding covers. With the last add
+at *T* - 2 or earlier the drain is decided at least one cycle later than
+before. It can be three cycles later when another frame was decided at
+*T* - 6, because frames start six or nine and more cycles apart. *T* + 1
+and *T* + 2 are then seven and eight cycles after that frame, so the drain
+is decided at *T* + 3 and its first pass issues at *T* + 5.
 
 A decision that the manager takes at *T* on the stopped line is allowed to
 run, and none is cancelled, because each of them ends in a state that the
 stop then drains.
 
 - An opening, whose request the trackers sent at *T* - 1, runs its open
-  frame. The line settles with no live add and is freed without a pass, and
-  the release follows about eleven cycles after *T*.
+  frame. Its passes issue at *T* + 2 and *T* + 3 and the last one reaches
+  WB at *T* + 9. The line then settles with no live add and is freed without
+  a pass at *T* + 10, so its release can be picked from *T* + 11.
 - The stopped line can be chosen as the victim of another line's opening.
   That opening then waits for a drain that the recall makes anyway, at
   recall priority.
@@ -905,12 +920,13 @@ stop then drains.
   the flags are kept, and the stop gets a commit frame. A combine for a
   change of key keeps the opening request, which the stop then clears.
 - A frame of another line takes the frame slot, so the drain is decided up
-  to six cycles later. The Recall bound counts one such frame.
+  to six cycles later. In the case of the Recall bound no such frame can
+  come first.
 
-The registered stop stays high for one cycle after the home interface picks
-the release. The slot is clean and in SLOT_SEND then, and no grant can fill
-it before its release has left on C three or more cycles later, so the extra
-cycle does nothing. An eviction that a recall takes over changes class one
+The registered stop is still high in the first cycle of SLOT_SEND, after
+the home interface has picked the release. The slot is clean then, and no
+grant can fill it before its release has left on C three or more cycles
+later, so the extra cycle does nothing. An eviction that a recall takes over changes class one
 cycle later too, because the recall bit is registered with the stop.
 
 Events
@@ -1095,14 +1111,12 @@ lookup takes the line address from the home interface's slot tags.
        by a recall. The manager registers both before use and acts on them
        one cycle later.
    * - ``acc_hif_slot_hold_o[s]``
-     - flop, and the stop in its first cycle
+     - flop
      - The release of *s* must wait: the line is in accumulate mode, a frame
        on it has not reached its last WB, a DRAIN's flags are still kept, or
        a request of the trackers for *s* is still pending. A request can
-       come in while the slot waits for its first op after a grant. The hold
-       is also high in the first cycle of a stop, which the manager has not
-       yet seen. The home interface adds it to the busy bit for the release
-       pick.
+       come in while the slot waits for its first op after a grant. The home
+       interface adds it to the busy bit for the release pick.
 
 The manager also gives ``fl_csr`` the DRAIN_FLAGS updates
 (``acc_csr_drain_flags_valid_o``, ``acc_csr_drain_flags_o``) and a pulse per
@@ -1572,10 +1586,8 @@ setup slack of -196 ps after placement, and every one of its 1,318 failing
 endpoints started at that port. Splits of 200 ps and then 160 ps to the
 home interface side still missed after routing (see the results below). The
 manager now registers the stop and the recall bit (see Stops in the
-manager), so the stop port has the same 500 ps split as every other port.
-Behind the input there are only the two flops and the AND-OR term that
-holds the release in the first cycle of a stop, a path from the home
-interface's stop flop through the manager back into its release pick.
+manager), so the stop port has the same 500 ps split as every other port,
+and only a flop is behind it.
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same

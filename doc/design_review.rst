@@ -7,7 +7,8 @@ through it, a second review added the R2 rows, and a review of the FP,
 accumulate, barrier and monitor units and their seams added DR-15 to DR-20.
 A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. A directed test of grant errors found DR-27 in
-the specification. Each row below is a fault shown with a failing case, the
+the specification. A review of the accumulate stop registered in the
+manager added DR-28 to DR-30. Each row below is a fault shown with a failing case, the
 fix that is now part of the design, and the test or run that covers it.
 
 .. list-table::
@@ -347,6 +348,50 @@ fix that is now part of the design, and the test or run that covers it.
        The RTL is unchanged.
      - ``grant_error_race`` (headers 3 to 6 cycles ahead of D, lane-wise
        probes and probes whose beat lags the header)
+   * - DR-28
+     - Eight accumulate lines, each just granted with its first add held
+       until the first-op wait ends, are recalled in cycles 0 to 7 and
+       stopped in cycles 10 to 17. Line 1 gets a two-pass add in its stop
+       cycle and is settled only in cycle 12, where line 2 wins the round
+       robin, and every later frame finds a line ahead of it. Line 1 is
+       drained last and its acknowledge is valid in cycle 75, or 77 when two
+       opening passes take the bank of its release read. The Recall bound
+       table gave 72, because it assumed drains in recall order and
+       subtracted the seven cycles between the first and the last recall.
+     - Low
+     - The table counts this case from the first recall. RECALL_BOUND = 80
+       holds with three cycles of margin, and the drain order is unchanged.
+     - ``unit.acc_manager`` replays the manager's part: stops in cycles 10
+       to 17, drains starting every six cycles from 14 in the order 2 to 8
+       and then 1, and line 1's release hold dropping in cycle 71.
+       ``acc_recall_eight`` checks the bound at the ports but does not
+       build this case.
+   * - DR-29
+     - With the release hold forced high by the raw stop in the stop's first
+       cycle, a path runs from the home interface's stop flop through the
+       manager into the release pick. Each unit run times only its own part
+       against 500 ps port budgets (1,500 ps for the feed-through in the
+       manager and 2,000 ps after the hold in the home interface), so both
+       can pass while the whole path misses 2.5 ns.
+     - Medium
+     - The term is left out. A slot whose hold is low when the stop is
+       raised has nothing for the manager to do, which the checker asserts
+       (``a_release_unseen_clean``, ``a_stale_stop_clean``).
+     - ``unit.acc_manager`` (a clean line is not held in its first stop
+       cycle) and the assertions in every run with the manager. A Yosys
+       cone of ``fl_acc_slots`` shows that ``hif_acc_stop_i`` reaches only
+       its own flop.
+   * - DR-30
+     - A snapshot frame is decided at *T* - 6, and the stop of another
+       settled line is raised at *T*. The manager sees it at *T* + 1 and
+       *T* + 2, seven and eight cycles after the frame, where no frame may
+       start, so the drain starts three cycles later than with the stop
+       taken straight in, where the architecture said one.
+     - Low
+     - The architecture gives the three cycles. The bound is not affected,
+       because no such frame comes first in its worst case.
+     - ``unit.acc_manager``: the drain behind that frame injects its first
+       pass at *T* + 5
 
 Closure review
 ==============

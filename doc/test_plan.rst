@@ -192,7 +192,7 @@ are bound in every top-level build as well and are not repeated there.
      - All
    * - Accumulate mode, combine order and drains
      - ``unit.acc_manager`` (the manager with the FP lanes and the C
-       reference), ``acc_example``, ``acc_end_events`` (every row of the
+       reference, and directed stop cases), ``acc_example``, ``acc_end_events`` (every row of the
        table of events that end accumulate mode), ``acc_mode_changes``,
        ``acc_ftz``, ``acc_flags``, ``acc_poison``, ``acc_nine_lines``,
        ``acc_fetch_in_flight``, ``acc_open_beside_release``,
@@ -397,6 +397,23 @@ Design review cases
        the recalled line is accumulating too. The line buffer checker's
        ``a_fill_idle_slot`` fires if passes reach a slot that is no longer
        owned, and the replay checks the data.
+   * - DR-28
+     - ``unit.acc_manager`` ends with directed stop cases driven at the
+       manager's ports. One of them raises eight stops in cycles 10 to 17
+       on lines in accumulate mode with both halves touched, line 1 first
+       with a two-pass add in cycle 9. The drains must start every six
+       cycles from cycle 14 in the order 2 to 8 and then 1, and line 1's
+       release hold must drop in cycle 71, as the Recall bound table of the
+       architecture counts. No top-level test builds this case.
+   * - DR-29
+     - ``unit.acc_manager``: a stop on a clean line leaves its release hold
+       low from the first cycle. The manager checker's
+       ``a_release_unseen_clean`` and ``a_stale_stop_clean`` run in every
+       test with the manager.
+   * - DR-30
+     - ``unit.acc_manager``: a snapshot frame is decided six cycles before
+       the stop of another settled line, and that line's first drain pass
+       must issue five cycles after its stop.
 
 Protocol model counterexamples
 ==============================
@@ -753,6 +770,16 @@ failed the egress proof within 8 steps.
      - none
      - none
      - ``a_stop_is_drain`` (in ``fl_home_if_chk.sv``)
+   * - The accumulate manager acts on the stop and recall bits of the cycle
+       before, and a slot whose release may go before the manager has seen
+       its stop, or whose stop the manager still sees after the release, is
+       clean
+     - ``fl_acc_manager``
+     - simulation only
+     - none
+     - none
+     - ``a_stop_seen_next_cycle``, ``a_recall_seen_next_cycle``,
+       ``a_release_unseen_clean``, ``a_stale_stop_clean``
    * - The beat buffer's count matches a plain queue of the beats pushed,
        the first beat is the oldest beat held and the second beat the next
        one

@@ -288,24 +288,26 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its block and was in placement when this was written |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
-| `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against its 160 ps budget |
+| `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against the 160 ps budget it had then |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass, second run, at 15% utilization for its 7,901 ports |
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its four blocks and was in placement when this was written |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 25,857 | -46.2 ps | +25.3 ps | 0 | 0 | fails setup on 68 endpoints and the slew limit on 15 nets, third run. The second run, with a 200 ps budget, missed setup by 30.9 ps |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 25,857 | -46.2 ps | +25.3 ps | 0 | 0 | fails setup on 68 endpoints and the slew limit on 15 nets, third run, made before the manager registered the stop. The second run, with a 200 ps budget, missed setup by 30.9 ps |
 | `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made past synthesis |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. 16 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
-that of the current commit. The runs were made in clones of main at several
+that of the current commit, apart from `fl_acc_slots`, which now registers
+the accumulate stop. The runs were made in clones of main at several
 commits, which differ in `syn/` only where this list says so:
 
 - `int_alu`, `lb_slot_state`, `lb_response` and `fp_lane` ran with the
   accumulate stop budget at 200 ps, before it became 160 ps. None of them
-  has that port.
+  has that port. Every run was made before the budget was removed, and of
+  the units above only `home_if` and `acc_slots` have the port.
 - `home_if` was first made before the stop had a budget of its own and,
   timed again against the 200 ps budget, missed it by 115.8 ps, because the
   port came through a decode of the heavily loaded slot state flops. Its
@@ -404,10 +406,10 @@ pnr-check`.
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). The four parent runs were started last, each once its blocks had passed. When this was written `acc_manager` had gone no further than synthesis, `fp_datapath` was in detailed routing, and `line_buffer` and `ingress` were in placement or earlier. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. No parent run has had two real attempts |
-| The accumulate stop from the home interface to the manager misses 2.5 ns by about 25 ps after layout. `acc_slots` misses its side by 46.2 ps, the third run of that unit, and `home_if` meets its 160 ps side with 21.8 ps to spare | The stop now leaves the home interface from a flop of its own, which took the miss down from about 147 ps. About 2.2 ns of logic follows the stop in the manager's slot pick and holds, and the timing repair left a small inverter driving the stop's wide fan-out. The whole-block synthesis, without wires, gives the path more than +371.4 ps. A stop registered a cycle later would remove the path, but the manager would then see a drain a cycle late, which the accumulate pick and the recall bound must allow for. It has not been tried |
+| `acc_slots` has not been laid out since the manager registers the accumulate stop. Its third run, with the stop going straight into the slot pick and holds, missed setup by 46.2 ps on paths from `hif_acc_stop_i`, and `home_if` met the 160 ps budget the stop then had with 21.8 ps to spare | The manager now acts on the stop one cycle after it is raised, and the stop budget is gone from `syn/constraint.sdc`. A Yosys cone of `fl_acc_slots` shows `hif_acc_stop_i` reaching only its own flop, so the failing paths are gone from the RTL, but neither unit has been synthesized or laid out again |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
-| A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Faults of both kinds, planted by hand in copies with that assertion removed, passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. Whether a stop one cycle late can change anything at the ports has not been worked out |
+| A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Such a stop reaches the manager a cycle late, which only delays a drain by a cycle, inside RECALL_BOUND, and the specification fixes no exact recall time, so no port shows it. Planted by hand before the manager registered the stop, faults of both kinds passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. The manager's own stop flop is checked by the directed stop cases of `unit.acc_manager`, which fail when the manager acts on a stop a cycle early or late |
 | `recall_ack_priority` fails: with C held low, the two or three writebacks of other lines already queued behind the message valid on C leave ahead of a later recall acknowledge, though the specification puts recall acknowledges ahead of writebacks and evictions of other lines | Recall acknowledges are picked first, but the four-entry C queue from the pick to the home port leaves in pick order. Letting an acknowledge pass entries already read from the line buffer needs a reordering queue in the home interface, which has not been built. The recall bound, which assumes C ready, is not affected |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
