@@ -878,10 +878,13 @@ module fl_acc_manager_tb;
       directed_idle();
     end
     checks++;
-    if (order.size() != 8) error($sformatf("directed: %0d drains started", order.size()));
-    else
-      for (int i = 0; i < 8; i++)
-        if (order[i] != expected[i]) error($sformatf("directed: drain order %p", order));
+    if (order.size() != 8) begin
+      error($sformatf("directed: %0d drains started", order.size()));
+    end else begin
+      automatic bit same = 1'b1;
+      for (int i = 0; i < 8; i++) same &= (order[i] == expected[i]);
+      if (!same) error($sformatf("directed: drain order %p", order));
+    end
     for (int l = 1; l <= 8; l++) lower_stop(l);
     wait_quiet();
     directed = 0;
