@@ -255,7 +255,7 @@ fix that is now part of the design, and the test or run that covers it.
        in the architecture, and drain passes go ahead of new ops at IS
      - ``acc_recall_eight`` recalls eight accumulate lines back to back
        in FP32, FP16 and BF16. Its worst recall took 61 cycles against 80
-       (seed 1), and the testbench checks the bound on every recall of
+       (seed 1), 62 once the manager registered the stop, and the testbench checks the bound on every recall of
        every test.
    * - DR-19
      - Set S is empty, and the grant of L and ARM(L) arrive in one cycle.
