@@ -835,8 +835,8 @@ and the holds, which come from the next state. So every line slot works out
 its own action from flops before the round-robin grant, and after the grant
 each record takes its new value through an AND-OR over the one-hot grant
 rather than through a mux on the granted index. A victim needs no request,
-registered stop or add in RD on its line. We test that on the decoded line of each
-accumulate slot. Whether there is a victim at all comes from the candidates
+registered stop or add in RD on its line. We test that on the decoded line
+of each accumulate slot. Whether there is a victim at all comes from the candidates
 directly, because the LRU age matrix is a total order and always has an
 oldest candidate. The holds use the line of each accumulate slot before the
 decision. Only an opening changes that line, and an opening accumulate slot
@@ -850,10 +850,10 @@ The stop and recall bits of the home interface go into flops of the manager
 The pick, its grant and the holds behind it take most of the cycle, and a
 stop that came straight from the home interface missed 2.5 ns after layout
 with only 160 ps left to the home interface side. Every decision of the
-manager, the stop requests, their classes, the victim choice and the
-opening requests that a stop cancels, therefore acts on a stop one cycle
-after the slot enters SLOT_DRAIN. For a stop raised in cycle *T* the cycles
-run as follows.
+manager therefore acts on a stop one cycle after the slot enters
+SLOT_DRAIN. That covers the stop requests and their classes, the victim
+choice and the opening requests that a stop cancels. For a stop raised in
+cycle *T* the cycles run as follows.
 
 .. list-table:: A stop raised in cycle *T*
    :header-rows: 1
@@ -1441,7 +1441,9 @@ accumulate manager (see Frames), to +285.8 ps when the line and operand RAM
 reads moved to the pick and the slot LRU was touched a cycle late, and to
 +371.4 ps when the accumulate stop left the home interface from a flop of
 its own. The 32 stop flops are the only flops that variant F gained. Variant
-I drops them, because it has no manager to take the stop.
+I drops them, because it has no manager to take the stop. The 64 flops in
+which the manager now registers the stop and recall bits came later and
+have not been synthesized.
 
 .. list-table:: Worst paths of variant F
    :header-rows: 1
@@ -1488,7 +1490,8 @@ decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
 That run gave every input 500 ps of the partner's cycle, which is
 pessimistic for ``hif_acc_stop_i``. In the whole-block run above that
 signal comes from the home interface's stop flops, and no path from it is
-among the ten worst of variant F.
+among the ten worst of variant F. The manager now registers it, so it
+reaches only a flop.
 
 In variant I the worst paths start at the trackers' ordered predecessor
 pointers and valid bits and at the barrier unit's ready, and run through the
