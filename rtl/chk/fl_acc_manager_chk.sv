@@ -174,7 +174,7 @@ module fl_acc_manager_chk
   a_no_issue_when_stopped :
   assert property (issue_on_line |-> !hif_acc_stop_i[issue_slot]);
 
-  // The stop reaches the pick one cycle late, and the release waits for it
+  // The pick sees the stop and recall bits one cycle late
   logic [NUM_SLOT-1:0] stop_last_q;
   logic [NUM_SLOT-1:0] recall_last_q;
 
