@@ -391,6 +391,7 @@ module fl_home_model
       if (b_valid_o && b_ready_i) begin
         if (b_o.kind == HB_RECALL) begin
           recalls[b_o.line].state = RC_ACCEPTED;
+          env.recall_taken[b_o.line] = env.now;
           env.cnt_recall++;
         end else begin
           env.cnt_notice++;

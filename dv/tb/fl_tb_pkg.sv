@@ -74,6 +74,8 @@ package fl_tb_pkg;
     line_poison_t force_poison[line_addr_t];
     int unsigned force_error[line_addr_t];
     bit recall_request[line_addr_t];
+    // Cycle the last recall of each line was taken on B
+    longint recall_taken[line_addr_t];
     bit home_quiet = 0;
     bit recall_all_request = 0;
     bit stray_recall[line_addr_t];
