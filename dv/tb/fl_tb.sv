@@ -8,6 +8,7 @@ module fl_tb;
   import fl_reg_tests_pkg::*;
   import fl_mix_tests_pkg::*;
   import fl_acc_review_tests_pkg::*;
+  import fl_acc_recall_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -214,7 +215,11 @@ module fl_tb;
     void'($urandom(seed));
     $display("fl_tb: test %s seed %0d variant %s", test_name, seed, HAS_FP ? "F" : "I");
     // Test classes by name prefix
-    if (test_name.substr(0, 2) == "fp_" || test_name.substr(0, 3) == "acc_") begin
+    if (test_name.substr(0, 10) == "acc_recall_") begin
+      fl_acc_recall_tests recall_tests;
+      recall_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = recall_tests;
+    end else if (test_name.substr(0, 2) == "fp_" || test_name.substr(0, 3) == "acc_") begin
       fl_fp_tests fp_tests;
       fp_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = fp_tests;
