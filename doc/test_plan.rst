@@ -202,6 +202,14 @@ are bound in every top-level build as well and are not repeated there.
        ``dr23_poison_hot_acc``, ``dr24_drain_beside_release``,
        ``dr25_lru_victim``, ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
+   * - Recalls of accumulate lines beside adds, openings, slot evictions,
+       READ and DRAIN
+     - ``acc_recall_after_add``, ``acc_recall_at_open``,
+       ``acc_recall_lru_victim``, ``acc_recall_slot_taken``,
+       ``acc_recall_with_probe``, ``acc_recall_eight_ninth`` (see Recalls of
+       accumulate lines)
+     - ``fl_acc_manager_chk.sv``, ``fl_home_if_chk.sv``,
+       ``fl_egress_chk.sv``
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
        ``bar_timeout_race``, ``bar_timeout_frame_sweep``, ``bar_after_reset``,
@@ -250,6 +258,81 @@ are bound in every top-level build as well and are not repeated there.
        11 cycles before the D transfer, in four shapes, must get
        ST_ERR_HOME, and each grant error counts once in ERR_COUNT)
      - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
+
+Recalls of accumulate lines
+---------------------------
+
+These tests move a recall of an accumulate line across the cycles in which
+the accumulate manager is busy with the same line or with the slot it holds.
+The home model records the cycle in which each recall is taken on B, so a
+test knows how many cycles after a request header its recall arrived (a
+negative gap means the recall came first). Each test prints every trial and
+fails when a planned gap never occurred or when the recall never crossed the
+request it is swept against. Grants take 20 cycles (20 to 40 in
+``acc_recall_eight_ninth``), so a recalled line comes back quickly. The
+home model holds every recall to RECALL_BOUND, the replay checks the data,
+commit sequence numbers and flags of every response and release, and each
+test ends by comparing STICKY and DRAIN_FLAGS with the model after a recall
+of every line. Every format of accumulate mode and every rounding mode
+appear in each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``acc_recall_after_add``
+     - An open line takes one to four more adds from one requester, so the
+       last add goes to each of the four partials in turn. The last add is
+       scalar, lane-wise on one half or two-pass, and the recall is taken 0
+       to 13 cycles after its header. For each shape the last add must land
+       in the released epoch at some gaps and in the next epoch at others.
+       ``acc_recall_sweep`` covers FP32 scalar runs only and does not
+       measure the gap.
+   * - ``acc_recall_at_open``
+     - The recall is taken from 6 cycles before to 36 cycles after the
+       header of the add that opens a line. The add is alone, has three
+       adds right behind it, is two-pass, or comes in another format to a
+       line that is already accumulating, so that it drains the line and
+       opens it again. The opening add lands in the released epoch only
+       when the recall is taken 10 or more cycles after its header, or 24
+       or more when it changes the format. ``dr22_first_add_recall`` covers
+       the first three shapes from the header on.
+   * - ``acc_recall_lru_victim``
+     - Lines 0 to 7 accumulate with line 0 the least recently used, and a
+       ninth line opens while the home recalls line 0, the recall taken
+       from 26 cycles before to 10 cycles after the opening header. READ
+       probes before and after show which other line left a drain index.
+       Only line 1 may, and none may once the recall acknowledge has left C
+       before the opening header. CNT_DRAIN must rise by one more than the
+       number of such drains, and the ninth line must still be accumulating.
+       Both outcomes, a free slot and line 1 drained, must occur.
+   * - ``acc_recall_slot_taken``
+     - As ``acc_recall_lru_victim`` with line 3 recalled, so the opening
+       takes either the slot line 3 gives up or that of line 0. Only line 0
+       may be drained, it must be when the opening was answered before the
+       recall was taken, and it must not be once the acknowledge has left C
+       before the opening header. Both outcomes must occur.
+   * - ``acc_recall_with_probe``
+     - A READ of the whole line or a DRAIN follows three adds to an open
+       line, with the recall taken from 5 cycles before to 24 cycles after
+       its header. In round 1 the fabric returns no RSP credits until 40
+       cycles after the recall, and a burst of 56 to 91 store adds to
+       another line first spends the 63 credits the unit holds, so either
+       the probe's response or its issue waits on egress when the recall
+       comes. The probe must land in the released epoch at some gaps and
+       after it at others. Whether a probe was held after its combine is
+       not visible at the ports, because a dropped snapshot and a probe
+       that never issued look the same.
+   * - ``acc_recall_eight_ninth``
+     - Eight lines take lane-wise and scalar adds and are recalled in eight
+       consecutive cycles while a ninth line opens, its header from 2 cycles
+       before to 10 cycles after the first recall. In round 1 the adds are
+       still arriving when the recalls start, and the opening header then
+       leaves when the REQ queue lets it. The worst recall must stay within
+       RECALL_BOUND, and in round 0 the ninth line must still be
+       accumulating afterwards.
 
 Targets
 -------
@@ -1533,6 +1616,16 @@ acquire (monitor requests are, in ``mon_arm_repeat``).
 ``recall_ack_priority`` cannot see which releases were queued inside the
 unit when the recall came, so its cover counts releases that leave right
 behind the acknowledge.
+
+The accumulate recall tests place a recall against request headers, not
+against the cycle in which the manager takes the stop, picks a victim or
+opens a slot, because those cycles are not visible at the ports. They sweep
+enough cycles on both sides of each outcome to cross it, and a shift of the
+internal timing by a cycle or two moves the crossing without losing it.
+The Interface Specification does not say which line a ninth opening drains
+while the least recently used line is being drained for a recall.
+``acc_recall_lru_victim`` accepts the next line (line 1) until the recall
+acknowledge has left C, which is what the design does today.
 
 What was run
 ============

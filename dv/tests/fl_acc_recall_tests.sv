@@ -138,7 +138,7 @@ package fl_acc_recall_tests_pkg;
       finish_accumulate('{1}, "after recalls behind the last add");
     endtask
 
-    // A recall taken from six cycles before to 24 cycles after the header of the add that
+    // A recall taken from six cycles before to 36 cycles after the header of the add that
     // opens a line. The add is alone, has three adds right behind it, is two-pass, or changes
     // the format of a line that is already accumulating, which drains it first.
     task test_acc_recall_at_open();
@@ -151,7 +151,7 @@ package fl_acc_recall_tests_pkg;
       env.home_latency_min = 20;
       env.home_latency_max = 20;
       for (int form = 0; form < 4; form++)
-        for (int setting = -6; setting <= 24; setting++) begin
+        for (int setting = -6; setting <= 36; setting++) begin
           fp_fmt_e fmt = fp_fmt_e'(1 + (form + setting + 6) % 3);
           fp_fmt_e old_fmt = fp_fmt_e'(1 + (form + setting + 7) % 3);
           round_mode_e rm = round_mode_e'((setting + 6) % 5);
@@ -190,7 +190,7 @@ package fl_acc_recall_tests_pkg;
         if (landed[form] == 0 || moved[form] == 0)
           env.error($sformatf("cover: form %0d, the recall never crossed the opening", form));
       end
-      expect_gaps(seen, 4, -6, 24, "opening add");
+      expect_gaps(seen, 4, -6, 36, "opening add");
       $display("fl_tb: worst recall %0d cycles", env.recall_worst);
       finish_accumulate('{1}, "after recalls around the opening");
     endtask
