@@ -302,18 +302,22 @@ appear in each test.
    * - ``acc_recall_lru_victim``
      - Lines 0 to 7 accumulate with line 0 the least recently used, and a
        ninth line opens while the home recalls line 0, the recall taken
-       from 26 cycles before to 10 cycles after the opening header. READ
+       from 26 cycles before to 40 cycles after the opening header (every
+       second cycle past 12), while the opening is answered about 33 cycles
+       after its header. READ
        probes before and after show which other line left a drain index.
-       Only line 1 may, and none may once the recall acknowledge has left C
-       before the opening header. CNT_DRAIN must rise by one more than the
+       Only line 1 may, none may once the recall acknowledge has left C
+       before the opening header, and none may when the opening was answered
+       before the recall was taken. CNT_DRAIN must rise by one more than the
        number of such drains, and the ninth line must still be accumulating.
-       Both outcomes, a free slot and line 1 drained, must occur.
+       A free slot, line 1 drained and an opening answered first must each
+       occur.
    * - ``acc_recall_slot_taken``
      - As ``acc_recall_lru_victim`` with line 3 recalled, so the opening
        takes either the slot line 3 gives up or that of line 0. Only line 0
        may be drained, it must be when the opening was answered before the
        recall was taken, and it must not be once the acknowledge has left C
-       before the opening header. Both outcomes must occur.
+       before the opening header. The same three cases must occur.
    * - ``acc_recall_with_probe``
      - A READ of the whole line or a DRAIN follows three adds to an open
        line, with the recall taken from 5 cycles before to 24 cycles after

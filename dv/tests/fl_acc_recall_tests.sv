@@ -205,12 +205,14 @@ package fl_acc_recall_tests_pkg;
     endfunction
 
     // Lines 0 to 7 of a group accumulate with line 0 the least recently used, and line 8
-    // opens while the home recalls line recalled, from 26 cycles before to 10 cycles after
-    // the opening header. Without the recall line 8 would drain line 0.
+    // opens while the home recalls line recalled, from 26 cycles before to 40 cycles after
+    // the opening header, every second cycle past 12. The opening is answered about 33 cycles
+    // after its header. Without the recall line 8 would drain line 0.
     task recall_beside_ninth(int unsigned base, int unsigned recalled, string what);
       int unsigned seen[int];
       int unsigned victims[int];
-      for (int setting = -26; setting <= 10; setting++) begin
+      int unsigned opened_first = 0;
+      for (int setting = -26; setting <= 40; setting += setting < 12 ? 1 : 2) begin
         fp_fmt_e fmt = fp_fmt_e'(1 + (setting + 26) % 3);
         round_mode_e rm = round_mode_e'((setting + 26) % 5);
         line_addr_t target = line_at(base + recalled);
@@ -284,18 +286,21 @@ package fl_acc_recall_tests_pkg;
         if (acked >= 0 && acked < opening.t_sent && victim_count != 0)
           env.error($sformatf("%s: line %0d drained although the recall ended at %0d, before the opening at %0d",
                               where, victim, acked, opening.t_sent));
+        if (opening.done && opening.t_done < taken) opened_first++;
         if (opening.done && opening.t_done < taken && victim != (recalled == 0 ? -1 : 0))
           env.error($sformatf("%s: the opening finished at %0d before the recall at %0d, victim line %0d",
                               where, opening.t_done, taken, victim));
         expect_count_step(REG_CNT_DRAIN, drains, 1 + victim_count, where);
-        $display("fl_tb: %s, recall %0d cycles after the opening header, acknowledged at +%0d, victim line %0d",
-                 where, gap, acked - opening.t_sent, victim);
+        $display("fl_tb: %s, recall %0d and its acknowledge %0d cycles after the opening header, opening answered at %0d, victim line %0d",
+                 where, gap, acked - opening.t_sent, opening.t_done - opening.t_sent, victim);
       end
       foreach (victims[v]) $display("fl_tb: %s, victim line %0d in %0d cases", what, v, victims[v]);
       if (!victims.exists(-1) || !victims.exists(recalled == 0 ? 1 : 0))
         env.error($sformatf("cover: %s, the opening never both found a free slot and drained a line",
                             what));
-      for (int gap = -26; gap <= 10; gap++)
+      if (opened_first == 0)
+        env.error($sformatf("cover: %s, the opening was never answered before the recall", what));
+      for (int gap = -26; gap <= 40; gap += gap < 12 ? 1 : 2)
         if (!seen.exists(gap))
           env.error($sformatf("cover: %s, no recall taken %0d cycles after the opening header",
                               what, gap));
