@@ -31,6 +31,15 @@ const
   SHORT_TURN: true;
   ACC_HOLDS_OTHERS: true;
 
+  -- Accumulate manager rules under test. The manager takes the stop from a
+  -- register of its own, the release hold is forced in the first stop cycle
+  -- and covers a pending request of the trackers, and a drain is decided
+  -- only with no add of its line in RD.
+  STOP_REGISTERED: true;
+  STOP_FIRST_CYCLE_HOLD: true;
+  HOLD_COVERS_REQUEST: true;
+  DRAIN_AFTER_RD: true;
+
   -- Accumulate adds of one line go round this many partials. Below four,
   -- an add meets the last add of its partial before that one's F4.
   PARTIALS: 4;
@@ -42,6 +51,15 @@ const
   -- Longest run of cycles in which work is held up and nothing moves. The
   -- rules hold work for six cycles at most, so only a deadlock reaches it.
   STALL_BOUND: 12;
+
+  -- Manager frames by cycles after their decision. An open frame lets adds
+  -- issue from OPEN_READY and ends at OPEN_END. A combine of one half
+  -- issues its first inner pass at FRAME_LEAD and ends at COMBINE_END, the
+  -- cycle after the WB of its outer pass.
+  FRAME_LEAD: 2;
+  OPEN_READY: 7;
+  OPEN_END: 10;
+  COMBINE_END: 14;
 
 type
   -- Line l sits in slot l, which is in bank l mod BANKS. One bank makes the
@@ -59,7 +77,8 @@ type
   -- before is the line as a sequential replay in acceptance order shows it
   -- to the op, so it is also the fetch data the op must return. An
   -- accumulate add leaves the line image alone and uses the partial fields
-  -- instead. seq counts the older ops of its line not yet committed.
+  -- instead, which it takes at issue because a drain restarts the turn.
+  -- seq counts the older ops of its line not yet committed.
   op_t: record
     valid: boolean;
     class: class_t;
@@ -76,6 +95,12 @@ type
   end;
 
   slot_state_t: enum { SLOT_OPEN, SLOT_STOPPED, SLOT_READ, SLOT_RELEASED };
+
+  -- Accumulate slot bound to line 0, ACC_FREE when the line is not in
+  -- accumulate mode
+  acc_state_t: enum { ACC_FREE, ACC_OPEN, ACC_RUN, ACC_COMBINE };
+  prep_t: enum { PREP_NONE, PREP_OPEN, PREP_DRAIN };
+  action_t: enum { ACT_NONE, ACT_CLEAR, ACT_OPEN, ACT_COMBINE, ACT_DISCARD, ACT_VICTIM };
 
 var
   -- Trackers not yet issued, oldest first
@@ -116,10 +141,20 @@ var
   pending: array [line_t] of seq_t;
 
   -- Partials of line 0, the only line that takes accumulate adds, and the
-  -- partial the next add goes to
+  -- partial the next add goes to, counted at issue
   partial_ram: array [partial_t] of value_t;
-  partial_accepted: array [partial_t] of value_t;
+  partial_issued: array [partial_t] of value_t;
   next_partial: partial_t;
+
+  -- Accumulate manager for line 0. acc_age counts cycles since the frame
+  -- was decided. prep is the request of the trackers, and stop_q the stop
+  -- as the manager's register holds it.
+  acc_state: acc_state_t;
+  acc_age: 0..COMBINE_END;
+  acc_live: boolean;
+  acc_victim: boolean;
+  prep: prep_t;
+  stop_q: boolean;
 
   -- Accumulate result written by last cycle's WB, for the add that read its
   -- row in the same cycle
@@ -172,6 +207,60 @@ function acc_in_use(): boolean;
 begin
   return exists i: 0..TRACKERS-1 do i < waiting_count & waiting[i].class = OP_ACC end
          | exists k: age_t do pipe[k].valid & pipe[k].class = OP_ACC end;
+end;
+
+function add_in_rd(): boolean;
+begin
+  return pipe[1].valid & pipe[1].class = OP_ACC;
+end;
+
+-- The manager's stop of line 0, straight from the home interface or from
+-- its own register
+function stop_seen(): boolean;
+begin
+  if STOP_REGISTERED then
+    return stop_q;
+  end;
+  return slot_state[0] = SLOT_STOPPED;
+end;
+
+-- Nothing may issue to line 0
+function trackers_held(): boolean;
+begin
+  if prep != PREP_NONE then
+    return true;
+  end;
+  switch acc_state
+    case ACC_FREE:
+      return false;
+    case ACC_OPEN:
+      return acc_age < OPEN_READY | acc_victim;
+    case ACC_COMBINE:
+      return true;
+  end;
+  return acc_victim;
+end;
+
+-- The manager's hold on the release read. The registered hold is made from
+-- the next state, so in the model it is a function of the present one.
+function release_hold(l: line_t): boolean;
+begin
+  if l != 0 then
+    return false;
+  end;
+  if acc_state != ACC_FREE | HOLD_COVERS_REQUEST & prep != PREP_NONE then
+    return true;
+  end;
+  return STOP_REGISTERED & STOP_FIRST_CYCLE_HOLD & slot_state[0] = SLOT_STOPPED & !stop_q;
+end;
+
+procedure clear_partials();
+begin
+  for p: partial_t do
+    partial_ram[p] := 0;
+    partial_issued[p] := 0;
+  end;
+  next_partial := 0;
 end;
 
 function fp_in_use(): boolean;
@@ -252,6 +341,21 @@ begin
   l := waiting[i].line;
   if slot_state[l] != SLOT_OPEN then
     return false;
+  end;
+
+  -- Only accumulate adds issue to a line in accumulate mode, and only once
+  -- it is open
+  if l = 0 then
+    if trackers_held() then
+      return false;
+    end;
+    if waiting[i].class = OP_ACC then
+      if acc_state != ACC_RUN & acc_state != ACC_OPEN then
+        return false;
+      end;
+    elsif acc_state != ACC_FREE then
+      return false;
+    end;
   end;
 
   -- Line chain and ordered stream
@@ -355,16 +459,7 @@ end;
 procedure shift_partial(p: partial_t);
 begin
   partial_ram[p] := (partial_ram[p] + VALUES - 1) % VALUES;
-  partial_accepted[p] := (partial_accepted[p] + VALUES - 1) % VALUES;
-  for i := 0 to TRACKERS - 1 do
-    if i < waiting_count then
-      if waiting[i].class = OP_ACC then
-        if waiting[i].partial = p then
-          waiting[i].partial_before := (waiting[i].partial_before + VALUES - 1) % VALUES;
-        end;
-      end;
-    end;
-  end;
+  partial_issued[p] := (partial_issued[p] + VALUES - 1) % VALUES;
   for k: age_t do
     if pipe[k].valid then
       if pipe[k].class = OP_ACC then
@@ -433,12 +528,11 @@ begin
   held_last := false;
   turn_used := false;
   stall := 0;
-  next_partial := 0;
   landed_valid := false;
-  for p: partial_t do
-    partial_ram[p] := 0;
-    partial_accepted[p] := 0;
-  end;
+  clear_partials();
+  acc_state := ACC_FREE;
+  prep := PREP_NONE;
+  stop_q := false;
   for l: line_t do
     slot_state[l] := SLOT_OPEN;
     busy[l] := false;
@@ -461,17 +555,24 @@ end;
 -- event - 1. other starts a burst of FP ops to lines outside the model,
 -- younger than every tracker here and in the other bank. Requests wait while
 -- the burst runs. Accumulate adds never share the pipeline with ordered or
--- direct FP ops, which keeps the run within five minutes.
-ruleset arrival: 0..13; event: 0..LINES; other: boolean do
+-- direct FP ops, and while line 0 is in accumulate mode only accumulate adds
+-- arrive for it and only integer ops for line 1, which keeps the run within
+-- five minutes. victim makes line 0 the victim of an opening of a line
+-- outside the model, when it may be one.
+ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
   rule "clock"
-    (arrival = 0 | trackers_in_use() < TRACKERS & ops_in_use() < OPS_LIMIT)
-    & (arrival = 13 -> !ordered_in_use() & !fp_in_use())
-    & (arrival > 4 & arrival < 9 -> !acc_in_use())
-    & (arrival != 0 & arrival < 13 & (arrival % 4 = 3 | arrival % 4 = 0) -> !acc_in_use())
-    & (other -> arrival = 0 & !burst)
+    (other -> arrival = 0 & !burst)
     & (burst -> arrival = 0)
+    & (victim -> acc_state = ACC_RUN & !acc_victim & prep = PREP_NONE & !stop_seen()
+                 & !add_in_rd())
     & (event = 0 | slot_state[event - 1] = SLOT_OPEN
        | slot_state[event - 1] = SLOT_RELEASED)
+    & (arrival != 0 & arrival < 13 & (arrival - 1) % 2 = 0 -> acc_state = ACC_FREE)
+    & (arrival > 4 & arrival < 9 -> acc_state = ACC_FREE & !acc_in_use())
+    & (arrival != 0 & arrival < 13 & (arrival % 4 = 3 | arrival % 4 = 0)
+       -> acc_state = ACC_FREE & !acc_in_use())
+    & (arrival = 13 -> !ordered_in_use() & !fp_in_use())
+    & (arrival = 0 | trackers_in_use() < TRACKERS & ops_in_use() < OPS_LIMIT)
   ==>
   var
     wb: 0..FP_DEPTH;
@@ -489,9 +590,96 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
     l: line_t;
     next_state: array [line_t] of slot_state_t;
     moved: boolean;
+    settled: boolean;
+    action: action_t;
+    request: prep_t;
+    head: 0..TRACKERS;
+    read_line0: boolean;
+    stop_now: boolean;
+    rd_add: boolean;
   begin
     for m: line_t do
       next_state[m] := slot_state[m];
+    end;
+
+    -- Manager decision, from the state at the start of the cycle. A drain
+    -- needs its line settled, with no add in RD.
+    stop_now := slot_state[0] = SLOT_STOPPED;
+    rd_add := add_in_rd();
+    settled := acc_state = ACC_RUN & (!DRAIN_AFTER_RD | !rd_add);
+    action := ACT_NONE;
+    if stop_seen() then
+      if settled then
+        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+      elsif prep != PREP_NONE then
+        action := ACT_CLEAR;
+      end;
+    elsif acc_state != ACC_FREE & acc_victim then
+      if settled then
+        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+      end;
+    elsif prep = PREP_OPEN then
+      if acc_state != ACC_FREE then
+        action := ACT_CLEAR;
+      elsif !busy[0] then
+        action := ACT_OPEN;
+      end;
+    elsif prep = PREP_DRAIN then
+      if acc_state = ACC_FREE then
+        action := ACT_CLEAR;
+      elsif settled then
+        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+      end;
+    elsif victim then
+      action := ACT_VICTIM;
+    end;
+    if action = ACT_OPEN & slot_state[0] = SLOT_STOPPED then
+      cover "line opened in the cycle its stop is raised" true;
+    end;
+    if action = ACT_VICTIM & slot_state[0] = SLOT_STOPPED then
+      cover "stopped line chosen as a victim before the manager sees the stop" true;
+    end;
+    if action = ACT_COMBINE then
+      if slot_state[0] = SLOT_STOPPED then
+        cover "drain of a stopped line" true;
+      elsif prep = PREP_DRAIN then
+        cover "drain for an op that is not an accumulate add" true;
+      end;
+    end;
+
+    -- The first inner pass of a drain must find every add of its line in
+    -- WB, in the landed register or in the partial RAM
+    if acc_state = ACC_COMBINE & acc_age = FRAME_LEAD then
+      for k := 1 to 3 do
+        if pipe[k].valid & pipe[k].class = OP_ACC then
+          error "drain starts within four cycles of the last add";
+        end;
+      end;
+      if pipe[4].valid & pipe[4].class = OP_ACC then
+        cover "drain starts four cycles after the last add" true;
+      end;
+    end;
+
+    -- Request of the trackers for the head of line 0, which is sent only
+    -- while the slot is owned and not held
+    request := PREP_NONE;
+    head := TRACKERS;
+    for i := 0 to TRACKERS - 1 do
+      if head = TRACKERS & i < waiting_count then
+        if waiting[i].line = 0 then
+          head := i;
+        end;
+      end;
+    end;
+    if head != TRACKERS & slot_state[0] = SLOT_OPEN & !trackers_held() then
+      if !(waiting[head].ordered
+           & exists j: 0..TRACKERS-1 do j < head & waiting[j].ordered end) then
+        if waiting[head].class = OP_ACC & acc_state = ACC_FREE then
+          request := PREP_OPEN;
+        elsif waiting[head].class != OP_ACC & acc_state != ACC_FREE then
+          request := PREP_DRAIN;
+        end;
+      end;
     end;
 
     -- WB
@@ -504,6 +692,9 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
         if op.class = OP_ACC then
           if op.partial_data != (op.partial_before + 1) % VALUES then
             error "partial sum differs from the sequential reference";
+          end;
+          if acc_state = ACC_FREE then
+            error "partial written after its line left accumulate mode";
           end;
         else
           for g: group_t do
@@ -624,12 +815,24 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       end;
     end;
 
-    -- Home interface accepts a release read of a stopped, idle slot
+    -- Home interface accepts a release read of a stopped, idle slot that
+    -- the manager does not hold
+    read_line0 := false;
     for m: line_t do
-      if read_bank = BANKS & slot_state[m] = SLOT_STOPPED & !busy[m] then
+      if read_bank = BANKS & slot_state[m] = SLOT_STOPPED & !busy[m] & !release_hold(m) then
         next_state[m] := SLOT_READ;
         read_bank := bank(m);
+        if m = 0 then
+          read_line0 := true;
+          if acc_state != ACC_FREE then
+            error "release read while the line is in accumulate mode";
+          end;
+        end;
       end;
+    end;
+    if action != ACT_NONE & action != ACT_CLEAR
+       & (read_line0 | slot_state[0] = SLOT_READ | slot_state[0] = SLOT_RELEASED) then
+      error "manager acts on a line whose release was read";
     end;
 
     -- An integer op held only for its WB slot stops long issue for the
@@ -726,6 +929,13 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       pipe[1] := waiting[pick];
       l := waiting[pick].line;
       if waiting[pick].class = OP_ACC then
+        if acc_state != ACC_RUN & acc_state != ACC_OPEN then
+          error "accumulate add issues to a line not in accumulate mode";
+        end;
+        pipe[1].partial := next_partial;
+        pipe[1].partial_before := partial_issued[next_partial];
+        partial_issued[next_partial] := (partial_issued[next_partial] + 1) % VALUES;
+        next_partial := (next_partial + 1) % PARTIALS;
         undefine pipe[1].partial_data;
       else
         undefine pipe[1].data;
@@ -781,10 +991,6 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       fresh.class := OP_ACC;
       fresh.ordered := false;
       fresh.group := 0;
-      fresh.partial := next_partial;
-      next_partial := (next_partial + 1) % PARTIALS;
-      fresh.partial_before := partial_accepted[fresh.partial];
-      partial_accepted[fresh.partial] := (partial_accepted[fresh.partial] + 1) % VALUES;
     elsif arrival != 0 then
       fresh.valid := true;
       fresh.line := (arrival - 1) % 2;
@@ -809,9 +1015,59 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean do
       waiting_count := waiting_count + 1;
     end;
 
+    -- Manager state. Frames run out first, then the request and the action
+    -- of this cycle, which goes last and wins. An add sets the live bit in
+    -- RD.
+    if rd_add then
+      acc_live := true;
+    end;
+    if acc_state = ACC_OPEN | acc_state = ACC_COMBINE then
+      acc_age := acc_age + 1;
+      if acc_state = ACC_OPEN & acc_age = OPEN_END then
+        acc_state := ACC_RUN;
+        undefine acc_age;
+      elsif acc_state = ACC_COMBINE & acc_age = COMBINE_END then
+        acc_state := ACC_FREE;
+        undefine acc_age;
+        undefine acc_live;
+        undefine acc_victim;
+        clear_partials();
+      end;
+    end;
+    if request != PREP_NONE then
+      prep := request;
+    end;
+    switch action
+      case ACT_CLEAR:
+        prep := PREP_NONE;
+      case ACT_OPEN:
+        prep := PREP_NONE;
+        acc_state := ACC_OPEN;
+        acc_age := 1;
+        acc_live := false;
+        acc_victim := false;
+        clear_partials();
+      case ACT_COMBINE:
+        prep := PREP_NONE;
+        acc_state := ACC_COMBINE;
+        acc_age := 1;
+      case ACT_DISCARD:
+        prep := PREP_NONE;
+        acc_state := ACC_FREE;
+        undefine acc_age;
+        undefine acc_live;
+        undefine acc_victim;
+        clear_partials();
+      case ACT_VICTIM:
+        acc_victim := true;
+    end;
+    stop_q := STOP_REGISTERED & stop_now;
+
     -- Progress. A released slot waits for its grant, which the home may
-    -- delay for any time, so the count is cleared while one is out.
-    if pick != TRACKERS | moved
+    -- delay for any time, so the count is cleared while one is out. A
+    -- frame of the manager runs for a fixed time and counts as progress.
+    if pick != TRACKERS | moved | action != ACT_NONE
+       | acc_state = ACC_OPEN | acc_state = ACC_COMBINE
        | exists m: line_t do slot_state[m] = SLOT_RELEASED end
        | waiting_count = 0 & forall m: line_t do slot_state[m] = SLOT_OPEN end then
       stall := 0;
