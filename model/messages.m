@@ -277,6 +277,16 @@ begin
   return false;
 end;
 
+function is_release(kind: c_kind_t): boolean;
+begin
+  return kind = WB_DIRTY | kind = EVICT_CLEAN;
+end;
+
+function is_ack(kind: c_kind_t): boolean;
+begin
+  return kind = RACK_DATA | kind = RACK_CLEAN | kind = RACK_NOTHELD;
+end;
+
 function quiescent(l: line_t): boolean;
 begin
   if home[l].state != HOME_IDLE | c_count[l] != 0 | c_pending[l].valid then
@@ -937,6 +947,11 @@ ruleset l: line_t; position: 0..C_DEPTH-1 do
         end;
         home[l].owner := OWNER_NONE;
         finish_recall(l);
+        if exists m: line_t do
+             m != l & c_count[m] > 0 & is_release(c_queue[m][0].kind)
+           end then
+          cover "recall ack leaves ahead of a release of another line" true;
+        end;
       case RACK_NOTHELD:
         if home[l].state != HOME_RECALL then
           error "not-held ack without a recall";
@@ -1004,6 +1019,19 @@ invariant "home record agrees when quiescent"
 invariant "acquire of a line the home gives to the unit has a release ahead"
   forall i: 0..TRACKERS-1 do
     i < a_count -> (home[a_queue[i].line].owner = OWNER_UNIT -> release_in_flight(a_queue[i].line))
+  end;
+
+-- The C queue of the unit holds at most one message per line, so the order
+-- of a line is the order of its channel queue with the unit's message last
+invariant "no recall ack is ahead of a release of its own line"
+  forall l: line_t do
+    forall i: 0..C_DEPTH-1 do
+      (i < c_count[l] & is_ack(c_queue[l][i].kind))
+      -> (forall j: 0..C_DEPTH-1 do
+            (j > i & j < c_count[l]) -> !is_release(c_queue[l][j].kind)
+          end
+          & (c_pending[l].valid -> !is_release(c_pending[l].kind)))
+    end
   end;
 
 -- Data
