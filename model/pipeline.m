@@ -32,11 +32,9 @@ const
   ACC_HOLDS_OTHERS: true;
 
   -- Accumulate manager rules under test. The manager takes the stop from a
-  -- register of its own, the release hold is forced in the first stop cycle
-  -- and covers a pending request of the trackers, and a drain is decided
-  -- only with no add of its line in RD.
+  -- register of its own, its release hold covers a pending request of the
+  -- trackers, and a drain is decided only with no add of its line in RD.
   STOP_REGISTERED: true;
-  STOP_FIRST_CYCLE_HOLD: true;
   HOLD_COVERS_REQUEST: true;
   DRAIN_AFTER_RD: true;
 
@@ -234,24 +232,22 @@ begin
     case ACC_FREE:
       return false;
     case ACC_OPEN:
-      return acc_age < OPEN_READY | acc_victim;
-    case ACC_COMBINE:
-      return true;
+      return acc_age < OPEN_READY;
+    case ACC_RUN:
+      return acc_victim;
   end;
-  return acc_victim;
+  return true;
 end;
 
 -- The manager's hold on the release read. The registered hold is made from
--- the next state, so in the model it is a function of the present one.
+-- the next state, so in the model it is a function of the present one. In
+-- the first stopped cycle it was made before the manager saw the stop.
 function release_hold(l: line_t): boolean;
 begin
   if l != 0 then
     return false;
   end;
-  if acc_state != ACC_FREE | HOLD_COVERS_REQUEST & prep != PREP_NONE then
-    return true;
-  end;
-  return STOP_REGISTERED & STOP_FIRST_CYCLE_HOLD & slot_state[0] = SLOT_STOPPED & !stop_q;
+  return acc_state != ACC_FREE | HOLD_COVERS_REQUEST & prep != PREP_NONE;
 end;
 
 procedure clear_partials();
@@ -556,9 +552,9 @@ end;
 -- younger than every tracker here and in the other bank. Requests wait while
 -- the burst runs. Accumulate adds never share the pipeline with ordered or
 -- direct FP ops, and while line 0 is in accumulate mode only accumulate adds
--- arrive for it and only integer ops for line 1, which keeps the run within
--- five minutes. victim makes line 0 the victim of an opening of a line
--- outside the model, when it may be one.
+-- arrive for it and only unordered integer ops for line 1, which keeps the
+-- run within five minutes. victim makes line 0 the victim of an opening of a
+-- line outside the model, when it may be one.
 ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
   rule "clock"
     (other -> arrival = 0 & !burst)
