@@ -37,8 +37,12 @@ C         WB_DIRTY, EVICT_CLEAN, RACK_DATA, RACK_CLEAN,      FIFO per line, line
 ========= ================================================= ==========================================
 
 Because the C queues of the two lines are independent, the model covers every
-order between lines, including recall acks going ahead of writebacks of other
-lines.
+order between lines. The specification lets a recall ack leave ahead of
+writebacks and evictions of other lines that wait in the unit, but never
+ahead of a message of its own line, and never ahead of the message already
+valid on C. Every order that this allows is one the model has too. A cover
+point shows the home taking a recall ack while a release of the other line
+waits on C, and an invariant states the rule for one line.
 
 The unit follows the specified ownership rules. The chain head of a line
 acquires it when no slot holds the line and no release of it is still waiting
@@ -83,6 +87,8 @@ Line data                                   A held copy always equals the latest
                                             From every state, a state is reachable where every line is back
                                             at the home with its latest value.
 Per-line order                              Ops on one line commit in the order ingress accepted them.
+Recall ack behind its own line              No recall ack is ahead of a release of its own line, whether the
+                                            release is on C or still in the unit.
 Ordered-stream order                        An ordered request commits only after every earlier request of
                                             its stream. A request is accepted once and commits once.
 Retry credits                               Reserved trackers are free, and a requester never holds or has
@@ -107,6 +113,11 @@ Left out of the message model
 * Link credits on REQ and RSP beyond the depth-2 REQ FIFO, and the COMP
   response itself (a commit completes the request directly).
 * Home fairness between lines, and reset.
+* The unit's shared C queue of four places, of which releases fill three at
+  most, and the rule that the message valid on C is not passed. Each line
+  has its own queue in the model, which allows more orders between lines
+  than the unit does, so the model does not show that an ack can always
+  enter the queue while C is held.
 * Recalls and notices of line 1. The core works on line 0 only. Requests
   pick either line, so every recall scenario is still reached with the
   recalled line as the first or the second of an ordered pair. A first
@@ -248,6 +259,21 @@ that issues in every cycle the modelled trackers leave free. A burst may
 start while an integer op waits, and it runs for as long as an integer op
 waits on an open slot.
 
+Line 0 also takes accumulate adds, and the model keeps the accumulate
+manager's record of that line: whether it is in accumulate mode, the frame
+under way and its age, the live and victim bits, the request of the trackers,
+and the stop as the manager's own register holds it. An add at the head of
+line 0 asks for an opening when the line is not in accumulate mode, and any
+other op asks for a drain when it is. The manager decides at most one action
+per cycle, from the state at the start of the cycle, in the order the
+architecture gives: the stop first, then a victim, then the request. An
+opening lets adds issue seven cycles after its decision and leaves the line
+running at ten. A drain issues its first inner pass two cycles after its
+decision and ends at fourteen, the cycle after its outer pass is in WB, and a
+line with no live add leaves accumulate mode at once. In any cycle in which
+line 0 can be a victim, the model may choose it, which stands for the
+opening of a line outside the model.
+
 An op that issues in cycle 0 reads the line at cycle 1 (RD). An integer op
 executes at cycle 2 (EX) and writes back at cycle 3. An FP op goes through F1
 to F4 at cycles 2 to 5 and writes back at cycle 6. The model has only the
@@ -283,10 +309,25 @@ Ordered writeback                 IS holds an ordered op until its writeback cyc
                                   that of the youngest in-flight ordered op.
 Recall                            The slot stops taking issues from the cycle after the recall.
                                   The home interface then waits for the registered busy bit to
-                                  clear, and the release read blocks issue to its bank in the
-                                  cycle it is accepted. The RAM is read one cycle later. The
-                                  block acts after the pick, so when the op picked needs the
-                                  bank, nothing issues in that cycle.
+                                  clear and for the manager's hold to drop, and the release read
+                                  blocks issue to its bank in the cycle it is accepted. The RAM
+                                  is read one cycle later. The block acts after the pick, so
+                                  when the op picked needs the bank, nothing issues in that
+                                  cycle.
+Stop in the manager               The manager acts on a stop from the cycle after the slot is
+                                  stopped (``STOP_REGISTERED``). In the first stopped cycle it
+                                  may still open the line for a request sent in the recall
+                                  cycle, choose the line as a victim or start a drain for a
+                                  request.
+Release hold                      The manager holds the release while line 0 is in accumulate
+                                  mode or a request of the trackers waits
+                                  (``HOLD_COVERS_REQUEST``). In the first stopped cycle the hold
+                                  was made before the manager saw the stop.
+Opening and drain                 The trackers ask for an opening or a drain only while the slot
+                                  is open and not held. An opening is decided only when the
+                                  busy bit is clear, and a drain only when the line is running
+                                  with no add in RD (``DRAIN_AFTER_RD``). Nothing issues to the
+                                  line from a request until the frame lets it.
 Partial forwarding                An accumulate add reads its partial in RD and gets the row at
                                   F1. F1 takes the WB result when the add of the same partial is
                                   in WB, and the WB result of the previous cycle when that add
@@ -308,6 +349,14 @@ One writeback per cycle                     At most one op is in WB in any cycle
 Ordered commits                             Ordered ops commit in acceptance order.
 Recall                                      The release read finds no issued op of its line in flight, and
                                             it reads the value that includes every issued op.
+Release after the manager                   A release read never finds line 0 in accumulate mode. From the
+                                            cycle its release read is accepted until it is granted again,
+                                            the manager does nothing on the line but drop a request.
+Drain after the last add                    The first inner pass of a drain issues at least four cycles
+                                            after the last add of its line, so it finds every partial in
+                                            WB, in the landed register or in the RAM. No add writes a
+                                            partial after its line has left accumulate mode, and an add
+                                            issues only to a line that is in accumulate mode.
 RAM ports                                   A release read and an RD never read one bank in the same cycle.
 Integer op wait (DR-17)                     A counter in the state counts the cycles from an integer op's
                                             first hold for its WB slot until an integer op issues, leaving
@@ -333,7 +382,10 @@ op is held for its WB slot for all three cycles of the bound, and that a
 short op goes ahead of an older long op after such a hold. Others show
 accumulate adds back to back on one line, an add taking the last add of its
 partial from WB and from the landed register at F1, and release reads, also
-while an op waits.
+while an op waits. For the manager they show an opening decided in the first
+stopped cycle, a stopped line chosen as a victim before the manager sees the
+stop, the drain of a stopped line, a drain for an op that is not an add, and
+a drain whose first inner pass comes exactly four cycles after the last add.
 
 Left out of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,10 +396,23 @@ Left out of the pipeline model
 * Accumulate adds other than on line 0, and accumulate adds together with
   ordered or direct FP ops in the pipeline. Line 0 takes accumulate adds on
   four partials, with up to five ops in flight, and the model checks each
-  partial against its replay.
-* Openings, drains and combine frames, READ, DRAIN and err_home
-  pass-through ops. READ follows the same rules as an integer op that leaves
-  the line alone.
+  partial against its replay. While line 0 is in accumulate mode, only
+  accumulate adds arrive for it and only unordered integer ops for line 1.
+  An integer op that arrived while an opening was waiting still finds the
+  line in accumulate mode, so drains for other ops are reached. With
+  integer ops for line 0 arriving in every state, the model had 1,204,172
+  states and took 417 s on one thread.
+* The passes of the manager's frames. A frame holds its line for the cycles
+  the architecture gives, but its passes take no IS cycle, WB slot or bank
+  read port in the model, and the combine is checked by the distance of its
+  first inner pass from the last add rather than by its sums. Frames of other
+  lines, the frame spacing and the eight accumulate slots are left out, so an
+  opening never waits for a free slot or a frame slot.
+* READ with its snapshot, DRAIN with its carried drain and kept flags,
+  changes of format or rounding mode, poison and err_home pass-through ops.
+  READ follows the same rules as an integer op that leaves the line alone.
+* Two-pass adds. Their half 1 pass is in RD one cycle after the first, so a
+  line stopped right after one settles a cycle later than the model shows.
 * Light FP traffic on other lines. Other-line FP ops come only in bursts
   that fill every free issue cycle. A burst starts only while an integer op
   waits, both slots are open and the previous burst is out of reach of the
@@ -481,10 +546,49 @@ open accumulate line with one header held back by 0 to 3 cycles, so adds that
 share a partial arrive 4 to 7 cycles apart. A lost add shows in the READ that
 follows each run.
 
+**P11. Release read while the manager opens the line**
+(``HOLD_COVERS_REQUEST`` false, error "manager acts on a line whose release
+was read").
+
+1. An accumulate add to X, which is not in accumulate mode, arrives at
+   cycle 0.
+2. At cycle 1 the trackers ask for an opening of X, and a recall stops X in
+   the same cycle.
+3. At cycle 2 the slot is stopped and idle, and the manager's hold is low
+   because X is not yet in accumulate mode. The release read is accepted.
+   The manager has not seen the stop yet and opens X in the same cycle.
+
+With the request in the hold, the release read waits. The opening runs, X is
+left with no live add at cycle 12 and leaves accumulate mode, and the release
+read is accepted at cycle 13. A hold forced high in the first stopped cycle
+would also prevent the fault, because the manager sees the stop in the next
+cycle and drops the request, but the architecture does not force it.
+
+**P12. Drain decided with the last add in RD** (``DRAIN_AFTER_RD`` false,
+error "drain starts within four cycles of the last add").
+
+1. X is in accumulate mode, and an add A to X waits to issue.
+2. At cycle 0 the manager chooses X as the victim of another line's opening,
+   and A issues in the same cycle.
+3. At cycle 1 A is in RD. Without the rule the manager decides the drain at
+   once.
+4. The first inner pass issues at cycle 3, three cycles behind A. At its F1
+   the sum of A is still in F4, so the drain loses A.
+
+With the stop taken straight from the home interface (``STOP_REGISTERED``
+false as well) a recall gives the same fault. A issues in the cycle the
+recall stops X, the manager sees the stop at cycle 1 while A is in RD, and
+the first inner pass again comes at cycle 3. With the stop registered in the
+manager, the stop is seen at cycle 2 at the earliest, so the rule is no
+longer needed for a stopped line, but it is still needed for a victim.
+
+Neither P11 nor P12 has a directed test in the top-level testbench yet.
+
 Results
 -------
 
-Neither model found a fault in the specified rules. Every counterexample
+Neither model found a fault in the specified rules, nor in the accumulate
+manager with the stop taken from its own register. Every counterexample
 below comes from switching one rule off. Both models were run with two
 verifier threads on the shared build machine while other jobs ran, so run
 times vary by up to a factor of four.
@@ -492,22 +596,49 @@ times vary by up to a factor of four.
 ================= ============ ============== ============ ======== ========
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
-``messages.m``    4,156,150    17,964,412     60 to 262 s  300 MB   pass
-``pipeline.m``    497,252      3,355,082      189 s        --       pass
+``messages.m``    4,156,150    17,964,412     60 to 301 s  300 MB   pass
+``pipeline.m``    650,559      4,158,804      117 to 260 s 49 MB    pass
 ================= ============ ============== ============ ======== ========
 
-``make model`` was run again on the current models. It gave the same state
-and rule counts and passed, in 200 s for ``messages.m`` and 126 s for
-``pipeline.m`` on the loaded machine. Every property in the two property
-tables passes, and every cover point is hit. The message model has nine
-cover points. Two are on states, a grant that waits for a free slot and two
-retried requests owed at once. The other seven sit in rules and show a
-resend taking its reserved tracker, an ordered request retried behind its
-own retry, a grant error, a recall waiting for the first op, a recall
-turning a queued eviction into its ack, a recall that finds the line gone
-and a release crossing a recall.
+The message model kept its state and rule counts when the invariant on the
+C order of one line and its new cover point were added. It took 301 s on its
+own at a load of about 18 on the eight cores, against 265 s before the
+change at a load of about 16, and ``make model`` stopped it at its
+five-minute limit once at a load of about 22. At this size the message
+model needs a machine that is not fully loaded. The last ``make model`` run
+on the current models passed at a load of about 18, in 265 s for
+``messages.m`` and 117 s for ``pipeline.m``.
 
-The counterexample runs use one thread and stop at the first error.
+The pipeline model grew from 497,252 to 650,559 states with the accumulate
+manager. The first version of the manager, in which integer ops for line 0
+could arrive while the line was in accumulate mode, ran well past five
+minutes, so those arrivals were cut (see Left out of the pipeline model).
+With frames of two to five cycles instead of the
+architecture's it still had 1,084,632 states, so the frame lengths were
+kept. The guard of the clock rule tests its cheap conditions first, which
+took the same state count from 262 s to 156 s at the same load.
+
+Every property in the two property tables passes, and every cover point is
+hit. The message model has ten cover points. Two are on states, a grant that
+waits for a free slot and two retried requests owed at once. The other eight
+sit in rules and show a resend taking its reserved tracker, an ordered
+request retried behind its own retry, a grant error, a recall waiting for
+the first op, a recall turning a queued eviction into its ack, a recall that
+finds the line gone, a release crossing a recall and a recall ack leaving
+ahead of a release of the other line. The pipeline model has sixteen.
+
+We also ran the pipeline model with rules changed that were expected to
+pass. With the stop taken straight from the home interface, as it was before
+the manager registered it (``STOP_REGISTERED`` false), every property held
+with 542,584 states, and only the two cover points that need the registered
+stop were missed. With the release hold also forced high in the first
+stopped cycle, as an earlier draft of the architecture had it, the model
+passed with 661,852 states.
+
+The counterexample runs use one thread and stop at the first error. The
+pipeline cases were all run again on the current model. Of the message
+cases only M5, which concerns the C order, was run again, and it gave the
+same count.
 
 ==== ============================================== ======= =====================================================
 Case Switch                                         States  Error
@@ -519,24 +650,26 @@ M4   ``RETRY_ORDERED_WHILE_UNSENT``                 306,246 ordered stream commi
 M5   ``C_LINE_ORDER``                               55,064  not-held ack overtakes the release of the line
 M6   ``RETRY_IN_ORDER``                             967,518 ordered stream commits out of order
 M7   ``CREDIT_TO_OWNER``                            24,819  credits never exceed retried requests
-P1   ``RD_TAKES_WB``                                199,613 op result differs from the sequential reference
-P2   ``EX_FORWARD``                                 111,277 op result differs from the sequential reference
-P3   ``FP_GAP`` set to 3                            290,821 op result differs from the sequential reference
-P4   ``WB_RESERVE``                                 180,439 two writebacks in one cycle
-P5   ``ORDERED_WB_RULE``                            121,997 ordered ops commit out of order
-P6   ``BUSY_COUNTS_ISSUE``                          40,436  release read while an issued op has not committed
-P7   ``BANK_BLOCK``                                 3,661   release read and RD share a bank read port
-P8   ``INT_BEHIND_FP_ANY_BYTES``                    117,438 op result differs from the sequential reference
-P9   ``INT_WAIT_STOPS_FP``                          186,053 an integer op held for its WB slot issues within the
-                                                            bound
+P1   ``RD_TAKES_WB``                                281,030 op result differs from the sequential reference
+P2   ``EX_FORWARD``                                 147,509 op result differs from the sequential reference
+P3   ``FP_GAP`` set to 3                            433,251 op result differs from the sequential reference
+P4   ``WB_RESERVE``                                 252,194 two writebacks in one cycle
+P5   ``ORDERED_WB_RULE``                            164,150 ordered ops commit out of order
+P6   ``BUSY_COUNTS_ISSUE``                          42,732  release read while an issued op has not committed
+P7   ``BANK_BLOCK``                                 3,991   release read and RD share a bank read port
+P8   ``INT_BEHIND_FP_ANY_BYTES``                    156,584 ops on one line commit out of acceptance order
+P9   ``INT_WAIT_STOPS_FP``                          262,135 a short op issues within the bound of its first hold
+P10  ``F1_TAKES_LANDED``                            635,318 partial sum differs from the sequential reference
+P11  ``HOLD_COVERS_REQUEST``                        25,013  manager acts on a line whose release was read
+P12  ``DRAIN_AFTER_RD``                             320,464 drain starts within four cycles of the last add
+P12  ``DRAIN_AFTER_RD``, ``STOP_REGISTERED``        273,912 drain starts within four cycles of the last add
 ==== ============================================== ======= =====================================================
 
-The pipeline counterexamples took between 0.2 s (P7) and 54 s (P3) each.
-P8 took 17 s and P9 39 s. These nine were found before partial reads moved
-to RD and were not run again since. The invariant that P9 breaks has since
-been renamed "a short op issues within the bound of its first hold". P10
-took 145 s on the current model. No counterexample run is recorded for
-``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
+The pipeline counterexamples took between 0.2 s (P7) and 186 s (P12) each
+on the loaded machine. P10 needs most of the state space now, because every
+add first waits for its line to open. P8 now stops at the order check, which comes before
+the data check at WB, on the same sequence as its step list. No
+counterexample run is recorded for ``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
 
 We also ran the message model with credits granted only in the step in which
 a tracker frees, instead of whenever a free unreserved tracker exists. It
@@ -552,9 +685,8 @@ status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
 ``make model`` runs the commands below and stops a verifier that runs past
 five minutes, which fails the target. On a heavily loaded machine the
-message model has once taken longer than that, so the target is best run
-while the machine is otherwise quiet. Each run in the Results table took
-under five minutes.
+message model takes about that long (see Results), so the target is best
+run while the machine is otherwise quiet.
 
 .. code-block:: sh
 
@@ -636,3 +768,8 @@ one.
    stopped slot whose busy bit is clear, and the read blocks issue to its
    bank in the cycle it is accepted (counterexample P7).
 #. A grant fills its slot only in a cycle with no writeback to that bank.
+#. The accumulate manager takes the stop from a register of its own, so it
+   acts on a stop from the cycle after the slot is stopped. The release
+   read waits while the line is in accumulate mode or a request of the
+   trackers waits (counterexample P11). A drain, including that of a victim,
+   is decided only when no add of its line is in RD (counterexample P12).
