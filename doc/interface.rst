@@ -1261,8 +1261,34 @@ granted, or its release already valid on C) gets RACK_NOTHELD after that
 release.
 
 C messages of one line leave in the order they were created, so a
-RACK_NOTHELD never overtakes an earlier release of its line. Recall
-acknowledges go ahead of writebacks and evictions of other lines.
+RACK_NOTHELD never overtakes an earlier release of its line. A recall
+acknowledge may leave ahead of writebacks and evictions of other lines that
+are waiting in the unit, but not ahead of the message already valid on C,
+because a message stays valid until it is taken. Writebacks and evictions
+fill at most three of the four places of the unit's C queue, so an
+acknowledge can always enter the queue while C is held.
+
+A testbench can check this order at the ports with a long stall of C. Take
+a stretch of at least RECALL_BOUND consecutive cycles in which
+``home_c_ready_i`` is low, and in whose last RECALL_BOUND cycles no recall
+is accepted on B. Every recall that is outstanding at the end of the stretch
+(accepted, with its acknowledge not yet taken) has its acknowledge ready by
+then. Count the WB_DIRTY and EVICT_CLEAN messages of lines other than the
+recalled one that are taken on C after the stretch, including the message
+held valid during it. Then:
+
+- at most one is taken before the first recall acknowledge,
+- at most one is taken before the acknowledge of a recall that was the
+  only one outstanding at the end of the stretch, and
+- at most three are taken before the acknowledge of any other recall
+  outstanding at the end of the stretch.
+
+The last case is a recall storm. When the queue already holds three
+releases, only one acknowledge fits, and the others enter the queue as
+places free up after the stretch, so releases already queued can leave in
+the gaps. Messages taken on C between the acceptance of a recall and the
+start of the stretch are not counted, because the acknowledge may not have
+been ready then.
 
 Grant-first-op rule. After a grant, if the request that acquired the line
 can issue (it is not held by its ordered stream), a recall or eviction of the
