@@ -1,7 +1,9 @@
 // Recalls and the C queue of the home interface. A recall stops the slot of
 // its line or, with no such slot, queues a not-held ack. Releases are picked
-// with recall acks first in the order they became due, read from the line
-// buffer and leave on C in pick order, the message kind being set at the head.
+// with recall acks first in the order they became due and read from the line
+// buffer into a four-place C queue. The queue sends its oldest recall ack
+// ahead of older writebacks and evictions, and the kind is set as a message
+// is presented on C.
 module fl_home_release
   import fl_pkg::*;
 (
@@ -48,8 +50,11 @@ module fl_home_release
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Entries of the C queue, counted from the pick to the home handshake
-  localparam int unsigned C_DEPTH = 4;
+  // Entries of the C queue, counted from the pick to the home handshake.
+  // Writebacks and evictions may hold all but one of them, so a recall ack
+  // always finds a place while C is held.
+  localparam int unsigned C_DEPTH = HOME_C_DEPTH;
+  localparam int unsigned C_RELEASE_MAX = C_DEPTH - 1;
   localparam int unsigned C_CNT_W = $clog2(C_DEPTH + 1);
   localparam int unsigned NOTHELD_DEPTH = 4;
 
@@ -60,6 +65,7 @@ module fl_home_release
 
   typedef struct packed {
     logic       valid;
+    logic       evict;
     logic       from_slot;
     slot_idx_t  slot;
     line_addr_t line;
@@ -69,7 +75,6 @@ module fl_home_release
   typedef struct packed {
     logic         from_slot;
     slot_idx_t    slot;
-    line_addr_t   line;
     logic         with_data;
     line_data_t   data;
     line_poison_t poison;
@@ -144,7 +149,9 @@ module fl_home_release
   logic select_valid;
   logic select_dirty;
   logic c_credit;
+  logic evict_credit;
   logic [C_CNT_W-1:0] c_count;
+  logic [C_CNT_W-1:0] c_evict_count;
   logic select_room;
   logic select_advance;
   c_stage_t select_head;
@@ -153,11 +160,13 @@ module fl_home_release
   c_stage_t c_stage2_q;
   c_entry_t c_push_entry;
   c_entry_t c_head_entry;
+  line_addr_t c_head_line;
+  logic c_head_evict;
   logic c_empty;
   logic c_pop;
 
-  // Recall acks, not-held acks included, leave in the order they became
-  // due and go ahead of evictions. Keeping that order means every other ack
+  // Recall acks, not-held acks included, are picked in the order they
+  // became due and go ahead of evictions. Keeping that order means every other ack
   // costs a recall at most one cycle. A release that enters the C queue in
   // the cycle its recall arrives is converted there and takes no place in
   // the order. Data is read only from a slot whose ops have all passed WB.
@@ -213,15 +222,21 @@ module fl_home_release
       .grant_valid_o(evict_valid)
   );
 
-  assign select_valid = rack_due || evict_valid;
+  assign select_valid = rack_due || (evict_valid && evict_credit);
   assign select_from_slot = !(rack_due && rack_head.notheld);
   assign select_slot = rack_due ? rack_head.slot : evict_pick;
   assign select_dirty = select_from_slot && slot_dirty_i[select_slot];
 
   // An entry popped on C in this cycle frees its credit at once. Without it
   // the pick register would cost a fifth entry to keep one ack per cycle.
+  // A release picked as an eviction keeps its eviction credit even when a
+  // recall later turns it into an ack.
   assign c_credit = (C_CNT_W'(c_select_q.valid) + C_CNT_W'(c_stage1_q.valid) +
       C_CNT_W'(c_stage2_q.valid) + c_count - C_CNT_W'(c_pop)) < C_CNT_W'(C_DEPTH);
+  assign evict_credit = (C_CNT_W'(c_select_q.valid && c_select_q.evict) +
+      C_CNT_W'(c_stage1_q.valid && c_stage1_q.evict) +
+      C_CNT_W'(c_stage2_q.valid && c_stage2_q.evict) + c_evict_count -
+      C_CNT_W'(c_pop && c_head_evict)) < C_CNT_W'(C_RELEASE_MAX);
 
   assign select_advance = c_select_q.valid && (!c_select_q.with_data || rd_ready_i);
   assign select_room = !c_select_q.valid || select_advance;
@@ -233,6 +248,7 @@ module fl_home_release
 
   always_comb begin
     select_head.valid = select_fire;
+    select_head.evict = !rack_due;
     select_head.from_slot = select_from_slot;
     select_head.slot = select_slot;
     select_head.with_data = select_dirty;
@@ -272,33 +288,112 @@ module fl_home_release
   always_comb begin
     c_push_entry.from_slot = c_stage2_q.from_slot;
     c_push_entry.slot = c_stage2_q.slot;
-    c_push_entry.line = c_stage2_q.line;
     c_push_entry.with_data = c_stage2_q.with_data;
     c_push_entry.data = c_stage2_q.with_data ? rd_data_i.data : '0;
     c_push_entry.poison = c_stage2_q.with_data ? rd_data_i.poison : '0;
   end
 
-  fl_fifo #(
-      .WIDTH($bits(c_entry_t)),
-      .DEPTH(C_DEPTH)
-  ) u_c_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (c_stage2_q.valid),
-      .push_data_i(c_push_entry),
-      .pop_i      (c_pop),
-      .head_o     (c_head_entry),
-      .empty_o    (c_empty),
-      // The credit count keeps the queue from filling
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .count_o    (c_count)
-  );
+  // The queue keeps its entries in place with an age matrix. Bit j of
+  // c_older_q[i] is set when entry j was already queued as entry i came in.
+  logic [C_DEPTH-1:0] c_used_q;
+  logic [C_DEPTH-1:0] c_evict_q;
+  logic [C_DEPTH-1:0] c_older_q[C_DEPTH];
+  c_entry_t c_entry_q[C_DEPTH];
+  line_addr_t c_line_q[C_DEPTH];
+  logic c_lock_q;
+  logic [C_DEPTH-1:0] c_lock_onehot_q;
+  logic [C_DEPTH-1:0] c_ack;
+  logic [C_DEPTH-1:0] c_oldest_ack;
+  logic [C_DEPTH-1:0] c_oldest;
+  logic [C_DEPTH-1:0] c_head_onehot;
+  logic [C_DEPTH-1:0] c_free;
+  logic [C_DEPTH-1:0] c_push_onehot;
+  logic [C_DEPTH-1:0] c_pop_onehot;
+
+  // Entry kinds and ages
+  always_comb begin
+    c_count = '0;
+    c_evict_count = '0;
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      c_count += C_CNT_W'(c_used_q[i]);
+      c_evict_count += C_CNT_W'(c_used_q[i] && c_evict_q[i]);
+      c_ack[i] = c_used_q[i] && (!c_entry_q[i].from_slot || slot_recall_i[c_entry_q[i].slot]);
+    end
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      c_oldest_ack[i] = c_ack[i] && ((c_older_q[i] & c_ack) == '0);
+      c_oldest[i] = c_used_q[i] && ((c_older_q[i] & c_used_q) == '0);
+    end
+  end
+
+  // Head pick
+  // A message left waiting on C is held there, so an ack passes only
+  // entries that were never presented.
+  always_comb begin
+    if (c_lock_q) begin
+      c_head_onehot = c_lock_onehot_q;
+    end else if (c_ack != '0) begin
+      c_head_onehot = c_oldest_ack;
+    end else begin
+      c_head_onehot = c_oldest;
+    end
+  end
+
+  always_comb begin
+    c_head_entry = '0;
+    c_head_line = '0;
+    c_head_evict = 1'b0;
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      c_head_entry |= {$bits(c_entry_t){c_head_onehot[i]}} & c_entry_q[i];
+      c_head_line |= {LINE_ADDR_W{c_head_onehot[i]}} & c_line_q[i];
+      c_head_evict |= c_head_onehot[i] && c_evict_q[i];
+    end
+  end
+
+  assign c_empty = (c_used_q == '0);
+  assign c_pop_onehot = c_pop ? c_head_onehot : '0;
+
+  // Lowest free place. The credits keep one free whenever stage 2 is valid.
+  assign c_free = ~c_used_q;
+  assign c_push_onehot = c_stage2_q.valid ? (c_free & (~c_free + 1'b1)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_used_q <= '0;
+      c_evict_q <= '0;
+      c_lock_q <= 1'b0;
+      c_lock_onehot_q <= '0;
+      for (int unsigned i = 0; i < C_DEPTH; i++) begin
+        c_older_q[i] <= '0;
+      end
+    end else begin
+      c_used_q <= (c_used_q & ~c_pop_onehot) | c_push_onehot;
+      c_lock_q <= c_valid_o && !c_ready_i;
+      if (c_valid_o && !c_ready_i) begin
+        c_lock_onehot_q <= c_head_onehot;
+      end
+      for (int unsigned i = 0; i < C_DEPTH; i++) begin
+        if (c_push_onehot[i]) begin
+          c_evict_q[i] <= c_stage2_q.evict;
+          c_older_q[i] <= c_used_q & ~c_pop_onehot;
+        end else begin
+          c_older_q[i] <= c_older_q[i] & ~c_push_onehot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      if (c_push_onehot[i]) begin
+        c_entry_q[i] <= c_push_entry;
+        c_line_q[i]  <= c_stage2_q.line;
+      end
+    end
+  end
 
   // Kind of the message at the head
   always_comb begin
-    c_o.line   = c_head_entry.line;
+    c_o.line   = c_head_line;
     c_o.data   = c_head_entry.data;
     c_o.poison = c_head_entry.poison;
     if (!c_head_entry.from_slot) begin

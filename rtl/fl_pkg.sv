@@ -85,6 +85,7 @@ package fl_pkg;
 
   // Ownership
   localparam int unsigned RECALL_BOUND = 80;
+  localparam int unsigned HOME_C_DEPTH = 4;
 
   typedef logic [TRK_W-1:0] trk_idx_t;
   typedef logic [SLOT_W-1:0] slot_idx_t;
