@@ -299,6 +299,30 @@ module fl_home_if_fv
     recall_late = (recall_age_q > AGE_W'(RECALL_LIMIT));
   end
 
+  // C queue order. The head has no older entry of its own line, and a head
+  // newly presented is a recall ack whenever one is queued.
+  localparam int unsigned C_DEPTH = HOME_C_DEPTH;
+  logic [C_DEPTH-1:0] c_head_older;
+  logic c_line_passed;
+  logic c_ack_passed;
+
+  always_comb begin
+    c_head_older = '0;
+    c_line_passed = 1'b0;
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      if (u_dut.u_release.c_head_onehot[i]) begin
+        c_head_older |= u_dut.u_release.c_older_q[i] & u_dut.u_release.c_used_q;
+      end
+    end
+    for (int unsigned i = 0; i < C_DEPTH; i++) begin
+      if (c_valid && c_head_older[i] && (u_dut.u_release.c_line_q[i] == c.line)) begin
+        c_line_passed = 1'b1;
+      end
+    end
+    c_ack_passed = c_valid && !u_dut.u_release.c_lock_q && (u_dut.u_release.c_ack != '0) &&
+        !(c.kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD});
+  end
+
   // Events the depth must reach
   // One pass of the watched line through acquire, grant, recall and
   // release, each cover on the cycle of its event. A second acquire of the
@@ -422,6 +446,8 @@ module fl_home_if_fv
 `else
       home_one_holder : assert (!two_holders);
       home_held_granted : assert (!stray_holder);
+      home_c_line_order : assert (!c_line_passed);
+      home_c_ack_first : assert (!c_ack_passed);
 `endif
     end
   end

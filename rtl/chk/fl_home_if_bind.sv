@@ -46,5 +46,18 @@ bind fl_home_if fl_home_if_chk u_home_if_chk (
     .hif_csr_eviction_o       (hif_csr_eviction_o),
     .hif_csr_notice_o         (hif_csr_notice_o),
     .hif_acc_stop_o           (hif_acc_stop_o),
-    .slot_drain               (is_drain)
+    .slot_drain               (is_drain),
+    .c_queue_used             (u_release.c_used_q),
+    .c_queue_older            (u_release.c_older_q),
+    .c_queue_line             (u_release.c_line_q),
+    .c_queue_ack              (u_release.c_ack),
+    .c_queue_evict            (u_release.c_evict_q),
+    .c_queue_head             (u_release.c_head_onehot),
+    .c_queue_push             (u_release.c_push_onehot),
+    .c_queue_lock             (u_release.c_lock_q),
+    .c_stage_evict            ({
+      u_release.c_select_q.valid && u_release.c_select_q.evict,
+      u_release.c_stage1_q.valid && u_release.c_stage1_q.evict,
+      u_release.c_stage2_q.valid && u_release.c_stage2_q.evict
+    })
 );

@@ -48,7 +48,16 @@ module fl_home_if_chk
     input logic hif_csr_eviction_o,
     input logic hif_csr_notice_o,
     input logic [NUM_SLOT-1:0] hif_acc_stop_o,
-    input logic [NUM_SLOT-1:0] slot_drain
+    input logic [NUM_SLOT-1:0] slot_drain,
+    input logic [HOME_C_DEPTH-1:0] c_queue_used,
+    input logic [HOME_C_DEPTH-1:0] c_queue_older[HOME_C_DEPTH],
+    input line_addr_t c_queue_line[HOME_C_DEPTH],
+    input logic [HOME_C_DEPTH-1:0] c_queue_ack,
+    input logic [HOME_C_DEPTH-1:0] c_queue_evict,
+    input logic [HOME_C_DEPTH-1:0] c_queue_head,
+    input logic [HOME_C_DEPTH-1:0] c_queue_push,
+    input logic c_queue_lock,
+    input logic [2:0] c_stage_evict
 );
 
   // Cycles each other recall ack in the window may add
@@ -406,6 +415,40 @@ module fl_home_if_chk
     hif_lb_rd_valid_o && lb_hif_rd_ready_i |-> ##2 (lb_hif_rd_data_i.slot == $past(
       hif_lb_rd_slot_o, 2
   )));
+
+  // C queue order
+  logic [HOME_C_DEPTH-1:0] c_head_older;
+  logic [HOME_C_DEPTH-1:0] c_same_line;
+  int unsigned c_evict_count;
+
+  always_comb begin
+    c_head_older = '0;
+    c_evict_count = $countones(c_stage_evict) + $countones(c_queue_used & c_queue_evict);
+    for (int unsigned i = 0; i < HOME_C_DEPTH; i++) begin
+      if (c_queue_head[i]) begin
+        c_head_older |= c_queue_older[i] & c_queue_used;
+      end
+      c_same_line[i] = c_queue_used[i] && (c_queue_line[i] == hif_home_c_o.line);
+    end
+  end
+
+  a_c_head_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_home_c_valid_o |-> $onehot(c_queue_head) && ((c_queue_head & ~c_queue_used) == '0));
+  a_c_push_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (c_queue_push & c_queue_used) == '0);
+  // No message, recall acks included, passes an older one of its own line
+  a_c_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_home_c_valid_o |-> (c_head_older & c_same_line) == '0);
+  a_c_ack_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_home_c_valid_o && !c_queue_lock && (c_queue_ack != '0) |-> c_rack);
+  a_c_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c_evict_count < HOME_C_DEPTH);
+  c_ack_passes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    c_fire && c_rack && ((c_head_older & ~c_same_line) != '0));
 
   // Recalls and notices
   a_notice_taken :

@@ -19,5 +19,11 @@ bind fl_home_if fl_home_if_proof_chk u_home_if_proof_chk (
     .lb_hif_slot_busy_i  (lb_hif_slot_busy_i),
     .lb_hif_touch_valid_i(lb_hif_touch_valid_i),
     .lb_hif_touch_slot_i (lb_hif_touch_slot_i),
-    .acc_hif_slot_hold_i (acc_hif_slot_hold_i)
+    .acc_hif_slot_hold_i (acc_hif_slot_hold_i),
+    .c_queue_used        (u_release.c_used_q),
+    .c_queue_older       (u_release.c_older_q),
+    .c_queue_line        (u_release.c_line_q),
+    .c_queue_ack         (u_release.c_ack),
+    .c_queue_head        (u_release.c_head_onehot),
+    .c_queue_lock        (u_release.c_lock_q)
 );

@@ -23,7 +23,13 @@ module fl_home_if_proof_chk
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
     input logic lb_hif_touch_valid_i,
     input slot_idx_t lb_hif_touch_slot_i,
-    input logic [NUM_SLOT-1:0] acc_hif_slot_hold_i
+    input logic [NUM_SLOT-1:0] acc_hif_slot_hold_i,
+    input logic [HOME_C_DEPTH-1:0] c_queue_used,
+    input logic [HOME_C_DEPTH-1:0] c_queue_older[HOME_C_DEPTH],
+    input line_addr_t c_queue_line[HOME_C_DEPTH],
+    input logic [HOME_C_DEPTH-1:0] c_queue_ack,
+    input logic [HOME_C_DEPTH-1:0] c_queue_head,
+    input logic c_queue_lock
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -150,6 +156,30 @@ module fl_home_if_proof_chk
   // Recall bound while nothing holds the interface up
   a_home_recall_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !recall_late);
+
+  // C queue order
+  logic c_line_passed;
+  logic c_ack_passed;
+
+  always_comb begin
+    c_line_passed = 1'b0;
+    for (int unsigned i = 0; i < HOME_C_DEPTH; i++) begin
+      for (int unsigned j = 0; j < HOME_C_DEPTH; j++) begin
+        if (hif_home_c_valid_o && c_queue_head[i] && c_queue_older[i][j] && c_queue_used[j] &&
+            (c_queue_line[j] == hif_home_c_o.line)) begin
+          c_line_passed = 1'b1;
+        end
+      end
+    end
+    c_ack_passed = hif_home_c_valid_o && !c_queue_lock && (c_queue_ack != '0) &&
+        !(hif_home_c_o.kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD});
+  end
+
+  a_home_c_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !c_line_passed);
+
+  a_home_c_ack_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !c_ack_passed);
 
   // Every recall ack answers an open recall
   a_home_rack_for_recall :
