@@ -395,7 +395,7 @@ read and acknowledged. If an eviction of the line is still queued and not yet
 valid on C, that entry becomes the recall ack. If the line is not held, a
 RACK_NOTHELD goes to the not-held queue, which leaves on C after any message
 for that line already queued. Recall acks leave ahead of evictions of other
-lines.
+lines, as described under C queue below.
 
 From the stop until its release is picked, a slot is in state SLOT_DRAIN,
 and in that state the accumulate manager drains an accumulate line before
@@ -416,6 +416,58 @@ home that recalls each line right after granting it could keep one atomic
 waiting for ever. A recall waits at most 8 cycles for that first issue,
 because egress can hold the head when the fabric withholds RSP credits, and
 we do not want the recall bound to depend on the fabric.
+
+C queue
+-------
+
+Every C message takes the same path. The release pick registers the chosen
+slot (or a not-held line), the line buffer returns the data two cycles
+later, and the message then waits in a queue of four places until the home
+takes it. The places are counted from the pick register on, so the pick
+register and the two read stages hold places too. A message picked in the
+cycle another one leaves C takes the freed place at once, which keeps one
+message per cycle with C ready.
+
+The queue is not a FIFO. Entries stay where they were written, and a 4 by 4
+age matrix records which came first. Each cycle the queue presents its
+oldest recall ack if it holds one, and otherwise its oldest entry. An entry
+counts as an ack when it is a RACK_NOTHELD or when its slot has been
+recalled, so an eviction that a recall turns into its ack moves ahead too.
+The kind is still set as the message is presented. Once a message has been
+valid on C without being taken, a lock flop keeps it there until it is, so
+an ack passes only entries that were never presented.
+
+For example, take C held low with EVICT_CLEAN of line 1 valid on C and
+WB_DIRTY of lines 2 and 3 queued behind it. A recall of line 4 stops its
+slot, the line is read, and its RACK_DATA takes the fourth place. When C is
+ready again, line 1 leaves, then the RACK_DATA of line 4, then lines 2
+and 3.
+
+An ack cannot pass a message of its own line. A slot holds one line and has
+at most one release in flight, and a recall gets RACK_NOTHELD behind its own
+line only when that release was already valid on C, where it stays until
+taken. Each line therefore keeps its order on C.
+
+Writebacks and evictions must leave room for an ack while C is held. A
+release picked as an eviction may start only while fewer than three places
+hold such releases, and a recall ack may take any free place. With three
+evictions waiting, an ack therefore still gets in. A release that a recall
+turns into an ack after its pick keeps its eviction count until it leaves,
+which only makes the room larger. The cap allows three evictions every four
+cycles. ``dr06_distinct_rate`` and ``mix_distinct_rate`` measure 0.574 and
+0.573 distinct lines per cycle with it, the same as before the cap.
+
+Only one ack is sure to fit. In a recall storm with C held, the other acks
+wait at the pick and enter as places free up once C is ready again, and
+evictions already queued can leave in the gaps, up to three ahead of such
+an ack. Evictions are never picked while an ack is due, so the count does
+not grow.
+
+The head is an AND-OR mux of the four entries under a one-hot pick. In front
+of it sit a lookup of each entry's recall flag by slot and a four-way age
+compare, where the FIFO had a pointer mux. The queue has 32 flops more than
+the FIFO it replaced (age matrix 16, used flags 4, lock 5, eviction flags 7)
+and 7 fewer (FIFO pointers and count).
 
 Recall bound
 ------------

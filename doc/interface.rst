@@ -1273,15 +1273,15 @@ a stretch of at least RECALL_BOUND consecutive cycles in which
 ``home_c_ready_i`` is low, and in whose last RECALL_BOUND cycles no recall
 is accepted on B. Every recall that is outstanding at the end of the stretch
 (accepted, with its acknowledge not yet taken) has its acknowledge ready by
-then. Count the WB_DIRTY and EVICT_CLEAN messages of lines other than the
-recalled one that are taken on C after the stretch, including the message
-held valid during it. Then:
+then. Count the WB_DIRTY and EVICT_CLEAN messages, of any line, that are
+taken on C after the stretch, including the one held valid during it. Then:
 
-- at most one is taken before the first recall acknowledge,
-- at most one is taken before the acknowledge of a recall that was the
-  only one outstanding at the end of the stretch, and
-- at most three are taken before the acknowledge of any other recall
-  outstanding at the end of the stretch.
+- if any recall is outstanding at the end of the stretch, at most one is
+  taken before the next recall acknowledge,
+- if exactly one recall is outstanding then, at most one is taken before
+  its acknowledge, and
+- at most three are taken before the acknowledge of each recall outstanding
+  then.
 
 The last case is a recall storm. When the queue already holds three
 releases, only one acknowledge fits, and the others enter the queue as

@@ -733,6 +733,20 @@ failed the egress proof within 8 steps.
      - depth 12
      - (same run)
      - ``a_home_held_granted``
+   * - No C message is presented while an older queued message of its line
+       waits, so a recall ack never passes a release of its own line
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_home_c_line_order``
+   * - A message newly presented on C is a recall ack whenever the C queue
+       holds one
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_home_c_ack_first``
    * - A recall is acknowledged within 24 cycles when C is ready and no
        accumulate drain holds a slot, with ops still in flight
      - ``fl_home_if``
