@@ -1579,6 +1579,20 @@ before its RACK_DATA, where only the one already valid on C may. None of
 the seven sends an FP operation, so ``check_log.py`` was not run on their
 logs, and ``make test`` was not run.
 
+The reordering C queue of the home interface came after those runs. With
+it, ``make lint`` and ``make elab`` passed, and the runs of every test whose
+name contains recall, evict, grant or release, of every ``rand_*`` test, of
+``dr06_distinct_rate``, ``mix_distinct_rate``, ``acc_recall_eight``,
+``acc_recall_sweep`` and ``dr22_first_add_recall`` passed, 62 in variant F
+and 52 in variant I, ``recall_ack_priority`` included (one release of
+another line ahead of each acknowledge, against three or four before). The
+distinct-line rates stayed at 0.574 and 0.573 in variant F. The
+``home_if`` proof and cover and the ``home_recall`` proof and cover passed.
+At depth 12 the ``home_if`` proof never has two messages in the C queue at
+once, which a cover run first reached at step 12, so its two C queue
+properties hold there without any reordering to check. ``make test`` was
+not run.
+
 CI run time
 -----------
 
