@@ -307,7 +307,7 @@ module fl_home_if_fv
   logic c_ack_passed;
 
   always_comb begin
-    c_head_older = '0;
+    c_head_older  = '0;
     c_line_passed = 1'b0;
     for (int unsigned i = 0; i < C_DEPTH; i++) begin
       if (u_dut.u_release.c_head_onehot[i]) begin

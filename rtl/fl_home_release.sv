@@ -152,6 +152,7 @@ module fl_home_release
   logic evict_credit;
   logic [C_CNT_W-1:0] c_count;
   logic [C_CNT_W-1:0] c_evict_count;
+  logic [2:0] c_stage_evict;
   logic select_room;
   logic select_advance;
   c_stage_t select_head;
@@ -233,10 +234,12 @@ module fl_home_release
   // recall later turns it into an ack.
   assign c_credit = (C_CNT_W'(c_select_q.valid) + C_CNT_W'(c_stage1_q.valid) +
       C_CNT_W'(c_stage2_q.valid) + c_count - C_CNT_W'(c_pop)) < C_CNT_W'(C_DEPTH);
-  assign evict_credit = (C_CNT_W'(c_select_q.valid && c_select_q.evict) +
-      C_CNT_W'(c_stage1_q.valid && c_stage1_q.evict) +
-      C_CNT_W'(c_stage2_q.valid && c_stage2_q.evict) + c_evict_count -
-      C_CNT_W'(c_pop && c_head_evict)) < C_CNT_W'(C_RELEASE_MAX);
+  assign c_stage_evict = {
+    c_select_q.valid && c_select_q.evict,
+    c_stage1_q.valid && c_stage1_q.evict,
+    c_stage2_q.valid && c_stage2_q.evict
+  };
+  assign evict_credit = (c_evict_count - C_CNT_W'(c_pop && c_head_evict)) < C_CNT_W'(C_RELEASE_MAX);
 
   assign select_advance = c_select_q.valid && (!c_select_q.with_data || rd_ready_i);
   assign select_room = !c_select_q.valid || select_advance;
@@ -313,7 +316,8 @@ module fl_home_release
   // Entry kinds and ages
   always_comb begin
     c_count = '0;
-    c_evict_count = '0;
+    c_evict_count = C_CNT_W'(c_stage_evict[0]) + C_CNT_W'(c_stage_evict[1]) +
+        C_CNT_W'(c_stage_evict[2]);
     for (int unsigned i = 0; i < C_DEPTH; i++) begin
       c_count += C_CNT_W'(c_used_q[i]);
       c_evict_count += C_CNT_W'(c_used_q[i] && c_evict_q[i]);
@@ -340,10 +344,10 @@ module fl_home_release
 
   always_comb begin
     c_head_entry = '0;
-    c_head_line = '0;
+    c_head_line  = '0;
     c_head_evict = 1'b0;
     for (int unsigned i = 0; i < C_DEPTH; i++) begin
-      c_head_entry |= {$bits(c_entry_t){c_head_onehot[i]}} & c_entry_q[i];
+      c_head_entry |= {$bits(c_entry_t) {c_head_onehot[i]}} & c_entry_q[i];
       c_head_line |= {LINE_ADDR_W{c_head_onehot[i]}} & c_line_q[i];
       c_head_evict |= c_head_onehot[i] && c_evict_q[i];
     end

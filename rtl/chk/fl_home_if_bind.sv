@@ -55,9 +55,5 @@ bind fl_home_if fl_home_if_chk u_home_if_chk (
     .c_queue_head             (u_release.c_head_onehot),
     .c_queue_push             (u_release.c_push_onehot),
     .c_queue_lock             (u_release.c_lock_q),
-    .c_stage_evict            ({
-      u_release.c_select_q.valid && u_release.c_select_q.evict,
-      u_release.c_stage1_q.valid && u_release.c_stage1_q.evict,
-      u_release.c_stage2_q.valid && u_release.c_stage2_q.evict
-    })
+    .c_stage_evict            (u_release.c_stage_evict)
 );

@@ -420,11 +420,18 @@ module fl_home_if_chk
   logic [HOME_C_DEPTH-1:0] c_head_older;
   logic [HOME_C_DEPTH-1:0] c_same_line;
   int unsigned c_evict_count;
+  int unsigned c_head_count;
 
   always_comb begin
-    c_head_older = '0;
-    c_evict_count = $countones(c_stage_evict) + $countones(c_queue_used & c_queue_evict);
+    c_head_older  = '0;
+    c_head_count  = 0;
+    c_evict_count = 0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      c_evict_count += c_stage_evict[i];
+    end
     for (int unsigned i = 0; i < HOME_C_DEPTH; i++) begin
+      c_head_count += c_queue_head[i];
+      c_evict_count += c_queue_used[i] && c_queue_evict[i];
       if (c_queue_head[i]) begin
         c_head_older |= c_queue_older[i] & c_queue_used;
       end
@@ -434,7 +441,7 @@ module fl_home_if_chk
 
   a_c_head_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hif_home_c_valid_o |-> $onehot(c_queue_head) && ((c_queue_head & ~c_queue_used) == '0));
+    hif_home_c_valid_o |-> (c_head_count == 1) && ((c_queue_head & ~c_queue_used) == '0));
   a_c_push_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (c_queue_push & c_queue_used) == '0);
   // No message, recall acks included, passes an older one of its own line
