@@ -1587,7 +1587,8 @@ name contains recall, evict, grant or release, of every ``rand_*`` test, of
 and 52 in variant I, ``recall_ack_priority`` included (one release of
 another line ahead of each acknowledge, against three or four before). The
 distinct-line rates stayed at 0.574 and 0.573 in variant F. The
-``home_if`` proof and cover and the ``home_recall`` proof and cover passed.
+``home_if`` proof and cover and the ``home_recall`` proof and cover passed,
+the proofs in 103 s (40 s of CPU time) and 148 s at a load of about 18.
 At depth 12 the ``home_if`` proof never has two messages in the C queue at
 once, which a cover run first reached at step 12, so its two C queue
 properties hold there without any reordering to check. ``make test`` was
