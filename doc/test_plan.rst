@@ -837,6 +837,20 @@ failed the egress proof within 8 steps.
      - depth 12
      - (same run)
      - ``a_home_held_granted``
+   * - No C message is presented while an older queued message of its line
+       waits, so a recall ack never passes a release of its own line
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_home_c_line_order``
+   * - A message newly presented on C is a recall ack whenever the C queue
+       holds one
+     - ``fl_home_if``
+     - abc bmc3
+     - depth 12
+     - (same run)
+     - ``a_home_c_ack_first``
    * - A recall is acknowledged within 24 cycles when C is ready and no
        accumulate drain holds a slot, with ops still in flight
      - ``fl_home_if``
@@ -1701,6 +1715,21 @@ that the tests reported rose from 63 to 64 cycles (the bound is 80), and
 the recall acknowledges of ``acc_recall_slot_taken`` left C one cycle later,
 so line 0 was drained from one cycle earlier in its sweep. Variant I was not
 built, and ``make test`` was not run.
+
+The reordering C queue of the home interface came after those runs. With
+it, ``make lint`` and ``make elab`` passed, and the runs of every test whose
+name contains recall, evict, grant or release, of every ``rand_*`` test, of
+``dr06_distinct_rate``, ``mix_distinct_rate``, ``acc_recall_eight``,
+``acc_recall_sweep`` and ``dr22_first_add_recall`` passed, 62 in variant F
+and 52 in variant I, ``recall_ack_priority`` included (one release of
+another line ahead of each acknowledge, against three or four before). The
+distinct-line rates stayed at 0.574 and 0.573 in variant F. The
+``home_if`` proof and cover and the ``home_recall`` proof and cover passed,
+the proofs in 103 s (40 s of CPU time) and 148 s at a load of about 18.
+At depth 12 the ``home_if`` proof never has two messages in the C queue at
+once, which a cover run first reached at step 12, so its two C queue
+properties hold there without any reordering to check. ``make test`` was
+not run.
 
 CI run time
 -----------
