@@ -1044,6 +1044,13 @@ The unit has eight accumulate slots. When more than eight lines accumulate
 at once they evict each other, and each eviction rounds a line to its storage
 format, so results keep the documented order but lose accuracy.
 
+The line that gives up its slot is the least recently used accumulate line
+that is not already being drained. Use counts from the opening and from
+every add. A line whose recall or eviction starts within a few cycles of
+the choice can be taken either way: either its drain frees the slot, or
+the next least recently used line is drained instead and stays owned in
+normal mode. Both outcomes keep every result in the documented order.
+
 Barriers
 ========
 
