@@ -58,6 +58,7 @@ module fl_home_model
     bit            ack_valid;
     bit            late;
     bit            write_after;
+    bit            stalled;
   } recall_t;
 
   line_state_e line_state[line_addr_t];
@@ -75,6 +76,9 @@ module fl_home_model
   logic c_valid_q;
   logic c_ready_q;
   home_c_t c_q;
+  longint c_valid_since;
+  bit c_held;
+  longint c_held_since;
 
   // Age of the grant on D, and when each line and id was last granted
   int unsigned d_age;
@@ -133,6 +137,7 @@ module fl_home_model
     rc.ack_valid = 1'b0;
     rc.late = 1'b0;
     rc.write_after = write_after;
+    rc.stalled = 1'b0;
     recalls[line] = rc;
     b_queue.push_back('{kind: HB_RECALL, line: line});
   endfunction
@@ -173,6 +178,7 @@ module fl_home_model
     touch(c.line);
     env.c_log.push_back(c);
     env.c_log_time.push_back(env.now);
+    env.c_log_valid_time.push_back(c_valid_since);
     unique case (c.kind)
       HC_WB_DIRTY, HC_EVICT_CLEAN: begin
         env.cnt_evict++;
@@ -292,6 +298,9 @@ module fl_home_model
       c_valid_q <= 1'b0;
       a_ready_q <= 1'b0;
       c_ready_q <= 1'b0;
+      c_valid_since = 0;
+      c_held = 1'b0;
+      c_held_since = 0;
       for (int i = 0; i < NUM_TRK; i++) begin
         acquires[i].valid = 1'b0;
         id_grant_stalled[i] = 1'b0;
@@ -315,6 +324,7 @@ module fl_home_model
         env.error("A valid dropped or payload changed before ready");
       if (c_valid_q && !c_ready_q && (!c_valid_i || c_i != c_q))
         env.error("C valid dropped or payload changed before ready");
+      if (c_valid_i && !(c_valid_q && !c_ready_q)) c_valid_since = env.now;
       a_valid_q <= a_valid_i;
       a_q <= a_i;
       a_ready_q <= a_ready_o;
@@ -322,10 +332,25 @@ module fl_home_model
       c_q <= c_i;
       c_ready_q <= c_ready_o;
 
+      // Stretches of at least RECALL_BOUND cycles with C ready low
+      if (!c_ready_o && !c_held) begin
+        c_held = 1'b1;
+        c_held_since = env.now;
+      end else if (c_ready_o && c_held) begin
+        c_held = 1'b0;
+        if (env.now - c_held_since >= longint'(RECALL_BOUND)) begin
+          env.c_held_start.push_back(c_held_since);
+          env.c_held_end.push_back(env.now - 1);
+        end
+      end
+
       // Recall bound bookkeeping
       foreach (recalls[l]) begin
         if (recalls[l].state inside {RC_PRESENTED, RC_ACCEPTED} && !recalls[l].ack_valid) begin
-          if (c_valid_i && !c_ready_o) recalls[l].excused++;
+          if (c_valid_i && !c_ready_o) begin
+            recalls[l].excused++;
+            recalls[l].stalled = 1'b1;
+          end
           if (c_valid_i && c_ready_o && c_i.line != l &&
               c_i.kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD})
             recalls[l].excused++;
@@ -334,11 +359,16 @@ module fl_home_model
             automatic longint took = env.now - recalls[l].t_valid - recalls[l].excused;
             recalls[l].ack_valid = 1'b1;
             if (took > env.recall_worst) env.recall_worst = took;
+            if (recalls[l].stalled) env.cnt_bound_stalled++;
+            else env.cnt_bound_ready++;
           end else if (!recalls[l].late &&
                        env.now - recalls[l].t_valid - recalls[l].excused > longint'(RECALL_BOUND)) begin
             recalls[l].late = 1'b1;
-            env.error($sformatf("recall of line 0x%0h not acknowledged within %0d cycles", l,
-                                RECALL_BOUND));
+            // The specification gives no bound while C is held, so such recalls are only counted
+            if (env.recall_bound_c_ready_only && recalls[l].stalled) env.cnt_bound_unchecked++;
+            else
+              env.error($sformatf("recall of line 0x%0h not acknowledged within %0d cycles", l,
+                                  RECALL_BOUND));
           end
         end
       end
@@ -392,6 +422,9 @@ module fl_home_model
         if (b_o.kind == HB_RECALL) begin
           recalls[b_o.line].state = RC_ACCEPTED;
           env.cnt_recall++;
+          env.recall_log.push_back(b_o.line);
+          env.recall_log_time.push_back(env.now);
+          env.recall_log_owned.push_back(line_state[b_o.line] == LS_OWNED);
         end else begin
           env.cnt_notice++;
           env.model.sync.on_notice(b_o.line, env.now);
@@ -484,6 +517,8 @@ module fl_home_model
         end
       end
 
+      env.c_valid_line = c_valid_i ? c_i.line : '0;
+      env.c_valid_release = c_valid_i && c_i.kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN};
       env.home_owned = count_owned();
       env.home_busy = count_busy();
     end

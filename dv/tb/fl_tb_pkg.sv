@@ -88,6 +88,25 @@ package fl_tb_pkg;
     bit owned_lines[line_addr_t];
     home_c_t c_log[$];
     longint c_log_time[$];
+    longint c_log_valid_time[$];
+    // The release valid on C at the last edge, if any
+    line_addr_t c_valid_line = '0;
+    bit c_valid_release = 0;
+
+    // Stretches of RECALL_BOUND cycles or more with C ready low, first and last cycle
+    longint c_held_start[$];
+    longint c_held_end[$];
+
+    // Recalls taken on B, and whether the home recorded the line as owned then
+    line_addr_t recall_log[$];
+    longint recall_log_time[$];
+    bit recall_log_owned[$];
+
+    // Check the recall bound only on recalls during which C was ready whenever valid
+    bit recall_bound_c_ready_only = 0;
+    int unsigned cnt_bound_ready = 0;
+    int unsigned cnt_bound_stalled = 0;
+    int unsigned cnt_bound_unchecked = 0;
 
     // Link credits the fabric holds
     int unsigned req_credits = 0;
