@@ -156,7 +156,8 @@ are bound in every top-level build as well and are not repeated there.
        DRAIN outside accumulate mode go back EVICT_CLEAN or RACK_CLEAN, and
        lines that were added to go back dirty), ``recall_ack_priority`` (with
        C held low while new lines push dirty lines out, a recall
-       acknowledge leaves behind at most the message already valid on C)
+       acknowledge leaves behind at most the message already valid on C),
+       ``recall_storm_c_held`` (described below)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
@@ -250,6 +251,34 @@ are bound in every top-level build as well and are not repeated there.
        11 cycles before the D transfer, in four shapes, must get
        ST_ERR_HOME, and each grant error counts once in ERR_COUNT)
      - ``fl_home_if_chk.sv``, ``fl_tracker_chk.sv``
+
+``recall_storm_c_held`` runs 30 rounds of random integer traffic over 56
+lines, more than the 32 line slots hold, so lines are evicted all the time.
+In each round C is first ready for 80 to 320 cycles, with one to four
+recalls, and then held low for 130 to 580 cycles. While it is held,
+writebacks and evictions pile up in the unit and a burst of 4 to 12 recalls
+arrives, one every 1 to 4 cycles, followed in half of the rounds by a second
+burst of 2 to 8. Each recall picks a line that the home records as
+owned, the owned line that the test used least recently (the likeliest next
+victim), the line whose release is valid on C, a line released in the last
+few C messages, or a line never granted. C then stays low for at least
+RECALL_BOUND + 40 cycles after the last recall, so every acknowledge is
+ready when it opens. The home model's own recalls are switched off while C
+is held.
+
+The test checks every C message of the run. A recall of a line that the home
+records as owned must be answered by RACK_DATA or RACK_CLEAN, unless a
+release of the line was already valid on C when the recall was taken, in
+which case that release leaves first and RACK_NOTHELD follows it. A recall
+of a line that is not owned gets RACK_NOTHELD. For every stretch of C held
+that qualifies under the rule of the Interface Specification (Recalls), the
+test counts the writebacks and evictions taken after the stretch and
+applies the three limits of that rule. It checks the recall bound only on
+recalls during which C was ready whenever it was valid, since the
+specification gives no bound otherwise, and counts the others. The reference
+model replays every epoch as in any test. ``+storm_kinds=2`` limits the
+recalls to owned lines, which keeps the queue of not-held acknowledges from
+filling and B from being held.
 
 Targets
 -------
@@ -583,6 +612,12 @@ was reached.
      - Releases of other lines that leave C within 8 cycles after a recall
        acknowledge, over four trials
      - 4
+   * - ``recall_storm_c_held``
+     - Stretches of C held that end with several recalls open, releases that
+       leave within 8 cycles after the last acknowledge of such a stretch,
+       releases followed by RACK_NOTHELD of their line, and recalls whose
+       bound is checked
+     - 15, 15, 4 and 20
 
 Formal proofs
 =============

@@ -2463,6 +2463,274 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Recall storms while C is held
+
+    fl_req storm_reqs[$];
+    int unsigned storm_kinds = 5;
+    int unsigned storm_kind_count[5];
+    int unsigned storm_never_held = 0;
+
+    // Last time the testbench used each line, from the storm's own requests
+    function longint last_use(line_addr_t line);
+      longint t = -1;
+      foreach (storm_reqs[i])
+        if (storm_reqs[i].flit.addr[PADDR_W-1:6] == line) begin
+          longint u = storm_reqs[i].done ? storm_reqs[i].t_done : env.now;
+          if (u > t) t = u;
+        end
+      return t;
+    endfunction
+
+    // One recall of a line that is owned, owned and least recently used (so likely to be
+    // evicted next), releasing on C, just released, or never held
+    task storm_recall();
+      int unsigned kind = $urandom_range(0, storm_kinds - 1);
+      line_addr_t line;
+      line_addr_t owned[$];
+      bit found = 1'b0;
+      foreach (env.owned_lines[l]) owned.push_back(l);
+      if (kind == 2 && !env.c_valid_release) kind = 1;
+      if (kind <= 1 && owned.size() == 0) kind = 4;
+      unique case (kind)
+        0: begin
+          line = owned[$urandom_range(0, owned.size() - 1)];
+          found = 1'b1;
+        end
+        1: begin
+          longint oldest = -1;
+          foreach (owned[i]) begin
+            longint t = last_use(owned[i]);
+            if (!found || t < oldest) begin
+              line = owned[i];
+              oldest = t;
+              found = 1'b1;
+            end
+          end
+        end
+        2: begin
+          line = env.c_valid_line;
+          found = 1'b1;
+        end
+        3: begin
+          for (int i = env.c_log.size() - 1; i >= 0 && i >= env.c_log.size() - 8; i--)
+            if (env.c_log[i].kind != HC_RACK_NOTHELD && !env.owned_lines.exists(env.c_log[i].line)) begin
+              line = env.c_log[i].line;
+              found = 1'b1;
+              break;
+            end
+          if (!found) kind = 4;
+        end
+        default: ;
+      endcase
+      if (kind == 4) begin
+        line = line_at(8900 + storm_never_held++);
+        found = 1'b1;
+      end
+      storm_kind_count[kind]++;
+      if (kind <= 2) env.recall_request[line] = 1'b1;
+      else env.stray_recall[line] = 1'b1;
+    endtask
+
+    task storm_burst(int unsigned count);
+      for (int i = 0; i < count; i++) begin
+        storm_recall();
+        cycles($urandom_range(1, 4));
+      end
+    endtask
+
+    // Per-line order of C. A recall taken while the home still records the line as owned is
+    // answered by RACK_DATA or RACK_CLEAN, unless a release of the line was already valid on
+    // C when the recall was taken, which must then leave first and be followed by
+    // RACK_NOTHELD.
+    task check_c_order(output int unsigned release_then_not_held);
+      release_then_not_held = 0;
+      foreach (env.recall_log[r]) begin
+        line_addr_t line = env.recall_log[r];
+        longint taken = env.recall_log_time[r];
+        int first = -1;
+        int second = -1;
+        for (int i = 0; i < env.c_log.size(); i++) begin
+          if (env.c_log[i].line != line || env.c_log_time[i] <= taken) continue;
+          if (first < 0) first = i;
+          else begin
+            second = i;
+            break;
+          end
+        end
+        if (first < 0) begin
+          env.error($sformatf("recall of line 0x%0h taken at %0d has no C message after it", line,
+                              taken));
+          continue;
+        end
+        if (!env.recall_log_owned[r]) begin
+          if (env.c_log[first].kind != HC_RACK_NOTHELD)
+            env.error($sformatf("recall of line 0x%0h taken at %0d while not held is answered by %s",
+                                line, taken, env.c_log[first].kind.name()));
+          continue;
+        end
+        unique case (env.c_log[first].kind)
+          HC_RACK_DATA, HC_RACK_CLEAN: ;
+          HC_WB_DIRTY, HC_EVICT_CLEAN: begin
+            if (env.c_log_valid_time[first] > taken)
+              env.error($sformatf("%s of line 0x%0h valid on C at %0d, after its recall was taken at %0d, instead of the recall acknowledge",
+                                  env.c_log[first].kind.name(), line, env.c_log_valid_time[first],
+                                  taken));
+            if (second < 0 || env.c_log[second].kind != HC_RACK_NOTHELD)
+              env.error($sformatf("%s of line 0x%0h taken on C after its recall at %0d is not followed by RACK_NOTHELD",
+                                  env.c_log[first].kind.name(), line, taken));
+            else release_then_not_held++;
+          end
+          default:
+            env.error($sformatf("recall of line 0x%0h taken at %0d while owned is answered by %s first",
+                                line, taken, env.c_log[first].kind.name()));
+        endcase
+      end
+    endtask
+
+    // Releases that leave ahead of recall acknowledges after a long stall of C. A stretch
+    // counts when C ready was low for RECALL_BOUND cycles or more and no recall was taken on
+    // B in its last RECALL_BOUND cycles, so every recall still open at its end has its
+    // acknowledge ready. We count the writebacks and evictions of any line taken after the
+    // stretch. At most one may leave before the first acknowledge, and before the
+    // acknowledge of a recall that was open alone, and at most three before any other.
+    task check_ack_order(output int unsigned checked, output int unsigned storms,
+                         output int unsigned behind);
+      checked = 0;
+      storms = 0;
+      behind = 0;
+      foreach (env.c_held_end[k]) begin
+        longint stop = env.c_held_end[k];
+        int open_recall[$];
+        int ack_of[$];
+        int next_ack = -1;
+        int last_ack = -1;
+        bit late_recall = 1'b0;
+        int unsigned ahead;
+        foreach (env.recall_log_time[r])
+          if (env.recall_log_time[r] <= stop && env.recall_log_time[r] > stop - longint'(RECALL_BOUND))
+            late_recall = 1'b1;
+        if (late_recall) continue;
+
+        // Recalls open at the end of the stretch and the C message that answers each
+        foreach (env.recall_log[r]) begin
+          int ack = -1;
+          if (env.recall_log_time[r] > stop) break;
+          for (int i = 0; i < env.c_log.size(); i++)
+            if (env.c_log[i].line == env.recall_log[r] && env.c_log_time[i] > env.recall_log_time[r] &&
+                env.c_log[i].kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD}) begin
+              ack = i;
+              break;
+            end
+          if (ack < 0 || env.c_log_time[ack] <= stop) continue;
+          open_recall.push_back(r);
+          ack_of.push_back(ack);
+          if (ack > last_ack) last_ack = ack;
+        end
+        if (open_recall.size() == 0) continue;
+        checked++;
+        if (open_recall.size() > 1) storms++;
+
+        // The first acknowledge of any recall after the stretch
+        for (int i = 0; i < env.c_log.size() && next_ack < 0; i++)
+          if (env.c_log_time[i] > stop &&
+              env.c_log[i].kind inside {HC_RACK_DATA, HC_RACK_CLEAN, HC_RACK_NOTHELD})
+            next_ack = i;
+        ahead = 0;
+        for (int i = 0; i < next_ack; i++)
+          if (env.c_log_time[i] > stop && env.c_log[i].kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN})
+            ahead++;
+        if (ahead > 1)
+          env.error($sformatf("%0d releases left C ahead of the first recall acknowledge after C was held from %0d to %0d with %0d recalls open, at most 1 allowed",
+                              ahead, env.c_held_start[k], stop, open_recall.size()));
+
+        foreach (open_recall[j]) begin
+          int unsigned limit = open_recall.size() == 1 ? 1 : 3;
+          ahead = 0;
+          for (int i = 0; i < ack_of[j]; i++)
+            if (env.c_log_time[i] > stop && env.c_log[i].kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN})
+              ahead++;
+          if (ahead > limit)
+            env.error($sformatf("%0d releases left C ahead of %s of line 0x%0h (recall taken at %0d, C held from %0d to %0d, %0d recalls open), at most %0d allowed",
+                                ahead, env.c_log[ack_of[j]].kind.name(), env.recall_log[open_recall[j]],
+                                env.recall_log_time[open_recall[j]], env.c_held_start[k], stop,
+                                open_recall.size(), limit));
+        end
+
+        // Releases waiting behind the acknowledges, which show that the stall filled the queue
+        for (int i = last_ack + 1; i < env.c_log.size() && env.c_log_time[i] <= env.c_log_time[last_ack] + 8; i++)
+          if (env.c_log[i].kind inside {HC_WB_DIRTY, HC_EVICT_CLEAN}) behind++;
+      end
+    endtask
+
+    task test_recall_storm_c_held();
+      int unsigned rounds = 30;
+      int unsigned per_round = 160;
+      int unsigned release_then_not_held;
+      int unsigned stretches;
+      int unsigned storms;
+      int unsigned behind;
+      start_test();
+      void'($value$plusargs("rounds=%d", rounds));
+      // Narrowing a failure down: 2 recalls only lines the home records as owned
+      void'($value$plusargs("storm_kinds=%d", storm_kinds));
+      env.home_latency_min = 20;
+      env.home_latency_max = 60;
+      env.recall_bound_c_ready_only = 1'b1;
+      for (int round = 0; round < rounds; round++) begin
+        // New requests over more lines than the buffer holds, so lines keep being evicted
+        for (int i = 0; i < per_round; i++) begin
+          int unsigned rid = 1 + $urandom_range(0, 3);
+          line_addr_t line = line_at(8200 + $urandom_range(0, 55));
+          storm_reqs.push_back(submit(random_int_op(rid, line, $urandom_range(0, 99) < 20, 10,
+                                                    20)));
+        end
+
+        // C open, with a few recalls whose bound is checked
+        env.home_c_ready_pct = 100;
+        env.core_rate_permille = 4;
+        cycles($urandom_range(40, 160));
+        storm_burst($urandom_range(1, 4));
+        cycles($urandom_range(40, 160));
+
+        // C held while evictions pile up behind it, then one or two storms. The home's own
+        // recalls stop, so none lands in the last RECALL_BOUND cycles of the stretch.
+        env.home_c_ready_pct = 0;
+        env.core_rate_permille = 0;
+        cycles($urandom_range(10, 120));
+        storm_burst($urandom_range(4, 12));
+        if ($urandom_range(0, 1) == 1) begin
+          cycles($urandom_range(5, 60));
+          storm_burst($urandom_range(2, 8));
+        end
+        cycles(RECALL_BOUND + $urandom_range(40, 240));
+      end
+      env.home_c_ready_pct = 100;
+      wait_idle();
+      recall_all_lines("storm recall sweep");
+      check_c_order(release_then_not_held);
+      check_ack_order(stretches, storms, behind);
+      $display("fl_tb: storm recalls of %0d owned, %0d least recently used, %0d releasing on C, %0d just released, %0d never held lines",
+               storm_kind_count[0], storm_kind_count[1], storm_kind_count[2], storm_kind_count[3],
+               storm_kind_count[4]);
+      $display("fl_tb: %0d releases followed by RACK_NOTHELD, recall bound checked on %0d recalls, %0d recalls saw C held (%0d of them past the bound)",
+               release_then_not_held, env.cnt_bound_ready, env.cnt_bound_stalled,
+               env.cnt_bound_unchecked);
+      $display("fl_tb: %0d stretches of C held with recalls open at their end, %0d of them with several, %0d releases right behind the acknowledges",
+               stretches, storms, behind);
+      if (storms < rounds / 2)
+        env.error($sformatf("cover: only %0d stretches of C held ended with several recalls open",
+                            storms));
+      if (behind < rounds / 2)
+        env.error($sformatf("cover: only %0d releases were waiting behind the recall acknowledges",
+                            behind));
+      if (release_then_not_held < 4)
+        env.error($sformatf("cover: only %0d recalls met a release of their line on C",
+                            release_then_not_held));
+      if (env.cnt_bound_ready < 20)
+        env.error($sformatf("cover: recall bound checked on only %0d recalls", env.cnt_bound_ready));
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "int_scalar": test_int_scalar();
@@ -2522,6 +2790,7 @@ package fl_top_tests_pkg;
         "release_clean": test_release_clean();
         "ingress_response_order": test_ingress_response_order();
         "recall_ack_priority": test_recall_ack_priority();
+        "recall_storm_c_held": test_recall_storm_c_held();
         default: begin
           $display("TEST %s FAIL unknown test", name);
           $fatal(1, "unknown test");
