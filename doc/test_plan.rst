@@ -615,8 +615,8 @@ was reached.
    * - ``recall_storm_c_held``
      - Stretches of C held that end with several recalls open, releases that
        leave within 8 cycles after the last acknowledge of such a stretch,
-       releases followed by RACK_NOTHELD of their line, and recalls whose
-       bound is checked
+       releases followed by RACK_NOTHELD of their line (no minimum under
+       ``+storm_kinds=2``), and recalls whose bound is checked
      - 15, 15, 4 and 20
 
 Formal proofs

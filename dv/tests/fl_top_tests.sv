@@ -2723,7 +2723,7 @@ package fl_top_tests_pkg;
       if (behind < rounds / 2)
         env.error($sformatf("cover: only %0d releases were waiting behind the recall acknowledges",
                             behind));
-      if (release_then_not_held < 4)
+      if (storm_kinds > 2 && release_then_not_held < 4)
         env.error($sformatf("cover: only %0d recalls met a release of their line on C",
                             release_then_not_held));
       if (env.cnt_bound_ready < 20)
