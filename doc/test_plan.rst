@@ -1582,6 +1582,12 @@ acquire (monitor requests are, in ``mon_arm_repeat``).
 ``recall_ack_priority`` cannot see which releases were queued inside the
 unit when the recall came, so its cover counts releases that leave right
 behind the acknowledge.
+``recall_storm_c_held`` checks the recall bound only on recalls during
+which C was ready whenever it was valid, and the acknowledge order only
+after stretches of C held with no recall taken in their last RECALL_BOUND
+cycles, because the specification states each rule only there. Whether a
+recall held on B was held because the queue of not-held acknowledges was
+full cannot be seen at the ports, so that rule is still not checked.
 
 What was run
 ============
@@ -1628,6 +1634,24 @@ At depth 12 the ``home_if`` proof never has two messages in the C queue at
 once, which a cover run first reached at step 12, so its two C queue
 properties hold there without any reordering to check. ``make test`` was
 not run.
+
+``recall_storm_c_held`` came next, with a change to the home model that
+logs recalls, C valid times and stretches of C held, and can limit the recall
+bound check to recalls that saw C ready. Each run takes about 17,000 cycles
+and under 10 s. On the RTL before the reordering C queue, seed 3
+(``+storm_kinds=2``) failed the acknowledge order in both variants, with up
+to four releases ahead of the first acknowledge after a stall, and passed
+the per-line order checks. Seeds 1 and 2 stopped at the checker assertion
+``a_recall_bound``. With the queue, seed 3 passes in both variants, and
+seeds 1 and 2 still stop at ``a_recall_bound`` on a recall that the unit held
+on B for about 270 cycles while C was held low. They are listed in
+``dv/tests/known_failures.txt``. Run by hand with assertions off
+(``+verilator+noassert``), seeds 1, 2, 4 and 5 in variant F and seeds 1 and
+2 in variant I passed every check of the test, and seeds 4 to 7 with
+``+storm_kinds=2`` passed in variant F. With the changed home model, the 41
+runs of every listed test whose name contains recall or evict passed in both
+variants on both versions of the RTL, apart from ``recall_ack_priority``
+before the queue. ``make test`` was not run.
 
 CI run time
 -----------

@@ -408,7 +408,7 @@ pnr-check`.
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
 | A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Faults of both kinds, planted by hand in copies with that assertion removed, passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. Whether a stop one cycle late can change anything at the ports has not been worked out |
-| `recall_storm_c_held` fails. Seeds 1 and 2 stop at the checker assertion `a_recall_bound`, which counts a recall from B valid while C is held, and seed 3 (recalls of owned lines only) sees up to four releases leave C ahead of the first recall acknowledge after a stall | The specification gives the recall bound only while C is ready whenever valid, so the assertion is stricter than the rule. The acknowledge order is the one of `recall_ack_priority` above |
+| `recall_storm_c_held` fails with seeds 1 and 2 in both variants. The checker assertion `a_recall_bound` fires on a recall that waited on B for about 270 cycles while C was held low and several not-held acknowledges were queued | The assertion counts from B valid, but the specification gives the recall bound only while C is ready whenever valid, so the assertion is stricter than the rule. Seed 3, which recalls owned lines only and so never fills the not-held queue, passes |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
