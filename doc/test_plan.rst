@@ -1647,7 +1647,7 @@ seeds 1 and 2 still stop at ``a_recall_bound`` on a recall that the unit held
 on B for about 270 cycles while C was held low. They are listed in
 ``dv/tests/known_failures.txt``. Run by hand with assertions off
 (``+verilator+noassert``), seeds 1, 2, 4 and 5 in variant F and seeds 1 and
-2 in variant I passed every check of the test, and seeds 4 to 7 with
+2 in variant I passed every check of the test, and seeds 4 to 8 with
 ``+storm_kinds=2`` passed in variant F. With the changed home model, the 41
 runs of every listed test whose name contains recall or evict passed in both
 variants on both versions of the RTL, apart from ``recall_ack_priority``

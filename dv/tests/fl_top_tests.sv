@@ -2492,10 +2492,7 @@ package fl_top_tests_pkg;
       if (kind == 2 && !env.c_valid_release) kind = 1;
       if (kind <= 1 && owned.size() == 0) kind = 4;
       unique case (kind)
-        0: begin
-          line = owned[$urandom_range(0, owned.size() - 1)];
-          found = 1'b1;
-        end
+        0: line = owned[$urandom_range(0, owned.size() - 1)];
         1: begin
           longint oldest = -1;
           foreach (owned[i]) begin
@@ -2507,10 +2504,7 @@ package fl_top_tests_pkg;
             end
           end
         end
-        2: begin
-          line = env.c_valid_line;
-          found = 1'b1;
-        end
+        2: line = env.c_valid_line;
         3: begin
           for (int i = env.c_log.size() - 1; i >= 0 && i >= env.c_log.size() - 8; i--)
             if (env.c_log[i].kind != HC_RACK_NOTHELD && !env.owned_lines.exists(env.c_log[i].line)) begin
@@ -2522,10 +2516,7 @@ package fl_top_tests_pkg;
         end
         default: ;
       endcase
-      if (kind == 4) begin
-        line = line_at(8900 + storm_never_held++);
-        found = 1'b1;
-      end
+      if (kind == 4) line = line_at(8900 + storm_never_held++);
       storm_kind_count[kind]++;
       if (kind <= 2) env.recall_request[line] = 1'b1;
       else env.stray_recall[line] = 1'b1;
