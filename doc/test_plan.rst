@@ -156,7 +156,8 @@ are bound in every top-level build as well and are not repeated there.
        DRAIN outside accumulate mode go back EVICT_CLEAN or RACK_CLEAN, and
        lines that were added to go back dirty), ``recall_ack_priority`` (with
        C held low while new lines push dirty lines out, a recall
-       acknowledge leaves behind at most the message already valid on C)
+       acknowledge leaves behind at most the message already valid on C),
+       ``recall_storm_c_held`` (described below)
      - ``fl_home_if_chk.sv``
    * - Recall and recall bound
      - ``recall_mid_chain``, ``r2_1_recall_after_grant``,
@@ -337,6 +338,34 @@ appear in each test.
        leaves when the REQ queue lets it. The worst recall must stay within
        RECALL_BOUND, and in round 0 the ninth line must still be
        accumulating afterwards.
+
+``recall_storm_c_held`` runs 30 rounds of random integer traffic over 56
+lines, more than the 32 line slots hold, so lines are evicted all the time.
+In each round C is first ready for 80 to 320 cycles, with one to four
+recalls, and then held low for 130 to 580 cycles. While it is held,
+writebacks and evictions pile up in the unit and a burst of 4 to 12 recalls
+arrives, one every 1 to 4 cycles, followed in half of the rounds by a second
+burst of 2 to 8. Each recall picks a line that the home records as
+owned, the owned line that the test used least recently (the likeliest next
+victim), the line whose release is valid on C, a line released in the last
+few C messages, or a line never granted. C then stays low for at least
+RECALL_BOUND + 40 cycles after the last recall, so every acknowledge is
+ready when it opens. The home model's own recalls are switched off while C
+is held.
+
+The test checks every C message of the run. A recall of a line that the home
+records as owned must be answered by RACK_DATA or RACK_CLEAN, unless a
+release of the line was already valid on C when the recall was taken, in
+which case that release leaves first and RACK_NOTHELD follows it. A recall
+of a line that is not owned gets RACK_NOTHELD. For every stretch of C held
+that qualifies under the rule of the Interface Specification (Recalls), the
+test counts the writebacks and evictions taken after the stretch and
+applies the three limits of that rule. It checks the recall bound only on
+recalls during which C was ready whenever it was valid, since the
+specification gives no bound otherwise, and counts the others. The reference
+model replays every epoch as in any test. ``+storm_kinds=2`` limits the
+recalls to owned lines, which keeps the queue of not-held acknowledges from
+filling and B from being held.
 
 Targets
 -------
@@ -687,6 +716,12 @@ was reached.
      - Releases of other lines that leave C within 8 cycles after a recall
        acknowledge, over four trials
      - 4
+   * - ``recall_storm_c_held``
+     - Stretches of C held that end with several recalls open, releases that
+       leave within 8 cycles after the last acknowledge of such a stretch,
+       releases followed by RACK_NOTHELD of their line (no minimum under
+       ``+storm_kinds=2``), and recalls whose bound is checked
+     - 15, 15, 4 and 20
 
 Formal proofs
 =============
@@ -1661,16 +1696,22 @@ acquire (monitor requests are, in ``mon_arm_repeat``).
 ``recall_ack_priority`` cannot see which releases were queued inside the
 unit when the recall came, so its cover counts releases that leave right
 behind the acknowledge.
+``recall_storm_c_held`` checks the recall bound only on recalls during
+which C was ready whenever it was valid, and the acknowledge order only
+after stretches of C held with no recall taken in their last RECALL_BOUND
+cycles, because the specification states each rule only there. Whether a
+recall held on B was held because the queue of not-held acknowledges was
+full cannot be seen at the ports, so that rule is still not checked.
 
 The accumulate recall tests place a recall against request headers, not
 against the cycle in which the manager takes the stop, picks a victim or
 opens a slot, because those cycles are not visible at the ports. They sweep
 enough cycles on both sides of each outcome to cross it, and a shift of the
 internal timing by a cycle or two moves the crossing without losing it.
-The Interface Specification does not say which line a ninth opening drains
-while the least recently used line is being drained for a recall.
-``acc_recall_lru_victim`` accepts the next line (line 1) until the recall
-acknowledge has left C, which is what the design does today.
+The Interface Specification lets a ninth opening drain either the recalled
+line or the next least recently used one when the recall starts within a
+few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
+(line 1) until the recall acknowledge has left C.
 
 What was run
 ============
@@ -1730,6 +1771,24 @@ At depth 12 the ``home_if`` proof never has two messages in the C queue at
 once, which a cover run first reached at step 12, so its two C queue
 properties hold there without any reordering to check. ``make test`` was
 not run.
+
+``recall_storm_c_held`` came next, with a change to the home model that
+logs recalls, C valid times and stretches of C held, and can limit the recall
+bound check to recalls that saw C ready. Each run takes about 17,000 cycles
+and under 10 s. On the RTL before the reordering C queue, seed 3
+(``+storm_kinds=2``) failed the acknowledge order in both variants, with up
+to four releases ahead of the first acknowledge after a stall, and passed
+the per-line order checks. Seeds 1 and 2 stopped at the checker assertion
+``a_recall_bound``. With the queue, seed 3 passes in both variants, and
+seeds 1 and 2 still stop at ``a_recall_bound`` on a recall that the unit held
+on B for about 270 cycles while C was held low. They are listed in
+``dv/tests/known_failures.txt``. Run by hand with assertions off
+(``+verilator+noassert``), seeds 1, 2, 4 and 5 in variant F and seeds 1 and
+2 in variant I passed every check of the test, and seeds 4 to 8 with
+``+storm_kinds=2`` passed in variant F. With the changed home model, the 41
+runs of every listed test whose name contains recall or evict passed in both
+variants on both versions of the RTL, apart from ``recall_ack_priority``
+before the queue. ``make test`` was not run.
 
 CI run time
 -----------
