@@ -231,6 +231,7 @@ module fl_home_if_chk
   logic [AGE_W-1:0] rec_limit_q[RECALL_ENTRIES];
   logic [RECALL_ENTRIES-1:0] rec_exempt_q;
   logic [AGE_W-1:0] b_wait_q;
+  logic b_wait_stalled_q;
   logic [RECALL_ENTRIES-1:0] rec_close;
   logic [RECALL_ENTRIES-1:0] rec_open_line;
   logic rec_line_pending;
@@ -274,15 +275,20 @@ module fl_home_if_chk
       rec_valid_q <= '0;
       rec_exempt_q <= '0;
       b_wait_q <= '0;
+      b_wait_stalled_q <= 1'b0;
       for (int unsigned i = 0; i < RECALL_ENTRIES; i++) begin
         rec_age_q[i]   <= '0;
         rec_limit_q[i] <= '0;
       end
     end else begin
+      // A recall held on B while C is held (the not-held queue is full) is
+      // outside the bound as well, so the stall is carried into its entry.
       if (recall_fire) begin
         b_wait_q <= '0;
+        b_wait_stalled_q <= 1'b0;
       end else if (home_hif_b_valid_i && (home_hif_b_i.kind == HB_RECALL)) begin
         b_wait_q <= b_wait_q + 1'b1;
+        b_wait_stalled_q <= b_wait_stalled_q || stalled;
       end
       for (int unsigned i = 0; i < RECALL_ENTRIES; i++) begin
         if (rec_close[i]) begin
@@ -300,7 +306,7 @@ module fl_home_if_chk
         rec_line_q[rec_free] <= home_hif_b_i.line;
         rec_age_q[rec_free] <= b_wait_q + 1'b1;
         rec_limit_q[rec_free] <= AGE_W'(RECALL_BOUND) + AGE_W'(RECALL_PER_ACK) * rec_others;
-        rec_exempt_q[rec_free] <= stalled;
+        rec_exempt_q[rec_free] <= stalled || b_wait_stalled_q;
       end
     end
   end
