@@ -251,13 +251,21 @@ the architecture document.
 
 | variant | commit | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|---|
-| F | 052bae8 | 651,696 | 64,790 | 70 | 101,253 µm² | +371.4 ps | 97 min |
+| F | 468d5f3 | 651,068 | 64,879 | 70 | 101,168 µm² | +324.6 ps | 61 min |
 | I | 052bae8 | 407,852 | 50,833 | 38 | 66,783 µm² | +521.7 ps | 85 min |
 
 Both variants meet 2.5 ns before placement with more than the 250 ps set
-aside for wires. The RTL of 052bae8 is the current RTL. Both runs
-shared the machine with layout runs and other builds. No
-placement or routing of the whole block has been run.
+aside for wires. Commit 468d5f3 holds the registered accumulate stop and the
+reordering C queue. Its RTL is the current RTL apart from
+`fl_home_release.sv`, whose later form only regroups the sum of queued
+evictions, and Yosys proves the two forms equal (`equiv_make`,
+`equiv_simple` and `equiv_induct`, all 4,368 cells proven). The worst path
+of variant F now runs from the manager's slot line flops into its slot
+holds (+324.6 ps). The stop port leads only to its own flop in the
+manager. Variant I has not been synthesized since 052bae8, so its figure
+does not include the new C queue. Both runs shared the machine with layout
+runs and other builds. No placement or routing of the whole block has been
+run.
 
 ## Layout runs
 
@@ -376,7 +384,7 @@ shared machine.
 |---|---|---|
 | reduced top of variant I, synthesized (`make gls-top`) | 13 control outputs | known after reset |
 | reduced top of variant I, synthesized (`make gls-top-test`) | `int_scalar` and `apb_regs`, seed 1 | pass (`int_scalar` replays 300 responses against the model) |
-| reduced top of variant I, synthesized (`make gls-top-test-all`) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
+| reduced top of variant I, synthesized (`make gls-top-test-all`, when 74 rows of variant I were listed; 85 are listed now) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
 | reduced top of variant F, synthesized (`make gls-top GLS_VARIANT=F`) | 13 control outputs | known after reset |
 | reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F`) | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep`, seed 1 | pass, with the summary lines and FP results of RTL |
 | reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F GLS_TEST="acc_recall_eight fp_corner"`) | `acc_recall_eight` and `fp_corner`, seed 1 | pass, with the summary lines and FP results of RTL |
@@ -436,7 +444,7 @@ pnr-check`.
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M29 (an opening accumulator set running one cycle early) survives `unit.acc_manager` and is waived, and M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | M29 can only let the accumulate pick act one cycle sooner, which no test can see. `dv/mutants/prove.sh` did not finish on the accumulate manager for M29 or on the full-size retry bookkeeping for M32 within about 7 and 6.6 CPU-minutes |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes | The machine is shared with layout runs and syntheses. On 2 cores (`taskset -c 0,1`, other work kept off those cores) a clean clone of a30ebb4 with an empty HOME passed in 39.1 minutes, well inside the two-hour limit of a CI run, with 2,114 of the 2,751 C++ compiles of the planted copies served by ccache. Its steps used about 4,700 s of CPU time, which gives about 12 minutes on 8 cores |
-| The message model has taken from 60 s to 950 s depending on machine load, and `make model` stops each model after five minutes, so the target can fail on a heavily loaded machine | It has about 4.2 million states. At a load near 25 it passed in 200 s, and the pipeline model in 126 s |
+| The message model has taken from 60 s to 950 s depending on machine load, and `make model` stops each model after five minutes, so the target can fail on a heavily loaded machine. One `make model` at a load near 22 stopped it at 300 s | It has 4,156,150 states. At a load near 18 it passed in 265 s, and the pipeline model in 117 s |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
@@ -448,5 +456,11 @@ pnr-check`.
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
-| The message model lets the other agent work on one line only, and the pipeline model has two byte groups per line but no READ or error ops | Larger models ran past five minutes |
+| The message model lets the other agent work on one line only and keeps one C queue per line, so it cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has two byte groups per line but no READ or error ops, and in accumulate mode only line 0 accumulates, with no two-pass adds, frame spacing or frames of other lines | Larger models ran past five minutes (1,204,172 states and 417 s for the pipeline model with every op on both lines) |
+| The pipeline model's counterexamples P11 (an opening request not counted in the release hold) and P12 (a victim drain decided while an add to its line is in RD) have no top-level directed test. P11 is driven in `unit.acc_manager` | Both need the manager's internal cycles, which the ports do not show. Both rules are in the design and the models check them |
+| With the registered stop the worst recall counted by hand is 75 cycles, or 77 with an opening pass in the bank of the release read, against RECALL_BOUND = 80. No top-level test builds that case (eight lines just granted, their first adds held by missing RSP credits, the first-stopped line drained last), and the worst the tests have seen is 64 | Recall drains are granted round robin, not in stop order. Granting them oldest stop first would give about 68 cycles but needs an age order in the accumulate pick |
+| In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls) | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
+| The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
+| No test checks that B is held only while the queue of not-held acknowledges is full | The ports do not show why B is held |
+| `make gls-top-test-all` drops the plusargs of list rows, so for example `rand_traffic 7002` runs without its credit and lag settings | The target takes the test name and seed of each row only |
 | An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
