@@ -365,7 +365,10 @@ fix that is now part of the design, and the test or run that covers it.
        to 17, drains starting every six cycles from 14 in the order 2 to 8
        and then 1, and line 1's release hold dropping in cycle 71.
        ``acc_recall_eight`` checks the bound at the ports but does not
-       build this case.
+       build this case. ``acc_recall_after_add``, ``acc_recall_at_open``,
+       ``acc_recall_lru_victim``, ``acc_recall_slot_taken``,
+       ``acc_recall_with_probe`` and ``acc_recall_eight_ninth`` sweep
+       recalls across the cycles that the registered stop moves.
    * - DR-29
      - With the release hold forced high by the raw stop in the stop's first
        cycle, a path runs from the home interface's stop flop through the
