@@ -252,18 +252,18 @@ the architecture document.
 | variant | commit | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|---|
 | F | 468d5f3 | 651,068 | 64,879 | 70 | 101,168 µm² | +324.6 ps | 61 min |
-| I | 052bae8 | 407,852 | 50,833 | 38 | 66,783 µm² | +521.7 ps | 85 min |
+| I | 6653b0e | 402,556 | 50,858 | 38 | 66,320 µm² | +477.9 ps | 26 min |
 
 Both variants meet 2.5 ns before placement with more than the 250 ps set
 aside for wires. Commit 468d5f3 holds the registered accumulate stop and the
 reordering C queue. Its RTL is the current RTL apart from
 `fl_home_release.sv`, whose later form only regroups the sum of queued
 evictions, and Yosys proves the two forms equal (`equiv_make`,
-`equiv_simple` and `equiv_induct`, all 4,368 cells proven). The worst path
-of variant F now runs from the manager's slot line flops into its slot
-holds (+324.6 ps). The stop port leads only to its own flop in the
-manager. Variant I has not been synthesized since 052bae8, so its figure
-does not include the new C queue. Both runs shared the machine with layout
+`equiv_simple` and `equiv_induct`, all 4,368 cells proven). The RTL of
+6653b0e is the current RTL. The worst path of variant F now runs from the
+manager's slot line flops into its slot holds (+324.6 ps), and the stop
+port leads only to its own flop in the manager. The worst path of variant I
+runs from the tracker valids into the acquire table (+477.9 ps). Both runs shared the machine with layout
 runs and other builds. No placement or routing of the whole block has been
 run.
 
