@@ -1365,9 +1365,12 @@ Area and timing
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
-because ABC takes far longer on one large module than on its pieces. Both
-runs below are of commit 052bae8 and took 97 minutes (F) and 85 minutes (I)
-on the shared machine.
+because ABC takes far longer on one large module than on its pieces. The
+variant F run below is of commit 468d5f3 and took 61 minutes, and the
+variant I run is of commit 6653b0e and took 26 minutes, both on the shared
+machine. The RTL of 6653b0e is the current RTL. That of 468d5f3 differs only
+in ``fl_home_release.sv``, where the later form regroups the count of queued
+evictions, and Yosys proves the two forms equal (``equiv_induct``).
 
 .. list-table::
    :header-rows: 1
@@ -1381,24 +1384,24 @@ on the shared machine.
      - I flops
      - I macros
    * - Ingress
-     - 79,460
+     - 80,834
      - 12,967
      - 0
-     - 81,379
+     - 78,873
      - 12,967
      - 0
    * - Tracker
      - 191,780
      - 13,638
      - 9
-     - 148,234
+     - 146,758
      - 13,510
      - 9
    * - of which the pick
      - 98,031
      - 4,144
      - 0
-     - 53,970
+     - 52,494
      - 4,144
      - 0
    * - of which the search
@@ -1409,21 +1412,21 @@ on the shared machine.
      - 0
      - 0
    * - Home interface
-     - 57,083
-     - 8,578
+     - 54,777
+     - 8,603
      - 0
-     - 55,955
-     - 8,546
+     - 54,559
+     - 8,571
      - 0
    * - Line buffer
-     - 214,893
+     - 214,845
      - 15,159
      - 16
      - 65,445
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,467
+     - 21,419
      - 0
      - 0
      - 21,582
@@ -1437,8 +1440,8 @@ on the shared machine.
      - --
      - --
    * - Accumulate manager
-     - 43,279
-     - 4,227
+     - 43,411
+     - 4,291
      - 32
      - --
      - --
@@ -1451,10 +1454,10 @@ on the shared machine.
      - 1,723
      - 3
    * - Monitors
-     - 33,075
+     - 33,295
      - 4,172
      - 1
-     - 33,007
+     - 33,089
      - 4,172
      - 1
    * - Egress
@@ -1479,23 +1482,22 @@ on the shared machine.
      - 2
      - 0
    * - Total
-     - 651,696
-     - 64,790
+     - 651,068
+     - 64,879
      - 70
-     - 407,852
-     - 50,833
+     - 402,556
+     - 50,858
      - 38
 
-The worst setup slack is +371.4 ps in variant F and +521.7 ps in variant I,
+The worst setup slack is +324.6 ps in variant F and +477.9 ps in variant I,
 so both meet 2.5 ns before placement with more than the 250 ps we set aside
 for wires. Variant F went from -916 ps to +56 ps over two changes of the
 accumulate manager (see Frames), to +285.8 ps when the line and operand RAM
 reads moved to the pick and the slot LRU was touched a cycle late, and to
 +371.4 ps when the accumulate stop left the home interface from a flop of
-its own. The 32 stop flops are the only flops that variant F gained. Variant
-I drops them, because it has no manager to take the stop. The 64 flops in
-which the manager now registers the stop and recall bits came later and
-have not been synthesized.
+its own. With the stop registered in the manager it is +324.6 ps. The
+manager gained 64 flops for the registered stop and recall bits, and the
+home interface 25 for the reordering C queue, which variant I has as well.
 
 .. list-table:: Worst paths of variant F
    :header-rows: 1
@@ -1503,19 +1505,16 @@ have not been synthesized.
 
    * - Slack
      - Path
-   * - +371.4 ps, +379.7 ps
+   * - +324.6 ps, +327.5 ps
      - The manager's slot lines (``line_q``) through its victim choice into
-       its tracker and home slot holds
-   * - +419.3 ps to +464.5 ps
+       its home and tracker slot holds
+   * - +329.8 ps to +415.2 ps
      - The same start into the manager's slot touched, valid and live state,
-       its slot LRU and its slot lines
-   * - +419.8 ps to +447.7 ps
-     - The tracker's slot index (``slot_q``) into the line buffer's slot busy
-       and in-flight counts and the tracker's issued stream bits
+       its slot LRU, keys, FTZ bits and frame register
 
 The pick still selects the accumulate state of a line slot for each of the 64
-trackers every cycle, which is why it is 97,134 cells in variant F against
-52,483 in variant I, where that state is constant.
+trackers every cycle, which is why it is 98,031 cells in variant F against
+52,494 in variant I, where that state is constant.
 
 The manager alone was synthesized before and after the change of its
 decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
@@ -1545,12 +1544,12 @@ signal comes from the home interface's stop flops, and no path from it is
 among the ten worst of variant F. The manager now registers it, so it
 reaches only a flop.
 
-In variant I the worst paths start at the trackers' ordered predecessor
-pointers and valid bits and at the barrier unit's ready, and run through the
-issue into the line buffer's slot busy and in-flight counts (+521.7 ps and
-+528.1 ps), the tracker's stream and slot state (+539.3 ps to +655.9 ps),
-the acquire table of the home interface (+542.5 ps), its first-op bits
-(+600.6 ps) and the line buffer's EX register (+628.7 ps).
+In variant I the worst paths start at the tracker valids, its ordered
+predecessor pointers and slot index and at the barrier unit's ready. They
+run into the acquire table of the home interface (+477.9 ps and +542.8 ps),
+the line buffer's EX register (+629.2 ps), its slot busy and in-flight
+counts (+647.0 ps) and the recall acknowledge order of the home interface
+(+648.4 ps).
 
 Hold at the fast corner is -2 ps in both variants on flops that drive a RAM
 macro pin directly. We leave it to hold repair in layout, because the clocks
