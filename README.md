@@ -288,7 +288,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-egress` | fl_egress (full) | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass, second run |
 | `make pnr-int_alu` | fl_int_alu (full, block) | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
 | `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
-| `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,191 | +482.1 ps | +42.4 ps | 0 | 0 | pass |
+| `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,191 | +482.1 ps | +42.4 ps | 0 | 0 | pass, made again on this machine with the same figures |
 | `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its eight lane blocks and was in detailed routing when this was written. An earlier run with the flow's own blocks stopped in power grid generation |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
@@ -296,7 +296,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its block and was in placement when this was written |
 | `make pnr-tracker` | fl_tracker (reduced) | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
-| `make pnr-home_if` | fl_home_if (reduced) | 20,413 | +21.8 ps | +19.5 ps | 0 | 0 | pass, second run. The worst path is the stop flop to `hif_acc_stop_o` against the 160 ps budget it had then |
+| `make pnr-home_if` | fl_home_if (reduced) | 18,643 | +27.3 ps | +18.5 ps | 0 | 0 | pass, third run, with the reordering C queue. The worst path is the stop flop to `hif_acc_stop_o` against the 160 ps stop budget that the run's SDC still had |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass, second run, at 15% utilization for its 7,901 ports |
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
@@ -422,6 +422,15 @@ the worst recall at 21 cycles, and `acc_recall_eight` saw its worst recall at
 23 cycles against the bound of 80. The FP logs of these runs were not checked
 against softfloatpy, and `make gls-top-test-all` has not been run on variant
 F (147 runs).
+
+The same checks were then made again on the current RTL. The reduced top of
+variant F was synthesized from commit e80c68b (359,898 cells), whose RTL
+holds the registered accumulate stop and the reordering C queue. `make
+gls-top GLS_VARIANT=F` passed (13 control outputs known for 2,000 cycles),
+and `make gls-top-test GLS_VARIANT=F` passed `int_scalar`, `fp_ops_sweep`,
+`acc_recall_sweep`, `acc_recall_eight` and `fp_corner` on gates. Each of the
+five printed the same summary and result lines as the RTL of e80c68b built
+at the reduced sizes.
 
 The routed tracker was checked on the `6_final.v` of the second `tracker`
 run, taken from that run's own work folder with `GLS_NETLIST=` while it was
