@@ -309,8 +309,27 @@ Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. 16 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
 that of the current commit, apart from `fl_acc_slots`, which now registers
-the accumulate stop. The runs were made in clones of main at several
-commits, which differ in `syn/` only where this list says so:
+the accumulate stop, and `fl_home_if`, whose run was made on commit d10f878
+(see below). The runs were made in clones of main at several commits, which
+differ in `syn/` only where this list says so:
+
+- On the machine of the latest runs none of the earlier results were left,
+  so `fp_lane` was made again (from commit 60a1271, same figures) as the
+  block of `fp_datapath`. `fp_datapath` then passed floorplanning,
+  placement and clock tree synthesis with its eight lane blocks and was in
+  detailed routing (1,202 violations left in its first pass) when it was
+  stopped to free memory for the runs below. `ingress_beats` was stopped
+  in detailed routing for the same reason. Neither counts as an attempt.
+- The third `home_if` run has the reordering C queue (commit d10f878, whose
+  `fl_home_release.sv` Yosys proves equal to the current one) and the SDC of
+  that commit, which still gave the stop output 160 ps. The worst path is
+  that output, with 27.3 ps to spare. The current SDC gives it 500 ps,
+  which only loosens that path.
+- The fourth `acc_slots` run (commit 312adde, the registered stop and the
+  current SDC) had +103.3 ps of setup slack after clock tree synthesis, and
+  the stop inputs reach only their own flops. It was still in detailed
+  routing when this was written, so it has no sign-off figure, and
+  `acc_manager` was not started.
 
 - `int_alu`, `lb_slot_state`, `lb_response` and `fp_lane` ran with the
   accumulate stop budget at 200 ps, before it became 160 ps. None of them
