@@ -477,7 +477,7 @@ pnr-check`.
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). The four parent runs were started last, each once its blocks had passed. When this was written `acc_manager` had gone no further than synthesis, `fp_datapath` was in detailed routing, and `line_buffer` and `ingress` were in placement or earlier. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. No parent run has had two real attempts |
-| `acc_slots` has not been laid out since the manager registers the accumulate stop. Its third run, with the stop going straight into the slot pick and holds, missed setup by 46.2 ps on paths from `hif_acc_stop_i`, and `home_if` met the 160 ps budget the stop then had with 21.8 ps to spare | The manager now acts on the stop one cycle after it is raised, and the stop budget is gone from `syn/constraint.sdc`. A Yosys cone of `fl_acc_slots` shows `hif_acc_stop_i` reaching only its own flop, so the failing paths are gone from the RTL, but neither unit has been synthesized or laid out again |
+| `acc_slots` has no sign-off figure since the manager registers the accumulate stop, and `acc_manager` has never been laid out. The third `acc_slots` run, with the stop going straight into the slot pick and holds, missed setup by 46.2 ps on paths from `hif_acc_stop_i` | The fourth run (registered stop, current SDC) had +103.3 ps after clock tree synthesis and was still in detailed routing at the stop. The stop inputs now reach only their own flops, and the whole-block synthesis of variant F gives +324.6 ps. The third `home_if` run, with the C queue, passes (+27.3 ps setup, +18.5 ps hold) |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
 | A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Such a stop reaches the manager a cycle late, which only delays a drain by a cycle, inside RECALL_BOUND, and the specification fixes no exact recall time, so no port shows it. Planted by hand before the manager registered the stop, faults of both kinds passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. The manager's own stop flop is checked by the directed stop cases of `unit.acc_manager`, which fail when the manager acts on a stop a cycle early or late |
