@@ -142,7 +142,7 @@ def main():
     for label, _binary, _args in run_tests.jobs(build):
         if not (build / "cov" / f"{label}.dat").exists():
             base = label if label.startswith("unit.") else label.split(".")[0]
-            if base in known:
+            if base in known or label in known:
                 print(f"coverage: no file from {label} (known issue)")
             else:
                 print(f"coverage: no file from {label}")
