@@ -1443,7 +1443,8 @@ say why.
 
 The figures below come from the ``make coverage`` step of one run of
 ``.ci/run`` on a clean clone, over every run of the test list in both
-variants and every unit testbench (the accuracy run of ``make test`` was not
+variants and every unit testbench (the accuracy run of ``make test`` and the
+failing run of the known failure list, which leaves no file, were not
 included). Every cover point reached its minimum in that run, including the
 underflow bins of every format and rounding mode (``fp_underflow_modes``) and
 ``c_timeout_ahead_of_last_arrival`` (``bar_timeout_frame_sweep``).
@@ -1456,8 +1457,8 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - Lines
      - Branches
    * - Accumulate manager
-     - 360 of 370
-     - 169 of 170
+     - 359 of 371
+     - 170 of 172
    * - Barrier
      - 98 of 98
      - 44 of 44
@@ -1468,11 +1469,11 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - 186 of 186
      - 92 of 92
    * - Home interface
-     - 127 of 127
-     - 107 of 108
+     - 160 of 160
+     - 119 of 120
    * - Ingress
      - 128 of 131
-     - 90 of 90
+     - 96 of 96
    * - Integer ALU
      - 100 of 100
      - 30 of 30
@@ -1495,8 +1496,8 @@ underflow bins of every format and rounding mode (``fp_underflow_modes``) and
      - 159 of 159
      - 64 of 64
    * - Total
-     - 1,650 of 1,663 (99.2%)
-     - 913 of 916 (99.7%)
+     - 1,682 of 1,697 (99.1%)
+     - 932 of 936 (99.6%)
 
 Verilator counts the statement lines of procedural blocks, so continuous
 assignments have no line of their own. The three ingress lines not reached

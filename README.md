@@ -237,7 +237,7 @@ accuracy figure comes from `make accuracy`.
 | median BF16 error, direct adds over accumulate mode, 10,000 reductions of 64 to 4,096 terms | at least 4 | 82.5 (20.6 and 0.25 ulp) | `make accuracy` |
 | the same on 512 reductions | at least 4 | 89.0 | `make test` |
 
-`make coverage` counts 99.2% of the RTL's lines and 99.7% of its branches
+`make coverage` counts 99.1% of the RTL's lines and 99.6% of its branches
 over both variants, with every unit above 90% and every cover point of the
 test plan at its minimum. `make formal` passes seven proofs, three of them
 unbounded and four bounded at the depths the test plan gives, and a cover
