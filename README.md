@@ -301,7 +301,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its four blocks and was in placement when this was written |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 25,857 | -46.2 ps | +25.3 ps | 0 | 0 | fails setup on 68 endpoints and the slew limit on 15 nets, third run, made before the manager registered the stop. The second run, with a 200 ps budget, missed setup by 30.9 ps |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,010 | -17.2 ps | +19.7 ps | 0 | 0 | fails setup on 34 endpoints, fourth run, with the registered stop: from the stop flops through the slot pick into the tracker holds. The third run, with the stop straight from the port, missed by 46.2 ps |
 | `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made past synthesis |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
@@ -326,10 +326,10 @@ differ in `syn/` only where this list says so:
   that output, with 27.3 ps to spare. The current SDC gives it 500 ps,
   which only loosens that path.
 - The fourth `acc_slots` run (commit 312adde, the registered stop and the
-  current SDC) had +103.3 ps of setup slack after clock tree synthesis, and
-  the stop inputs reach only their own flops. It was still in detailed
-  routing when this was written, so it has no sign-off figure, and
-  `acc_manager` was not started.
+  current SDC) had +103.3 ps of setup slack after clock tree synthesis but
+  -17.2 ps after routing, on paths from the manager's stop flops through the
+  slot pick into the tracker holds. `acc_manager` was started after it and
+  stopped unfinished.
 
 - `int_alu`, `lb_slot_state`, `lb_response` and `fp_lane` ran with the
   accumulate stop budget at 200 ps, before it became 160 ps. None of them
@@ -477,7 +477,7 @@ pnr-check`.
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
 | `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). The four parent runs were started last, each once its blocks had passed. When this was written `acc_manager` had gone no further than synthesis, `fp_datapath` was in detailed routing, and `line_buffer` and `ingress` were in placement or earlier. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. No parent run has had two real attempts |
-| `acc_slots` has no sign-off figure since the manager registers the accumulate stop, and `acc_manager` has never been laid out. The third `acc_slots` run, with the stop going straight into the slot pick and holds, missed setup by 46.2 ps on paths from `hif_acc_stop_i` | The fourth run (registered stop, current SDC) had +103.3 ps after clock tree synthesis and was still in detailed routing at the stop. The stop inputs now reach only their own flops, and the whole-block synthesis of variant F gives +324.6 ps. The third `home_if` run, with the C queue, passes (+27.3 ps setup, +18.5 ps hold) |
+| The accumulate stop path misses 2.5 ns after layout by 17.2 ps: the fourth `acc_slots` run fails setup on 34 endpoints from the manager's own stop flops (`hif_acc_stop_q`) through the slot pick into the tracker holds, and `acc_manager` has never been laid out. The third run, with the stop taken straight from the port, missed by 46.2 ps | Registering the stop removed the budget split between the two units, but the registered stop still crosses the pick and the holds in one cycle, about 2.3 ns of logic. The whole-block synthesis gives +324.6 ps before placement. Taking the holds from registered decisions, or the pick from a stop decoded a cycle ahead, would remove the path and has not been tried. The third `home_if` run, with the C queue, passes (+27.3 ps setup, +18.5 ps hold) |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
 | A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Such a stop reaches the manager a cycle late, which only delays a drain by a cycle, inside RECALL_BOUND, and the specification fixes no exact recall time, so no port shows it. Planted by hand before the manager registered the stop, faults of both kinds passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. The manager's own stop flop is checked by the directed stop cases of `unit.acc_manager`, which fail when the manager acts on a stop a cycle early or late |
