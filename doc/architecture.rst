@@ -1641,7 +1641,8 @@ endpoints started at that port. Splits of 200 ps and then 160 ps to the
 home interface side still missed after routing (see the results below). The
 manager now registers the stop and the recall bit (see Stops in the
 manager), so the stop port has the same 500 ps split as every other port,
-and only a flop is behind it.
+and only a flop is behind it. The registered stop still drives the pick and
+the holds in one cycle, and that path misses after routing (see below).
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1923,12 +1924,12 @@ run and ``make pnr-check``.
      - not finished
    * - ``make pnr-acc_slots``
      - ``fl_acc_slots`` (full, block)
-     - 25,857
-     - -46.2 ps
-     - +25.3 ps
+     - 26,010
+     - -17.2 ps
+     - +19.7 ps
      - 0
      - 0
-     - fails setup and 15 slew limits, third run
+     - fails setup on 34 endpoints, fourth run, registered stop
    * - ``make pnr-acc_manager``
      - ``fl_acc_manager`` (full, 1 block)
      - --
@@ -1956,7 +1957,11 @@ interface holds (``u_holds``). The third run, with the 160 ps budget that
 came with the stop flop, ended at -46.2 ps on 68 endpoints of the same
 kind, with 15 nets over the slew limit. Its worst path spends 177 ps in the
 input buffer and an x1 inverter that drives the stop's fan-out, and about
-2.2 ns in the pick and holds after it. Hold is +25.3 ps at BC.
+2.2 ns in the pick and holds after it. Hold is +25.3 ps at BC. The fourth
+run, with the stop registered in the manager and the normal port split, had
++103.3 ps after clock tree synthesis and ended at -17.2 ps on 34 endpoints,
+every one a path from the stop flops (``hif_acc_stop_q``) through the slot
+pick into the tracker holds. Hold is +19.7 ps at BC.
 
 The ``acc_manager`` run was taken only through floorplanning, with the
 flow's ``floorplan`` target and the arguments that ``make pnr`` passes, to
@@ -1986,8 +1991,10 @@ to output, an inverter and the output buffer, 138 ps in all, and meets the
 ``acc_slots`` misses on the far side, the stop path misses 2.5 ns by about
 25 ps once both units are laid out, against about 147 ps before the stop
 flop. The whole-block synthesis without wires has no stop path among its
-ten worst. The manager now registers the stop, which removes the path, and
-neither unit has been laid out again since.
+ten worst. The manager now registers the stop, which removes the path
+between the units. The third ``home_if`` run, with the reordering C queue,
+passes with +27.3 ps of setup slack (the stop output against the 160 ps
+budget its SDC still had) and +18.5 ps of hold slack.
 
 The write-back stage ``fl_lb_wb`` has 7,901 ports, for the line images it
 takes in and writes out. Its first run stopped in pin placement, because
