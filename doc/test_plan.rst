@@ -1323,7 +1323,7 @@ testbench here.
      - ``fl_acc_frames.sv``
      - control
      - ``unit.acc_manager``
-     - Survives, waived
+     - Killed (waived until the directed stop cases)
    * - M30
      - ``fl_acc_slots.sv``
      - datapath
@@ -1399,17 +1399,12 @@ row equivalent in about 15 s at the reduced sizes (16 requesters). At full
 size (256 requesters) dsec had not finished after 28 minutes on a loaded
 machine (6.6 CPU-minutes), so the proof stands for the reduced sizes only.
 
-Row M29 is the one waiver. It makes the first of the two open passes of an
-accumulate frame the last one, so the accumulator becomes running at the
-write-back of the first pass, one cycle early. In that cycle the accumulate
-pick may choose it as a victim or combine its line, which the unchanged
-design can do one cycle later. Frame spacing places every pass of the next
-frame behind both open passes, so we expect no wrong result at any port, and
-no test can see a pick made one cycle early. ``dv/mutants/prove.sh -r M29
-fl_acc_manager`` was stopped after 30 minutes on a loaded machine (about 7
-CPU-minutes) without a verdict. The row is planted by its text, so the same
-command runs on later versions of the accumulate files as long as the line
-is there.
+Row M29 was waived until the directed stop cases of ``unit.acc_manager``
+came in. It makes the first of the two open passes of an accumulate frame
+the last one, so the accumulator becomes running at the write-back of the
+first pass, one cycle early. The stop case with an opening in the first stop
+cycle checks the cycle in which the line slot is let go, and the early
+running state moves it, so the row is now killed and no row is waived.
 
 Coverage
 ========
