@@ -1402,9 +1402,9 @@ machine (6.6 CPU-minutes), so the proof stands for the reduced sizes only.
 Row M29 was waived until the directed stop cases of ``unit.acc_manager``
 came in. It makes the first of the two open passes of an accumulate frame
 the last one, so the accumulator becomes running at the write-back of the
-first pass, one cycle early. The stop case with an opening in the first stop
-cycle checks the cycle in which the line slot is let go, and the early
-running state moves it, so the row is now killed and no row is waived.
+first pass, one cycle early. With the stop cases in, ``unit.acc_manager``
+seed 1 reports one error on it, so the row is now killed and no row is
+waived. Which check fails was not looked into.
 
 Coverage
 ========
