@@ -152,7 +152,8 @@ gls-top:
 # files and flattens it into plain gates and flops. The testbench is built at
 # the reduced sizes to match. The netlist has lost the HAS_FP parameter that
 # the testbench sets, so it is put back into the module header.
-# GLS_TEST takes test names, each with an optional seed (rand_traffic:2).
+# GLS_TEST takes test names, each with an optional seed and plusargs
+# (rand_traffic:2 or rand_traffic:7002:+rsp_credit_pct=3).
 # gls-top-test-all runs every top-level and register test row of the
 # variant, and in variant F the FP and accumulate rows as well.
 ifeq ($(GLS_VARIANT),F)
@@ -166,7 +167,8 @@ GLS_HAS_FP = 0
 GLS_VARIANT_FLAGS = $(VARIANT_I)
 GLS_TEST_LISTS = dv/tests/top_tests.txt dv/tests/reg_tests.txt
 endif
-GLS_TEST_ALL = $(shell awk '!/^\#/ && NF >= 3 && $$3 ~ /$(GLS_VARIANT)/ {print $$1 ":" $$2}' \
+GLS_TEST_ALL = $(shell awk '!/^\#/ && NF >= 3 && $$3 ~ /$(GLS_VARIANT)/ \
+                 {item = $$1 ":" $$2; for (i = 4; i <= NF; i++) item = item ":" $$i; print item}' \
                  $(GLS_TEST_LISTS))
 GLS_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                 AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -211,10 +213,11 @@ gls-top-test-run: $(GLS_TEST_BIN)
 	@test -n "$(strip $(GLS_TEST))" || { echo "gls-top-test: no test named"; exit 1; }
 	@failed=""; \
 	for item in $(GLS_TEST); do \
-	  test=$${item%%:*}; seed=$${item#*:}; test "$$seed" = "$$item" && seed=1; \
+	  test=$${item%%:*}; rest=$${item#*:}; test "$$rest" = "$$item" && rest=1; \
+	  seed=$${rest%%:*}; args=$${rest#*:}; test "$$args" = "$$rest" && args=""; \
 	  log=$(GLS_TEST_DIR)/$$test.s$$seed.log; \
 	  $(GLS_TEST_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=$$test +seed=$$seed \
-	    > $$log 2>&1; status=$$?; \
+	    $$(echo "$$args" | tr ':' ' ') > $$log 2>&1; status=$$?; \
 	  grep -E '^TEST' $$log || echo "TEST $$test FAIL no result line (exit $$status, seed $$seed)"; \
 	  if test $$status -ne 0 || ! grep -q "^TEST $$test PASS" $$log; then failed="$$failed $$item"; fi; \
 	done; \

@@ -376,8 +376,9 @@ the top-level testbench under Verilator, which cannot read the cell models,
 so Yosys first rebuilds the netlist from the cell functions of the Liberty
 files. It runs `int_scalar` and `apb_regs` in variant I, and `int_scalar`,
 `fp_ops_sweep` and `acc_recall_sweep` in variant F, unless `GLS_TEST` names
-others (`GLS_TEST="rand_traffic:2 reg_busy"`). `make gls-top-test-all` runs
-every row of the variant in `dv/tests/top_tests.txt` and
+others (`GLS_TEST="rand_traffic:2 reg_busy"`, with plusargs after the seed as
+in `rand_traffic:7002:+hdr_lag_pct=60`). `make gls-top-test-all` runs
+every row of the variant, with its plusargs, in `dv/tests/top_tests.txt` and
 `dv/tests/reg_tests.txt`, and in variant F also those of
 `dv/tests/fp_tests.txt`. The testbench is built with `FL_REDUCED_SIZES`, and
 the register tests take the width of STICKY_SEL from `fl_pkg` (4 bits for the
@@ -491,5 +492,4 @@ pnr-check`.
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
 | `mix_random_all` (variant F) fails with seed 3, listed in `dv/tests/known_failures.txt`: the sync model reports a missed monitor wake for an ARM answered while its line was between a release and the next grant | Seeds 46 to 200 were run by hand on the design before the registered stop and the C queue (commit 60a1271), and seeds 78 and 152 fail there the same way, so the fault is older. The registered stop moved seed 3 onto it. Whether the design or the sync model is at fault has not been found, and until it is, a lost wake cannot be ruled out |
 | No test checks that B is held only while the queue of not-held acknowledges is full | The ports do not show why B is held |
-| `make gls-top-test-all` drops the plusargs of list rows, so for example `rand_traffic 7002` runs without its credit and lag settings | The target takes the test name and seed of each row only |
 | An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
