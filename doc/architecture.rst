@@ -112,7 +112,10 @@ encodings and flit formats that they share.
        ``fl_lb_long_pipe`` (F1 to F4, holding ``fl_fp_datapath``),
        ``fl_lb_wb``
    * - ``fl_fp_datapath``
-     - The ``fl_fp_*`` modules of its slices and package ``fl_fp_pkg``
+     - ``fl_fp_lane`` (one 64-bit lane), which holds four ``fl_fp_unit``
+       slices. A slice runs ``fl_fp_prep`` (F1, with ``fl_fp_unpack``),
+       ``fl_fp_align_add`` (F2), ``fl_fp_normalize`` (F3) and
+       ``fl_fp_round`` (F4). Package ``fl_fp_pkg``.
    * - ``fl_acc_manager``
      - ``fl_acc_slots`` (slot binding and records, action decision, frame
        ends), which holds ``fl_acc_pick`` (with ``fl_acc_lru``),
@@ -126,6 +129,15 @@ encodings and flit formats that they share.
    * - Shared
      - ``rtl/prim``: ``fl_reset_sync``, ``fl_fifo``, ``fl_arb_rr``,
        ``fl_ram_1p``, ``fl_ram_1r1w``
+
+The assertions of a unit sit in a checker module of its own in ``rtl/chk``
+(``fl_tracker_chk.sv``), which a bind file (``fl_tracker_bind.sv``) attaches
+to the unit. The twins of the formal properties are in ``*_proof_chk.sv``
+with their own bind files, and ``fl_chk.f`` lists all of these for the
+simulation builds. The cover modules of the FP datapath, the accumulate
+manager and the barrier unit (``*_cov.sv``) are listed in
+``dv/coverage/cover.f`` instead. ``fl_chk_enable.svh`` holds the enable that
+keeps every checker quiet until the first reset.
 
 A request's life
 ================
@@ -1624,7 +1636,7 @@ into blocks, as described below.
      - full
    * - ``ingress``
      - ``fl_fabric_ingress`` with the block ``ingress_beats``
-     - full
+     - reduced
 
 Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
 for hold. Every port but the clock has separate minimum and maximum delays
@@ -1661,8 +1673,8 @@ Blocks
 At reduced sizes the line RAM of the line buffer and the partial RAM of the
 accumulate manager shrink below 4,096 bits and become flops, so the reduced
 runs grew to 71,489 and 72,913 cells. At full size they are fakeregfile
-macros, but the units are still too large for one run (66,045 and 43,774
-cells in the whole-block synthesis). We therefore lay out their largest
+macros, but the units are still too large for one run (65,445 and 43,411
+cells in the whole-block synthesis above). We therefore lay out their largest
 parts in runs of their own and place the results in the unit as macros.
 The parts were sized by the flow's synthesis with ``SYNTH_HIERARCHICAL=1``
 (``make -C $FLOW_HOME DESIGN_CONFIG=syn/config.mk
@@ -1884,12 +1896,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-home_if``
      - ``fl_home_if`` (reduced)
-     - 20,413
-     - +21.8 ps
-     - +19.5 ps
+     - 18,643
+     - +27.3 ps
+     - +18.5 ps
      - 0
      - 0
-     - pass, second run
+     - pass, third run, with the reordering C queue
    * - ``make pnr-lb_wb``
      - ``fl_lb_wb`` (full, block)
      - 23,015
