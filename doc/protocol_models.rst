@@ -694,7 +694,7 @@ run while the machine is otherwise quiet.
    for m in messages pipeline; do
      rumur --threads 2 --deadlock-detection stuck model/$m.m --output build/model/$m.c
      cc -O2 -mcx16 -o build/model/$m build/model/$m.c -lpthread
-     build/model/$m || exit 1
+     timeout 300 build/model/$m || exit 1
    done
 
 A counterexample is reproduced by turning one rule constant off in a copy of
