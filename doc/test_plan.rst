@@ -513,6 +513,8 @@ Design review cases
        the recalled line is accumulating too. The line buffer checker's
        ``a_fill_idle_slot`` fires if passes reach a slot that is no longer
        owned, and the replay checks the data.
+   * - DR-27
+     - ``grant_error_race``, ``grant_error_early``
    * - DR-28
      - ``unit.acc_manager`` ends with directed stop cases driven at the
        manager's ports. One of them raises eight stops in cycles 10 to 17
@@ -1735,24 +1737,25 @@ layout runs) was kept off cores 0 and 1. It passed every step in 39.1
 minutes, 17.7 of them in ``make mutants`` and 9.9 in building the
 testbenches. ``make test`` passed 488 runs (153 unit and 335 top-level)
 with none failed, and ``recall_ack_priority`` failed in both variants as its
-known failure says. ``check_log.py`` found no mismatch in 796,470 FP results
+known failure then said. ``check_log.py`` found no mismatch in 796,470 FP results
 from 335 logs, ``make coverage`` counted 99.2% of lines and 99.7% of
 branches with every cover point at its minimum, ``make formal`` passed all
 twelve runs, and ``make mutants`` killed 28 rows, proved M32 equivalent and
 waived M29. Its ccache line reported 2,114 hits in 2,751 compiles for the
 planted copies.
 
-Seven top-level tests came after that run: ``grant_error_early``,
-``retry_grant_rotation``, ``retry_refused_resend``, ``release_clean``,
-``ingress_response_order``, ``recall_ack_priority`` and ``mon_arm_repeat``.
-We built both binaries with ``make -j 2 JOBS=2 build/top_f/Vfl_tb
+Seven top-level tests were first run on their own, before that run:
+``grant_error_early``, ``retry_grant_rotation``, ``retry_refused_resend``,
+``release_clean``, ``ingress_response_order``, ``recall_ack_priority`` and
+``mon_arm_repeat``. We built both binaries with ``make -j 2 JOBS=2 build/top_f/Vfl_tb
 build/top_i/Vfl_tb`` and ran each test alone with ``python3 dv/run_tests.py
 --build build --jobs 2 --only <test>`` (seed 1), and then by hand with
 seeds 2 to 5 (seed 2 only for ``recall_ack_priority``), in both variants.
-Six pass in all ten of their runs. ``recall_ack_priority`` fails in all
-four of its runs and is listed in ``dv/tests/known_failures.txt``. Once the
-recall has been taken on B, three or four writebacks of other lines leave C
-before its RACK_DATA, where only the one already valid on C may. None of
+Six passed in all ten of their runs. ``recall_ack_priority`` failed in all
+four of its runs and was listed in ``dv/tests/known_failures.txt`` until the
+reordering C queue below. Once the recall had been taken on B, three or
+four writebacks of other lines left C before its RACK_DATA, where only the
+one already valid on C may. None of
 the seven sends an FP operation, so ``check_log.py`` was not run on their
 logs, and ``make test`` was not run.
 
@@ -1880,7 +1883,7 @@ in ``make bins``.
 The top-level binaries were built with ``make build/top_f/Vfl_tb
 build/top_i/Vfl_tb`` and the unit binaries with their Makefile targets, and
 the whole list as it stood at commit 603deb5 was run with ``python3
-dv/run_tests.py``. That list had 298 top-level runs, against the 321 of the
+dv/run_tests.py``. That list had 298 top-level runs, against the 349 of the
 lists now, so the tests added since are not in the table below. Each run
 uses ``+verilator+rand+reset+2 +verilator+seed+1`` and the seed of its line
 in the test lists ``dv/tests/*_tests.txt`` or in the unit's ``seeds.txt``.
