@@ -52,8 +52,8 @@ ST_ERR_UNSUPPORTED, and reads FTZ, DRAIN_FLAGS and STICKY as zero.
 |---|---|
 | `rtl/` | RTL, `fl_amo_f.f` (variant F) and `fl_amo_i.f` (variant I, built with `-GHAS_FP=0`). The two lists hold the same files |
 | `rtl/prim/` | Reset synchronizer, FIFO, arbiter and the RAM wrappers |
-| `rtl/chk/` | Bound checker modules with concurrent assertions, listed in `fl_chk.f` |
-| `dv/unit/` | Unit testbenches of the tracker, line buffer, integer ALU, FP datapath, accumulate manager, barrier unit and monitor table |
+| `rtl/chk/` | Bound checker modules with concurrent assertions, listed in `fl_chk.f`, and the cover modules of the FP datapath, accumulate manager and barrier unit, listed in `dv/coverage/cover.f` |
+| `dv/unit/` | Unit testbenches of the tracker, line buffer, integer ALU, FP datapath, accumulate manager, barrier unit and monitor unit with its table |
 | `dv/fpref/` | Checks of the C FP reference against softfloatpy and exact rationals |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Top-level testbench, reference model and tests |
 | `dv/mutants/` | Planted-fault table and its scripts |
