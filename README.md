@@ -308,9 +308,8 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. 16 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
-that of the current commit, apart from `fl_acc_slots`, which now registers
-the accumulate stop, and `fl_home_if`, whose run was made on commit d10f878
-(see below). The runs were made in clones of main at several commits, which
+that of the current commit, apart from `fl_home_if`, whose run was made on
+commit d10f878 (see below). The runs were made in clones of main at several commits, which
 differ in `syn/` only where this list says so:
 
 - On the machine of the latest runs none of the earlier results were left,
@@ -440,7 +439,7 @@ flags). `acc_recall_sweep` reached 46 recalls, 20 of which split a run, with
 the worst recall at 21 cycles, and `acc_recall_eight` saw its worst recall at
 23 cycles against the bound of 80. The FP logs of these runs were not checked
 against softfloatpy, and `make gls-top-test-all` has not been run on variant
-F (147 runs).
+F (156 runs).
 
 The same checks were then made again on the current RTL. The reduced top of
 variant F was synthesized from commit e80c68b (359,898 cells), whose RTL
