@@ -403,7 +403,7 @@ shared machine.
 |---|---|---|
 | reduced top of variant I, synthesized (`make gls-top`) | 13 control outputs | known after reset |
 | reduced top of variant I, synthesized (`make gls-top-test`) | `int_scalar` and `apb_regs`, seed 1 | pass (`int_scalar` replays 300 responses against the model) |
-| reduced top of variant I, synthesized (`make gls-top-test-all`, when 74 rows of variant I were listed; 85 are listed now) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
+| reduced top of variant I, synthesized (`make gls-top-test-all`, when 74 rows of variant I were listed; 88 are listed now) | 74 runs of 58 tests | 68 pass, 6 fail as on RTL at the same sizes |
 | reduced top of variant F, synthesized (`make gls-top GLS_VARIANT=F`) | 13 control outputs | known after reset |
 | reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F`) | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep`, seed 1 | pass, with the summary lines and FP results of RTL |
 | reduced top of variant F, synthesized (`make gls-top-test GLS_VARIANT=F GLS_TEST="acc_recall_eight fp_corner"`) | `acc_recall_eight` and `fp_corner`, seed 1 | pass, with the summary lines and FP results of RTL |
