@@ -11,7 +11,6 @@ const
   REQ_DEPTH: 2;
   B_DEPTH: 2;
   C_DEPTH: 2;
-  TOTAL: 4;
   CORE_LINES: 1;
 
   -- Rules under test, each set false to reproduce its counterexample
@@ -33,7 +32,7 @@ type
   index_t: 0..STREAM-1;
   count_t: 0..STREAM;
   value_t: 0..VALUES-1;
-  seq_t: 0..TOTAL;
+  ahead_t: 0..TRACKERS-1;
 
   request_state_t: enum {
     REQUEST_UNSENT, REQUEST_SENT, REQUEST_ACCEPTED, REQUEST_RETRY_WIRE,
@@ -66,7 +65,7 @@ type
     order_prev: tracker_ref_t;
     acquiring: boolean;
     home_error: boolean;
-    seq: seq_t;
+    ahead: ahead_t;
   end;
 
   slot_entry_t: record
@@ -152,8 +151,6 @@ var
 
   -- Reference state for the checks
   latest: array [line_t] of value_t;
-  accepted: array [line_t] of seq_t;
-  committed: array [line_t] of seq_t;
   -- Set by a grant to a head with no ordering hold, cleared by a commit
   wasted: array [line_t] of boolean;
 
@@ -402,6 +399,7 @@ var
   l: line_t;
   line_prev: tracker_ref_t;
   order_prev: tracker_ref_t;
+  ahead: 0..TRACKERS;
 begin
   l := requesters[r].line[i];
   assert requesters[r].state[i] = REQUEST_SENT "request accepted twice";
@@ -409,6 +407,12 @@ begin
   order_prev := TRACKERS;
   if is_ordered(r) then
     order_prev := order_tail(r);
+  end;
+  ahead := 0;
+  for u: tracker_t do
+    if trackers[u].live & trackers[u].line = l then
+      ahead := ahead + 1;
+    end;
   end;
   trackers[t].live := true;
   trackers[t].requester := r;
@@ -419,8 +423,7 @@ begin
   trackers[t].order_prev := order_prev;
   trackers[t].acquiring := false;
   trackers[t].home_error := false;
-  trackers[t].seq := accepted[l];
-  accepted[l] := accepted[l] + 1;
+  trackers[t].ahead := ahead;
   requesters[r].state[i] := REQUEST_ACCEPTED;
 end;
 
@@ -547,8 +550,6 @@ begin
     home[l].state := HOME_IDLE;
     core[l].holds := false;
     latest[l] := 0;
-    accepted[l] := 0;
-    committed[l] := 0;
     wasted[l] := false;
   end;
 end;
@@ -702,8 +703,12 @@ ruleset t: tracker_t do
     r := trackers[t].requester;
 
     -- Order checks
-    assert trackers[t].seq = committed[l] "line order broken";
-    committed[l] := committed[l] + 1;
+    assert trackers[t].ahead = 0 "line order broken";
+    for u: tracker_t do
+      if u != t & trackers[u].live & trackers[u].line = l then
+        trackers[u].ahead := trackers[u].ahead - 1;
+      end;
+    end;
     if trackers[t].ordered then
       for i: index_t do
         if i < trackers[t].index & requesters[r].state[i] != REQUEST_DONE then
@@ -713,6 +718,7 @@ ruleset t: tracker_t do
     end;
     assert requesters[r].state[trackers[t].index] = REQUEST_ACCEPTED "request executed twice";
     requesters[r].state[trackers[t].index] := REQUEST_DONE;
+    undefine requesters[r].line[trackers[t].index];
 
     -- Line update
     if !trackers[t].home_error then
