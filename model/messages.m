@@ -26,8 +26,7 @@ type
   line_t: 0..LINES-1;
   slot_t: 0..SLOTS-1;
   slot_ref_t: 0..SLOTS;
-  tracker_t: 0..TRACKERS-1;
-  tracker_ref_t: 0..TRACKERS;
+  tracker_t: scalarset(TRACKERS);
   requester_t: 0..REQUESTERS-1;
   index_t: 0..STREAM-1;
   count_t: 0..STREAM;
@@ -61,8 +60,10 @@ type
     index: index_t;
     line: line_t;
     ordered: boolean;
-    line_prev: tracker_ref_t;
-    order_prev: tracker_ref_t;
+    line_prev_live: boolean;
+    line_prev: tracker_t;
+    order_prev_live: boolean;
+    order_prev: tracker_t;
     acquiring: boolean;
     home_error: boolean;
     ahead: ahead_t;
@@ -194,36 +195,20 @@ begin
   return n;
 end;
 
-function first_free_tracker(): tracker_ref_t;
+function is_line_tail(u: tracker_t; l: line_t): boolean;
 begin
-  for t: tracker_t do
-    if !trackers[t].live then
-      return t;
-    end;
-  end;
-  return TRACKERS;
+  return trackers[u].live & trackers[u].line = l
+         & !exists v: tracker_t do
+              trackers[v].live & trackers[v].line_prev_live & trackers[v].line_prev = u
+            end;
 end;
 
-function line_tail(l: line_t): tracker_ref_t;
+function is_order_tail(u: tracker_t; r: requester_t): boolean;
 begin
-  for u: tracker_t do
-    if trackers[u].live & trackers[u].line = l
-       & !exists v: tracker_t do trackers[v].live & trackers[v].line_prev = u end then
-      return u;
-    end;
-  end;
-  return TRACKERS;
-end;
-
-function order_tail(r: requester_t): tracker_ref_t;
-begin
-  for u: tracker_t do
-    if trackers[u].live & trackers[u].ordered & trackers[u].requester = r
-       & !exists v: tracker_t do trackers[v].live & trackers[v].order_prev = u end then
-      return u;
-    end;
-  end;
-  return TRACKERS;
+  return trackers[u].live & trackers[u].ordered & trackers[u].requester = r
+         & !exists v: tracker_t do
+              trackers[v].live & trackers[v].order_prev_live & trackers[v].order_prev = u
+            end;
 end;
 
 function in_owed_queue(r: requester_t): boolean;
@@ -397,19 +382,23 @@ end;
 procedure allocate(t: tracker_t; r: requester_t; i: index_t);
 var
   l: line_t;
-  line_prev: tracker_ref_t;
-  order_prev: tracker_ref_t;
   ahead: 0..TRACKERS;
 begin
   l := requesters[r].line[i];
   assert requesters[r].state[i] = REQUEST_SENT "request accepted twice";
-  line_prev := line_tail(l);
-  order_prev := TRACKERS;
-  if is_ordered(r) then
-    order_prev := order_tail(r);
-  end;
+  assert !trackers[t].live "request takes a live tracker";
+  trackers[t].line_prev_live := false;
+  trackers[t].order_prev_live := false;
   ahead := 0;
   for u: tracker_t do
+    if is_line_tail(u, l) then
+      trackers[t].line_prev_live := true;
+      trackers[t].line_prev := u;
+    end;
+    if is_ordered(r) & is_order_tail(u, r) then
+      trackers[t].order_prev_live := true;
+      trackers[t].order_prev := u;
+    end;
     if trackers[u].live & trackers[u].line = l then
       ahead := ahead + 1;
     end;
@@ -419,8 +408,6 @@ begin
   trackers[t].index := i;
   trackers[t].line := l;
   trackers[t].ordered := is_ordered(r);
-  trackers[t].line_prev := line_prev;
-  trackers[t].order_prev := order_prev;
   trackers[t].acquiring := false;
   trackers[t].home_error := false;
   trackers[t].ahead := ahead;
@@ -614,37 +601,39 @@ end;
 
 -- Ingress
 
-rule "ingress takes resend"
-  req_count > 0 & req_queue[0].credit
-==>
-var
-  r: requester_t;
-  t: tracker_ref_t;
-begin
-  r := req_queue[0].requester;
-  if unsent[r] <= owed[r] then
-    error "credit used by a requester that holds no grant";
+-- Any free tracker may be taken. The error for a resend that finds none
+-- fires from every instance, so it cannot hide behind the free-tracker guard.
+ruleset t: tracker_t do
+  rule "ingress takes resend"
+    req_count > 0 & req_queue[0].credit & (!trackers[t].live | free_trackers() = 0)
+  ==>
+  var
+    r: requester_t;
+  begin
+    r := req_queue[0].requester;
+    if unsent[r] <= owed[r] then
+      error "credit used by a requester that holds no grant";
+    end;
+    if reserved = 0 | trackers[t].live then
+      error "granted credit finds no reserved tracker";
+    end;
+    cover "resend takes a reserved tracker" true;
+    reserved := reserved - 1;
+    unsent[r] := unsent[r] - 1;
+    allocate(t, r, req_queue[0].index);
+    pop_request();
   end;
-  t := first_free_tracker();
-  if reserved = 0 | t = TRACKERS then
-    error "granted credit finds no reserved tracker";
-  end;
-  cover "resend takes a reserved tracker" true;
-  reserved := reserved - 1;
-  unsent[r] := unsent[r] - 1;
-  allocate(t, r, req_queue[0].index);
-  pop_request();
-end;
 
-rule "ingress accepts"
-  req_count > 0 & !req_queue[0].credit & owed_count = 0
-  & !(RETRY_ORDERED_WHILE_UNSENT & is_ordered(req_queue[0].requester)
-       & unsent[req_queue[0].requester] > 0)
-  & free_trackers() > reserved
-==>
-begin
-  allocate(first_free_tracker(), req_queue[0].requester, req_queue[0].index);
-  pop_request();
+  rule "ingress accepts"
+    req_count > 0 & !req_queue[0].credit & owed_count = 0
+    & !(RETRY_ORDERED_WHILE_UNSENT & is_ordered(req_queue[0].requester)
+         & unsent[req_queue[0].requester] > 0)
+    & free_trackers() > reserved & !trackers[t].live
+  ==>
+  begin
+    allocate(t, req_queue[0].requester, req_queue[0].index);
+    pop_request();
+  end;
 end;
 
 -- The hold window is not timed. A header that finds no tracker may wait
@@ -679,7 +668,7 @@ end;
 
 ruleset t: tracker_t do
   rule "tracker acquires"
-    trackers[t].live & trackers[t].line_prev = TRACKERS & !trackers[t].acquiring
+    trackers[t].live & !trackers[t].line_prev_live & !trackers[t].acquiring
     & !trackers[t].home_error & slot_of(trackers[t].line) = SLOTS
     & !c_pending[trackers[t].line].valid & a_count < TRACKERS
   ==>
@@ -691,7 +680,7 @@ ruleset t: tracker_t do
   end;
 
   rule "tracker issues"
-    trackers[t].live & trackers[t].line_prev = TRACKERS & trackers[t].order_prev = TRACKERS
+    trackers[t].live & !trackers[t].line_prev_live & !trackers[t].order_prev_live
     & (trackers[t].home_error | slot_of(trackers[t].line) != SLOTS)
   ==>
   var
@@ -736,11 +725,13 @@ ruleset t: tracker_t do
 
     -- Wake successors
     for u: tracker_t do
-      if trackers[u].live & trackers[u].line_prev = t then
-        trackers[u].line_prev := TRACKERS;
+      if trackers[u].live & trackers[u].line_prev_live & trackers[u].line_prev = t then
+        trackers[u].line_prev_live := false;
+        undefine trackers[u].line_prev;
       end;
-      if trackers[u].live & trackers[u].order_prev = t then
-        trackers[u].order_prev := TRACKERS;
+      if trackers[u].live & trackers[u].order_prev_live & trackers[u].order_prev = t then
+        trackers[u].order_prev_live := false;
+        undefine trackers[u].order_prev;
       end;
     end;
     undefine trackers[t];
@@ -806,9 +797,9 @@ ruleset t: tracker_t do
       slots[s].line := l;
       slots[s].data := d_wire[t].data;
       slots[s].dirty := false;
-      slots[s].first_op := RECALL_WAITS_FOR_FIRST_OP & trackers[t].order_prev = TRACKERS;
+      slots[s].first_op := RECALL_WAITS_FOR_FIRST_OP & !trackers[t].order_prev_live;
       slots[s].recall := false;
-      if trackers[t].order_prev = TRACKERS then
+      if !trackers[t].order_prev_live then
         if wasted[l] then
           error "line granted twice to a ready atomic without progress";
         end;
