@@ -8,6 +8,10 @@ const
   STREAM: 2;
   -- Every write adds one, so a lost or repeated update flips the value
   VALUES: 2;
+  -- Values are kept relative to the latest value of their line. A write
+  -- moves every other copy one step back, so the count of writes is not
+  -- part of the state.
+  LATEST: 0;
   REQ_DEPTH: 2;
   B_DEPTH: 2;
   C_DEPTH: 2;
@@ -66,6 +70,7 @@ type
     order_prev: tracker_t;
     acquiring: boolean;
     home_error: boolean;
+    -- Live trackers of the same line accepted earlier
     ahead: ahead_t;
   end;
 
@@ -151,7 +156,6 @@ var
   core: array [line_t] of core_entry_t;
 
   -- Reference state for the checks
-  latest: array [line_t] of value_t;
   -- Set by a grant to a head with no ordering hold, cleared by a commit
   wasted: array [line_t] of boolean;
 
@@ -441,6 +445,44 @@ begin
   end;
 end;
 
+procedure step_back(var value: value_t);
+begin
+  if !isundefined(value) then
+    value := (value + VALUES - 1) % VALUES;
+  end;
+end;
+
+procedure write_line(l: line_t);
+begin
+  for s: slot_t do
+    if slots[s].valid & slots[s].line = l then
+      step_back(slots[s].data);
+    end;
+  end;
+  step_back(c_pending[l].data);
+  for i := 0 to C_DEPTH - 1 do
+    step_back(c_queue[l][i].data);
+  end;
+  for t: tracker_t do
+    if d_wire[t].valid & trackers[t].live then
+      if trackers[t].line = l then
+        step_back(d_wire[t].data);
+      end;
+    end;
+  end;
+  step_back(home[l].memory);
+  step_back(core[l].data);
+end;
+
+procedure core_write(l: line_t);
+begin
+  assert home[l].memory = LATEST "core write starts from stale data";
+  home[l].owner := OWNER_CORE;
+  core[l].holds := true;
+  write_line(l);
+  core[l].data := LATEST;
+end;
+
 procedure release_line(s: slot_t; recall: boolean);
 var
   l: line_t;
@@ -469,13 +511,9 @@ end;
 procedure finish_recall(l: line_t);
 begin
   if home[l].core_write then
-    assert home[l].memory = latest[l] "core write starts from stale data";
-    home[l].owner := OWNER_CORE;
-    core[l].holds := true;
-    core[l].data := (home[l].memory + 1) % VALUES;
-    latest[l] := core[l].data;
+    core_write(l);
   else
-    assert home[l].memory = latest[l] "core reads stale data";
+    assert home[l].memory = LATEST "core reads stale data";
   end;
   home[l].state := HOME_IDLE;
   undefine home[l].core_write;
@@ -533,10 +571,9 @@ begin
     c_pending[l].valid := false;
     c_count[l] := 0;
     home[l].owner := OWNER_NONE;
-    home[l].memory := 0;
+    home[l].memory := LATEST;
     home[l].state := HOME_IDLE;
     core[l].holds := false;
-    latest[l] := 0;
     wasted[l] := false;
   end;
 end;
@@ -601,8 +638,9 @@ end;
 
 -- Ingress
 
--- Any free tracker may be taken. The error for a resend that finds none
--- fires from every instance, so it cannot hide behind the free-tracker guard.
+-- Any free tracker may be taken, which keeps the trackers interchangeable
+-- for symmetry reduction. The error for a resend that finds no free tracker
+-- fires from every instance, so the guard cannot hide it.
 ruleset t: tracker_t do
   rule "ingress takes resend"
     req_count > 0 & req_queue[0].credit & (!trackers[t].live | free_trackers() = 0)
@@ -712,10 +750,10 @@ ruleset t: tracker_t do
     -- Line update
     if !trackers[t].home_error then
       s := slot_of(l);
-      assert slots[s].data = latest[l] "atomic reads stale data";
-      slots[s].data := (slots[s].data + 1) % VALUES;
+      assert slots[s].data = LATEST "atomic reads stale data";
+      write_line(l);
+      slots[s].data := LATEST;
       slots[s].dirty := true;
-      latest[l] := slots[s].data;
       slots[s].first_op := false;
       wasted[l] := false;
       if slots[s].recall then
@@ -791,7 +829,7 @@ ruleset t: tracker_t do
       if slot_of(l) != SLOTS then
         error "grant for a line the unit already holds";
       end;
-      assert d_wire[t].data = latest[l] "grant carries stale data";
+      assert d_wire[t].data = LATEST "grant carries stale data";
       s := free_slot();
       slots[s].valid := true;
       slots[s].line := l;
@@ -974,11 +1012,7 @@ ruleset l: line_t; write: boolean do
       home[l].state := HOME_RECALL;
       home[l].core_write := write;
     else
-      assert home[l].memory = latest[l] "core write starts from stale data";
-      home[l].owner := OWNER_CORE;
-      core[l].holds := true;
-      core[l].data := (home[l].memory + 1) % VALUES;
-      latest[l] := core[l].data;
+      core_write(l);
     end;
   end;
 end;
@@ -1034,12 +1068,12 @@ invariant "no recall ack is ahead of a release of its own line"
 -- Data
 
 invariant "held copy is the latest value"
-  forall s: slot_t do slots[s].valid -> slots[s].data = latest[slots[s].line] end
-  & forall l: line_t do core[l].holds -> core[l].data = latest[l] end;
+  forall s: slot_t do slots[s].valid -> slots[s].data = LATEST end
+  & forall l: line_t do core[l].holds -> core[l].data = LATEST end;
 
 invariant "home memory is the latest value when nobody holds the line"
   forall l: line_t do
-    (quiescent(l) & home[l].owner = OWNER_NONE) -> home[l].memory = latest[l]
+    (quiescent(l) & home[l].owner = OWNER_NONE) -> home[l].memory = LATEST
   end;
 
 -- Retry credits
@@ -1060,7 +1094,7 @@ liveness "every request completes"
 
 liveness "every line returns home with its latest value"
   forall l: line_t do
-    home[l].state = HOME_IDLE & home[l].owner = OWNER_NONE & home[l].memory = latest[l]
+    home[l].state = HOME_IDLE & home[l].owner = OWNER_NONE & home[l].memory = LATEST
   end;
 
 cover "grant waits for a free slot"
