@@ -18,8 +18,8 @@ lines, so a grant for one line must wait while the unit evicts the other. Each
 requester sends two requests, and each request picks either line. Requester 0
 sends ordered requests and requester 1 unordered ones. The core reads and
 writes line 0 through the home, so the home recalls that line from the unit.
-Every write adds one to the line value, and the model keeps the latest value
-of each line to compare against.
+Every write adds one to the line value, and every copy of a line is compared
+against the line's latest value.
 
 The channels are modelled as follows.
 
@@ -58,7 +58,8 @@ eviction still waiting in the unit turns it into the recall ack. A recall of a
 line the unit does not hold gets RACK_NOTHELD behind any release already sent.
 Notices are accepted in any state.
 
-Ingress follows the specified retry rules. A newcomer is retried at once when
+Ingress follows the specified retry rules. An accepted request takes any free
+tracker. A newcomer is retried at once when
 any requester is owed a credit, or when it is ordered and its requester has
 retried requests not yet resent. A newcomer that finds no free unreserved
 tracker may wait or be retried at any step, which stands for every length of
@@ -71,6 +72,16 @@ the home records as owned by the unit waits at the head of A until the
 release arrives on C. An acquire of a line held by the core takes the core's
 copy first. A core access to a line owned by the unit sends a recall and
 waits for the recall ack. A core write-back sends a notice on B.
+
+We keep the state small in three ways, none of which changes what is
+checked. The trackers are a scalarset, so rumur's symmetry reduction merges
+two states that differ only in tracker ids. Line values are kept relative to
+the latest value of their line, which is therefore always 0, and a write
+moves every other copy of the line (home memory, a slot, the core, data on C
+or D) one step back. So the state holds no count of writes. For the order
+check each live tracker keeps the number of live trackers of its line that
+were accepted before it, which must be 0 when it commits, in place of counts
+of accepted and committed ops, and a completed request drops its line.
 
 Any message that arrives in a state that does not expect it stops the run
 with an error. The properties checked are these.
@@ -596,18 +607,37 @@ times vary by up to a factor of four.
 ================= ============ ============== ============ ======== ========
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
-``messages.m``    4,156,150    17,964,412     60 to 301 s  300 MB   pass
+``messages.m``    771,625      3,590,914      58 to 78 s   47 MB    pass
 ``pipeline.m``    650,559      4,158,804      117 to 260 s 49 MB    pass
 ================= ============ ============== ============ ======== ========
 
-The message model kept its state and rule counts when the invariant on the
-C order of one line and its new cover point were added. It took 301 s on its
-own at a load of about 18 on the eight cores, against 265 s before the
-change at a load of about 16, and ``make model`` stopped it at its
-five-minute limit once at a load of about 22. At this size the message
-model needs a machine that is not fully loaded. The last ``make model`` run
-on the current models passed at a load of about 18, in 265 s for
-``messages.m`` and 117 s for ``pipeline.m``.
+The message model had 4,156,150 states and took from 60 s to 301 s
+depending on the load of the eight cores, and ``make model`` stopped it at
+its five-minute limit once at a load of about 22. The three encoding changes
+described under Message model cut it to 771,625 states with the same bounds,
+rules and properties. Each step below was run on its own with two threads,
+and each keeps the changes above it.
+
+=============================================== ========= ====== ========
+Change                                          States    Time   Load
+=============================================== ========= ====== ========
+None                                            4,156,150 205 s  8 to 13
+Order count, completed requests drop their line 2,782,262 169 s  about 17
+Trackers as a scalarset                         1,884,140 157 s  about 18
+Values relative to the latest value             771,625   58 s   about 17
+=============================================== ========= ====== ========
+
+Rumur's exhaustive symmetry reduction found the same 1,884,140 states as
+its default heuristic one and took longer, so ``make model`` keeps the
+default. About 40 percent of a run is the liveness pass that follows the
+search (23 s of the 58 s). The last ``make model`` run passed at a load of
+about 19, in 78 s for ``messages.m`` and 170 s for ``pipeline.m``.
+
+To see that the new encodings still catch faults, we broke the model in
+copies of both the old and the new version. An op that issues without
+waiting for its line predecessor gives "line order broken" in both, and a
+release that drops its dirty data or a home that ignores WB_DIRTY gives
+"home memory is the latest value when nobody holds the line" in both.
 
 The pipeline model grew from 497,252 to 650,559 states with the accumulate
 manager. The first version of the manager, in which integer ops for line 0
@@ -636,20 +666,21 @@ stopped cycle, as an earlier draft of the architecture had it, the model
 passed with 661,852 states.
 
 The counterexample runs use one thread and stop at the first error. The
-pipeline cases were all run again on the current model. Of the message
-cases only M5, which concerns the C order, was run again, and it gave the
-same count.
+pipeline cases were all run again on the current model, and the message
+cases after the state reduction. Each message case gave the same error and a
+trace of the same length as before the reduction, when the counts ranged
+from 8,114 (M1) to 967,518 (M6).
 
 ==== ============================================== ======= =====================================================
 Case Switch                                         States  Error
 ==== ============================================== ======= =====================================================
-M1   ``E_SAME_CYCLE``, ``HOME_TAKES_EARLY_RELEASE`` 8,114   release arrives before the grant ack
-M2   ``E_SAME_CYCLE``                               27,981  grant ack matches two grants
-M3   ``RECALL_WAITS_FOR_FIRST_OP``                  33,248  line granted twice to a ready atomic without progress
-M4   ``RETRY_ORDERED_WHILE_UNSENT``                 306,246 ordered stream commits out of order
-M5   ``C_LINE_ORDER``                               55,064  not-held ack overtakes the release of the line
-M6   ``RETRY_IN_ORDER``                             967,518 ordered stream commits out of order
-M7   ``CREDIT_TO_OWNER``                            24,819  credits never exceed retried requests
+M1   ``E_SAME_CYCLE``, ``HOME_TAKES_EARLY_RELEASE`` 6,105   release arrives before the grant ack
+M2   ``E_SAME_CYCLE``                               18,327  grant ack matches two grants
+M3   ``RECALL_WAITS_FOR_FIRST_OP``                  20,675  line granted twice to a ready atomic without progress
+M4   ``RETRY_ORDERED_WHILE_UNSENT``                 125,944 ordered stream commits out of order
+M5   ``C_LINE_ORDER``                               30,531  not-held ack overtakes the release of the line
+M6   ``RETRY_IN_ORDER``                             335,416 ordered stream commits out of order
+M7   ``CREDIT_TO_OWNER``                            15,191  credits never exceed retried requests
 P1   ``RD_TAKES_WB``                                281,030 op result differs from the sequential reference
 P2   ``EX_FORWARD``                                 147,509 op result differs from the sequential reference
 P3   ``FP_GAP`` set to 3                            433,251 op result differs from the sequential reference
@@ -671,9 +702,9 @@ add first waits for its line to open. P8 now stops at the order check, which com
 the data check at WB, on the same sequence as its step list. No
 counterexample run is recorded for ``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
 
-We also ran the message model with credits granted only in the step in which
-a tracker frees, instead of whenever a free unreserved tracker exists. It
-passed with 3,374,662 states, so at this size the model does not show why the
+We also ran the message model, before its state was reduced, with credits
+granted only in the step in which a tracker frees, instead of whenever a free
+unreserved tracker exists. It passed with 3,374,662 states, so at this size the model does not show why the
 wider rule is needed. The wider rule passes as well and is kept.
 
 Running the models
@@ -684,9 +715,7 @@ compiled and run from the repository root. The verifier exits with a nonzero
 status when it finds an error, including a cover point that was never hit,
 so a run passes only when it exits with 0 and prints "No error found".
 ``make model`` runs the commands below and stops a verifier that runs past
-five minutes, which fails the target. On a heavily loaded machine the
-message model takes about that long (see Results), so the target is best
-run while the machine is otherwise quiet.
+five minutes, which fails the target.
 
 .. code-block:: sh
 
