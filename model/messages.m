@@ -8,10 +8,13 @@ const
   STREAM: 2;
   -- Every write adds one, so a lost or repeated update flips the value
   VALUES: 2;
+  -- Values are kept relative to the latest value of their line. A write
+  -- moves every other copy one step back, so the count of writes is not
+  -- part of the state.
+  LATEST: 0;
   REQ_DEPTH: 2;
   B_DEPTH: 2;
   C_DEPTH: 2;
-  TOTAL: 4;
   CORE_LINES: 1;
 
   -- Rules under test, each set false to reproduce its counterexample
@@ -27,13 +30,12 @@ type
   line_t: 0..LINES-1;
   slot_t: 0..SLOTS-1;
   slot_ref_t: 0..SLOTS;
-  tracker_t: 0..TRACKERS-1;
-  tracker_ref_t: 0..TRACKERS;
+  tracker_t: scalarset(TRACKERS);
   requester_t: 0..REQUESTERS-1;
   index_t: 0..STREAM-1;
   count_t: 0..STREAM;
   value_t: 0..VALUES-1;
-  seq_t: 0..TOTAL;
+  ahead_t: 0..TRACKERS-1;
 
   request_state_t: enum {
     REQUEST_UNSENT, REQUEST_SENT, REQUEST_ACCEPTED, REQUEST_RETRY_WIRE,
@@ -62,11 +64,14 @@ type
     index: index_t;
     line: line_t;
     ordered: boolean;
-    line_prev: tracker_ref_t;
-    order_prev: tracker_ref_t;
+    line_prev_live: boolean;
+    line_prev: tracker_t;
+    order_prev_live: boolean;
+    order_prev: tracker_t;
     acquiring: boolean;
     home_error: boolean;
-    seq: seq_t;
+    -- Live trackers of the same line accepted earlier
+    ahead: ahead_t;
   end;
 
   slot_entry_t: record
@@ -151,9 +156,6 @@ var
   core: array [line_t] of core_entry_t;
 
   -- Reference state for the checks
-  latest: array [line_t] of value_t;
-  accepted: array [line_t] of seq_t;
-  committed: array [line_t] of seq_t;
   -- Set by a grant to a head with no ordering hold, cleared by a commit
   wasted: array [line_t] of boolean;
 
@@ -197,36 +199,20 @@ begin
   return n;
 end;
 
-function first_free_tracker(): tracker_ref_t;
+function is_line_tail(u: tracker_t; l: line_t): boolean;
 begin
-  for t: tracker_t do
-    if !trackers[t].live then
-      return t;
-    end;
-  end;
-  return TRACKERS;
+  return trackers[u].live & trackers[u].line = l
+         & !exists v: tracker_t do
+              trackers[v].live & trackers[v].line_prev_live & trackers[v].line_prev = u
+            end;
 end;
 
-function line_tail(l: line_t): tracker_ref_t;
+function is_order_tail(u: tracker_t; r: requester_t): boolean;
 begin
-  for u: tracker_t do
-    if trackers[u].live & trackers[u].line = l
-       & !exists v: tracker_t do trackers[v].live & trackers[v].line_prev = u end then
-      return u;
-    end;
-  end;
-  return TRACKERS;
-end;
-
-function order_tail(r: requester_t): tracker_ref_t;
-begin
-  for u: tracker_t do
-    if trackers[u].live & trackers[u].ordered & trackers[u].requester = r
-       & !exists v: tracker_t do trackers[v].live & trackers[v].order_prev = u end then
-      return u;
-    end;
-  end;
-  return TRACKERS;
+  return trackers[u].live & trackers[u].ordered & trackers[u].requester = r
+         & !exists v: tracker_t do
+              trackers[v].live & trackers[v].order_prev_live & trackers[v].order_prev = u
+            end;
 end;
 
 function in_owed_queue(r: requester_t): boolean;
@@ -400,27 +386,35 @@ end;
 procedure allocate(t: tracker_t; r: requester_t; i: index_t);
 var
   l: line_t;
-  line_prev: tracker_ref_t;
-  order_prev: tracker_ref_t;
+  ahead: 0..TRACKERS;
 begin
   l := requesters[r].line[i];
   assert requesters[r].state[i] = REQUEST_SENT "request accepted twice";
-  line_prev := line_tail(l);
-  order_prev := TRACKERS;
-  if is_ordered(r) then
-    order_prev := order_tail(r);
+  assert !trackers[t].live "request takes a live tracker";
+  trackers[t].line_prev_live := false;
+  trackers[t].order_prev_live := false;
+  ahead := 0;
+  for u: tracker_t do
+    if is_line_tail(u, l) then
+      trackers[t].line_prev_live := true;
+      trackers[t].line_prev := u;
+    end;
+    if is_ordered(r) & is_order_tail(u, r) then
+      trackers[t].order_prev_live := true;
+      trackers[t].order_prev := u;
+    end;
+    if trackers[u].live & trackers[u].line = l then
+      ahead := ahead + 1;
+    end;
   end;
   trackers[t].live := true;
   trackers[t].requester := r;
   trackers[t].index := i;
   trackers[t].line := l;
   trackers[t].ordered := is_ordered(r);
-  trackers[t].line_prev := line_prev;
-  trackers[t].order_prev := order_prev;
   trackers[t].acquiring := false;
   trackers[t].home_error := false;
-  trackers[t].seq := accepted[l];
-  accepted[l] := accepted[l] + 1;
+  trackers[t].ahead := ahead;
   requesters[r].state[i] := REQUEST_ACCEPTED;
 end;
 
@@ -451,6 +445,44 @@ begin
   end;
 end;
 
+procedure step_back(var value: value_t);
+begin
+  if !isundefined(value) then
+    value := (value + VALUES - 1) % VALUES;
+  end;
+end;
+
+procedure write_line(l: line_t);
+begin
+  for s: slot_t do
+    if slots[s].valid & slots[s].line = l then
+      step_back(slots[s].data);
+    end;
+  end;
+  step_back(c_pending[l].data);
+  for i := 0 to C_DEPTH - 1 do
+    step_back(c_queue[l][i].data);
+  end;
+  for t: tracker_t do
+    if d_wire[t].valid & trackers[t].live then
+      if trackers[t].line = l then
+        step_back(d_wire[t].data);
+      end;
+    end;
+  end;
+  step_back(home[l].memory);
+  step_back(core[l].data);
+end;
+
+procedure core_write(l: line_t);
+begin
+  assert home[l].memory = LATEST "core write starts from stale data";
+  home[l].owner := OWNER_CORE;
+  core[l].holds := true;
+  write_line(l);
+  core[l].data := LATEST;
+end;
+
 procedure release_line(s: slot_t; recall: boolean);
 var
   l: line_t;
@@ -479,13 +511,9 @@ end;
 procedure finish_recall(l: line_t);
 begin
   if home[l].core_write then
-    assert home[l].memory = latest[l] "core write starts from stale data";
-    home[l].owner := OWNER_CORE;
-    core[l].holds := true;
-    core[l].data := (home[l].memory + 1) % VALUES;
-    latest[l] := core[l].data;
+    core_write(l);
   else
-    assert home[l].memory = latest[l] "core reads stale data";
+    assert home[l].memory = LATEST "core reads stale data";
   end;
   home[l].state := HOME_IDLE;
   undefine home[l].core_write;
@@ -543,12 +571,9 @@ begin
     c_pending[l].valid := false;
     c_count[l] := 0;
     home[l].owner := OWNER_NONE;
-    home[l].memory := 0;
+    home[l].memory := LATEST;
     home[l].state := HOME_IDLE;
     core[l].holds := false;
-    latest[l] := 0;
-    accepted[l] := 0;
-    committed[l] := 0;
     wasted[l] := false;
   end;
 end;
@@ -613,37 +638,40 @@ end;
 
 -- Ingress
 
-rule "ingress takes resend"
-  req_count > 0 & req_queue[0].credit
-==>
-var
-  r: requester_t;
-  t: tracker_ref_t;
-begin
-  r := req_queue[0].requester;
-  if unsent[r] <= owed[r] then
-    error "credit used by a requester that holds no grant";
+-- Any free tracker may be taken, which keeps the trackers interchangeable
+-- for symmetry reduction. The error for a resend that finds no free tracker
+-- fires from every instance, so the guard cannot hide it.
+ruleset t: tracker_t do
+  rule "ingress takes resend"
+    req_count > 0 & req_queue[0].credit & (!trackers[t].live | free_trackers() = 0)
+  ==>
+  var
+    r: requester_t;
+  begin
+    r := req_queue[0].requester;
+    if unsent[r] <= owed[r] then
+      error "credit used by a requester that holds no grant";
+    end;
+    if reserved = 0 | trackers[t].live then
+      error "granted credit finds no reserved tracker";
+    end;
+    cover "resend takes a reserved tracker" true;
+    reserved := reserved - 1;
+    unsent[r] := unsent[r] - 1;
+    allocate(t, r, req_queue[0].index);
+    pop_request();
   end;
-  t := first_free_tracker();
-  if reserved = 0 | t = TRACKERS then
-    error "granted credit finds no reserved tracker";
-  end;
-  cover "resend takes a reserved tracker" true;
-  reserved := reserved - 1;
-  unsent[r] := unsent[r] - 1;
-  allocate(t, r, req_queue[0].index);
-  pop_request();
-end;
 
-rule "ingress accepts"
-  req_count > 0 & !req_queue[0].credit & owed_count = 0
-  & !(RETRY_ORDERED_WHILE_UNSENT & is_ordered(req_queue[0].requester)
-       & unsent[req_queue[0].requester] > 0)
-  & free_trackers() > reserved
-==>
-begin
-  allocate(first_free_tracker(), req_queue[0].requester, req_queue[0].index);
-  pop_request();
+  rule "ingress accepts"
+    req_count > 0 & !req_queue[0].credit & owed_count = 0
+    & !(RETRY_ORDERED_WHILE_UNSENT & is_ordered(req_queue[0].requester)
+         & unsent[req_queue[0].requester] > 0)
+    & free_trackers() > reserved & !trackers[t].live
+  ==>
+  begin
+    allocate(t, req_queue[0].requester, req_queue[0].index);
+    pop_request();
+  end;
 end;
 
 -- The hold window is not timed. A header that finds no tracker may wait
@@ -678,7 +706,7 @@ end;
 
 ruleset t: tracker_t do
   rule "tracker acquires"
-    trackers[t].live & trackers[t].line_prev = TRACKERS & !trackers[t].acquiring
+    trackers[t].live & !trackers[t].line_prev_live & !trackers[t].acquiring
     & !trackers[t].home_error & slot_of(trackers[t].line) = SLOTS
     & !c_pending[trackers[t].line].valid & a_count < TRACKERS
   ==>
@@ -690,7 +718,7 @@ ruleset t: tracker_t do
   end;
 
   rule "tracker issues"
-    trackers[t].live & trackers[t].line_prev = TRACKERS & trackers[t].order_prev = TRACKERS
+    trackers[t].live & !trackers[t].line_prev_live & !trackers[t].order_prev_live
     & (trackers[t].home_error | slot_of(trackers[t].line) != SLOTS)
   ==>
   var
@@ -702,8 +730,12 @@ ruleset t: tracker_t do
     r := trackers[t].requester;
 
     -- Order checks
-    assert trackers[t].seq = committed[l] "line order broken";
-    committed[l] := committed[l] + 1;
+    assert trackers[t].ahead = 0 "line order broken";
+    for u: tracker_t do
+      if u != t & trackers[u].live & trackers[u].line = l then
+        trackers[u].ahead := trackers[u].ahead - 1;
+      end;
+    end;
     if trackers[t].ordered then
       for i: index_t do
         if i < trackers[t].index & requesters[r].state[i] != REQUEST_DONE then
@@ -713,14 +745,15 @@ ruleset t: tracker_t do
     end;
     assert requesters[r].state[trackers[t].index] = REQUEST_ACCEPTED "request executed twice";
     requesters[r].state[trackers[t].index] := REQUEST_DONE;
+    undefine requesters[r].line[trackers[t].index];
 
     -- Line update
     if !trackers[t].home_error then
       s := slot_of(l);
-      assert slots[s].data = latest[l] "atomic reads stale data";
-      slots[s].data := (slots[s].data + 1) % VALUES;
+      assert slots[s].data = LATEST "atomic reads stale data";
+      write_line(l);
+      slots[s].data := LATEST;
       slots[s].dirty := true;
-      latest[l] := slots[s].data;
       slots[s].first_op := false;
       wasted[l] := false;
       if slots[s].recall then
@@ -730,11 +763,13 @@ ruleset t: tracker_t do
 
     -- Wake successors
     for u: tracker_t do
-      if trackers[u].live & trackers[u].line_prev = t then
-        trackers[u].line_prev := TRACKERS;
+      if trackers[u].live & trackers[u].line_prev_live & trackers[u].line_prev = t then
+        trackers[u].line_prev_live := false;
+        undefine trackers[u].line_prev;
       end;
-      if trackers[u].live & trackers[u].order_prev = t then
-        trackers[u].order_prev := TRACKERS;
+      if trackers[u].live & trackers[u].order_prev_live & trackers[u].order_prev = t then
+        trackers[u].order_prev_live := false;
+        undefine trackers[u].order_prev;
       end;
     end;
     undefine trackers[t];
@@ -794,15 +829,15 @@ ruleset t: tracker_t do
       if slot_of(l) != SLOTS then
         error "grant for a line the unit already holds";
       end;
-      assert d_wire[t].data = latest[l] "grant carries stale data";
+      assert d_wire[t].data = LATEST "grant carries stale data";
       s := free_slot();
       slots[s].valid := true;
       slots[s].line := l;
       slots[s].data := d_wire[t].data;
       slots[s].dirty := false;
-      slots[s].first_op := RECALL_WAITS_FOR_FIRST_OP & trackers[t].order_prev = TRACKERS;
+      slots[s].first_op := RECALL_WAITS_FOR_FIRST_OP & !trackers[t].order_prev_live;
       slots[s].recall := false;
-      if trackers[t].order_prev = TRACKERS then
+      if !trackers[t].order_prev_live then
         if wasted[l] then
           error "line granted twice to a ready atomic without progress";
         end;
@@ -977,11 +1012,7 @@ ruleset l: line_t; write: boolean do
       home[l].state := HOME_RECALL;
       home[l].core_write := write;
     else
-      assert home[l].memory = latest[l] "core write starts from stale data";
-      home[l].owner := OWNER_CORE;
-      core[l].holds := true;
-      core[l].data := (home[l].memory + 1) % VALUES;
-      latest[l] := core[l].data;
+      core_write(l);
     end;
   end;
 end;
@@ -1037,12 +1068,12 @@ invariant "no recall ack is ahead of a release of its own line"
 -- Data
 
 invariant "held copy is the latest value"
-  forall s: slot_t do slots[s].valid -> slots[s].data = latest[slots[s].line] end
-  & forall l: line_t do core[l].holds -> core[l].data = latest[l] end;
+  forall s: slot_t do slots[s].valid -> slots[s].data = LATEST end
+  & forall l: line_t do core[l].holds -> core[l].data = LATEST end;
 
 invariant "home memory is the latest value when nobody holds the line"
   forall l: line_t do
-    (quiescent(l) & home[l].owner = OWNER_NONE) -> home[l].memory = latest[l]
+    (quiescent(l) & home[l].owner = OWNER_NONE) -> home[l].memory = LATEST
   end;
 
 -- Retry credits
@@ -1063,7 +1094,7 @@ liveness "every request completes"
 
 liveness "every line returns home with its latest value"
   forall l: line_t do
-    home[l].state = HOME_IDLE & home[l].owner = OWNER_NONE & home[l].memory = latest[l]
+    home[l].state = HOME_IDLE & home[l].owner = OWNER_NONE & home[l].memory = LATEST
   end;
 
 cover "grant waits for a free slot"
