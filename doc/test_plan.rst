@@ -84,8 +84,10 @@ Coverage of the specification
 
 Unit tests are named ``unit.<unit>:<test>``. The last column names the bound
 checkers of the units that take part in the rule, by file. The proof twins
-(``rtl/chk/*_proof_chk.sv``, see Formal proofs) and ``fl_monitor_table_chk.sv``
-are bound in every top-level build as well and are not repeated there.
+(``rtl/chk/*_proof_chk.sv``, see Formal proofs), ``fl_monitor_table_chk.sv``,
+``fl_fifo_chk.sv`` (every ``fl_fifo``, also in the barrier and monitor unit
+builds) and ``fl_home_rack_order_chk.sv`` are bound in every top-level build
+as well and are not repeated there.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,6 @@
 +incdir+rtl/chk
+rtl/chk/fl_fifo_chk.sv
+rtl/chk/fl_fifo_bind.sv
 rtl/chk/fl_csr_bind.sv
 rtl/chk/fl_csr_chk.sv
 rtl/chk/fl_egress_bind.sv
@@ -6,6 +8,8 @@ rtl/chk/fl_egress_chk.sv
 rtl/chk/fl_fabric_ingress_bind.sv
 rtl/chk/fl_fabric_ingress_chk.sv
 rtl/chk/fl_home_if_bind.sv
+rtl/chk/fl_home_rack_order_chk.sv
+rtl/chk/fl_home_rack_order_bind.sv
 rtl/chk/fl_home_if_chk.sv
 rtl/chk/fl_line_buffer_bind.sv
 rtl/chk/fl_line_buffer_chk.sv

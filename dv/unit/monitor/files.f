@@ -6,6 +6,8 @@ rtl/fl_monitor_queue.sv
 rtl/fl_monitor_table.sv
 rtl/fl_monitor.sv
 +incdir+rtl/chk
+rtl/chk/fl_fifo_chk.sv
+rtl/chk/fl_fifo_bind.sv
 rtl/chk/fl_monitor_chk.sv
 rtl/chk/fl_monitor_bind.sv
 rtl/chk/fl_monitor_table_chk.sv
