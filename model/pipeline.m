@@ -138,11 +138,11 @@ var
   order_accepted: value_t;
   pending: array [line_t] of seq_t;
 
-  -- Partials of line 0, the only line that takes accumulate adds, and the
-  -- partial the next add goes to, counted at issue
+  -- Partials of line 0, the only line that takes accumulate adds, counted
+  -- at issue. They are numbered from the one the next add goes to, which is
+  -- always partial 0.
   partial_ram: array [partial_t] of value_t;
   partial_issued: array [partial_t] of value_t;
-  next_partial: partial_t;
 
   -- Accumulate manager for line 0. acc_age counts cycles since the frame
   -- was decided. prep is the request of the trackers, and stop_q the stop
@@ -256,7 +256,35 @@ begin
     partial_ram[p] := 0;
     partial_issued[p] := 0;
   end;
-  next_partial := 0;
+end;
+
+-- Partials take turns, so renumbering them all by one step changes nothing
+-- that is checked. We renumber after every add issue so that the next add
+-- always goes to partial 0, which folds the four turns into one state.
+procedure rotate_partials();
+var
+  first_ram: value_t;
+  first_issued: value_t;
+begin
+  first_ram := partial_ram[0];
+  first_issued := partial_issued[0];
+  for p := 0 to PARTIALS - 2 do
+    partial_ram[p] := partial_ram[p + 1];
+    partial_issued[p] := partial_issued[p + 1];
+  end;
+  partial_ram[PARTIALS - 1] := first_ram;
+  partial_issued[PARTIALS - 1] := first_issued;
+
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].class = OP_ACC then
+        pipe[k].partial := (pipe[k].partial + PARTIALS - 1) % PARTIALS;
+      end;
+    end;
+  end;
+  if landed_valid then
+    landed_partial := (landed_partial + PARTIALS - 1) % PARTIALS;
+  end;
 end;
 
 function fp_in_use(): boolean;
@@ -928,11 +956,11 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
         if acc_state != ACC_RUN & acc_state != ACC_OPEN then
           error "accumulate add issues to a line not in accumulate mode";
         end;
-        pipe[1].partial := next_partial;
-        pipe[1].partial_before := partial_issued[next_partial];
-        partial_issued[next_partial] := (partial_issued[next_partial] + 1) % VALUES;
-        next_partial := (next_partial + 1) % PARTIALS;
+        pipe[1].partial := 0;
+        pipe[1].partial_before := partial_issued[0];
+        partial_issued[0] := (partial_issued[0] + 1) % VALUES;
         undefine pipe[1].partial_data;
+        rotate_partials();
       else
         undefine pipe[1].data;
         issued[l][waiting[pick].group] := (issued[l][waiting[pick].group] + 1) % VALUES;
@@ -1069,12 +1097,6 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       stall := 0;
     elsif stall <= STALL_BOUND then
       stall := stall + 1;
-    end;
-
-    -- With no add outstanding every partial is even with its RAM, so we
-    -- restart the turn at partial 0 to fold the rotations into one state
-    if !acc_in_use() then
-      next_partial := 0;
     end;
   end;
 end;
