@@ -975,6 +975,15 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     end;
     burst := offered;
 
+    -- The landed register is read only by an add at F1 in the next cycle, so
+    -- we clear it when no add is there to avoid a state apart for a value
+    -- that is never used
+    if landed_valid & !(pipe[2].valid & pipe[2].class = OP_ACC) then
+      landed_valid := false;
+      undefine landed_partial;
+      undefine landed_data;
+    end;
+
     -- Busy is registered, so it sees this cycle's issue only from the next cycle on
     for m: line_t do
       busy[m] := false;
