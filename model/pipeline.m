@@ -638,7 +638,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       elsif prep != PREP_NONE then
         action := ACT_CLEAR;
       end;
-    elsif acc_state != ACC_FREE & acc_victim then
+    elsif acc_state = ACC_RUN & acc_victim then
       if settled then
         action := acc_live ? ACT_COMBINE : ACT_DISCARD;
       end;
@@ -1093,6 +1093,13 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
         clear_partials();
       case ACT_VICTIM:
         acc_victim := true;
+    end;
+
+    -- A drain runs the same whether its line was a victim or had live adds,
+    -- so we drop both bits while it runs
+    if acc_state = ACC_COMBINE then
+      undefine acc_live;
+      undefine acc_victim;
     end;
     stop_q := STOP_REGISTERED & stop_now;
 
