@@ -1101,7 +1101,11 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       undefine acc_live;
       undefine acc_victim;
     end;
-    stop_q := STOP_REGISTERED & stop_now;
+
+    -- The manager can act on the stop only while line 0 is running or a
+    -- request waits, so we keep the register low otherwise to avoid a state
+    -- apart for the first stopped cycle
+    stop_q := STOP_REGISTERED & stop_now & (acc_state = ACC_RUN | prep != PREP_NONE);
 
     -- Progress. A released slot waits for its grant, which the home may
     -- delay for any time, so the count is cleared while one is out. A
