@@ -69,7 +69,7 @@ type
   image_t: array [group_t] of value_t;
   age_t: 1..FP_DEPTH;
   partial_t: 0..3;
-  seq_t: 0..TRACKERS + FP_DEPTH;
+  seq_t: 0..OPS_LIMIT;
   class_t: enum { OP_INT, OP_FP, OP_ACC };
 
   -- before is the line as a sequential replay in acceptance order shows it
@@ -121,7 +121,6 @@ var
   -- op has issued, and whether one was held in the last cycle
   slot_wait: 0..WAIT_BOUND + 1;
   held_last: boolean;
-  turn_used: boolean;
 
   -- Cycles in a row in which an op waits or a release is under way, no slot
   -- is released, no op issues and no slot moves on
@@ -550,7 +549,6 @@ begin
   burst := false;
   slot_wait := 0;
   held_last := false;
-  turn_used := false;
   stall := 0;
   landed_valid := false;
   clear_partials();
@@ -875,7 +873,6 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     end;
     long_stopped := INT_WAIT_STOPS_FP & int_held
                     | SHORT_TURN & held_last & short_eligible;
-    turn_used := false;
 
     -- A burst offers an FP op in every cycle for as long as an integer op
     -- waits on an open slot. A new one starts only once the last is out of
@@ -935,7 +932,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       for i := 0 to TRACKERS - 1 do
         if i < pick & waiting[i].class != OP_INT then
           if eligible(i) & held_last then
-            turn_used := true;
+            cover "short op goes ahead of an older long op after a hold" true;
           end;
         end;
       end;
@@ -1167,6 +1164,3 @@ cover "accumulate add takes the last add of its partial from the landed register
 cover "release read while an op waits"
   exists m: line_t do slot_state[m] = SLOT_READ end
   & waiting_count > 0;
-
-cover "short op goes ahead of an older long op after a hold"
-  turn_used;
