@@ -398,6 +398,25 @@ stopped cycle, a stopped line chosen as a victim before the manager sees the
 stop, the drain of a stopped line, a drain for an op that is not an add, and
 a drain whose first inner pass comes exactly four cycles after the last add.
 
+Besides the relative values, we keep the state small in five ways, none of
+which changes what is checked. The partials of line 0 take turns, so they
+are numbered from the one the next add goes to, and every add issue
+renumbers them all by one step. The four turns of a run of adds then fold
+into one state. The landed register is cleared in any cycle after which no
+accumulate add is at F1, because nothing else reads it. While a drain runs,
+the live and victim bits are dropped, because the drain ends the same way
+whatever they were. The manager's stop register is kept low unless line 0 is
+running in accumulate mode or a request of the trackers waits, because the
+manager cannot act on the stop otherwise. Finally, the short-turn cover
+point is taken in the rule rather than from a bit of the state.
+
+Nothing in this model can be a scalarset as the trackers of the message
+model are. The trackers wait in age order, line 0 alone takes accumulate
+adds, and ordered ops touch byte group 0 only, so neither lines nor byte
+groups can be swapped. The partials are the one set of names that can be
+changed without changing the run, and only by turning them, which is why
+they are renumbered by hand.
+
 Left out of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -608,7 +627,7 @@ times vary by up to a factor of four.
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
 ``messages.m``    771,625      3,590,914      58 to 78 s   47 MB    pass
-``pipeline.m``    650,559      4,158,804      117 to 260 s 49 MB    pass
+``pipeline.m``    324,103      1,897,913      73 to 135 s  24 MB    pass
 ================= ============ ============== ============ ======== ========
 
 The message model had 4,156,150 states and took from 60 s to 301 s
@@ -630,8 +649,7 @@ Values relative to the latest value             771,625   58 s   about 17
 Rumur's exhaustive symmetry reduction found the same 1,884,140 states as
 its default heuristic one and took longer, so ``make model`` keeps the
 default. About 40 percent of a run is the liveness pass that follows the
-search (23 s of the 58 s). The last ``make model`` run passed at a load of
-about 19, in 78 s for ``messages.m`` and 170 s for ``pipeline.m``.
+search (23 s of the 58 s).
 
 To see that the new encodings still catch faults, we broke the model in
 copies of both the old and the new version. An op that issues without
@@ -648,6 +666,42 @@ architecture's it still had 1,084,632 states, so the frame lengths were
 kept. The guard of the clock rule tests its cheap conditions first, which
 took the same state count from 262 s to 156 s at the same load.
 
+At 650,559 states it took from 117 s to 260 s, which left too little
+margin below the limit on a busy machine. The changes
+described under Pipeline model cut it to 324,103 states with the same
+bounds, rules and properties. As for the message model, each step below was
+run on its own with two threads and keeps the changes above it.
+
+=============================================== ========= ====== ========
+Change                                          States    Time   Load
+=============================================== ========= ====== ========
+None                                            650,559   167 s  about 19
+Partials numbered from the next add             397,517   102 s  about 20
+Landed register cleared when no add follows     365,377   62 s   about 18
+Live and victim bits dropped during a drain     355,607   60 s   about 16
+Stop register low while the manager cannot act  324,427   121 s  about 21
+Short-turn cover in the rule, order count 0..5  324,103   101 s  about 20
+=============================================== ========= ====== ========
+
+In the last step the cover point saves 324 states, and the narrower range of
+the order count, which changes no state count, takes a state from 395 to
+382 bits. A first version of the stop register step kept the register low
+only while line 0 was not in accumulate mode, which gave 338,109 states.
+Keeping the bit of an integer op held for its WB slot only while such an op
+can issue in the next cycle saved a further 236 states, so it was left out.
+The last ``make model`` run passed at a load of about 24, in 72 s for
+``messages.m`` and 73 s for ``pipeline.m``. The same pipeline model took
+135 s in another run at a load of about 25, and its verifier peaked at 24 MB.
+
+To see that the pipeline encodings still catch faults, we broke copies of
+the old and the new model in two ways. With three partials instead of four (``PARTIALS``
+set to 3), which the renumbering has to follow, both stop after 15 cycles
+with "accumulate adds overlap on one partial". With a manager whose stop
+register is never set, a recall of line 0 in accumulate mode is never
+drained, and both stop after 24 cycles with "held-up work moves on within
+the stall bound". The new model reaches these errors after 281,522 and
+321,086 states, against 305,912 and 532,509 in the old one.
+
 Every property in the two property tables passes, and every cover point is
 hit. The message model has ten cover points. Two are on states, a grant that
 waits for a free slot and two retried requests owed at once. The other eight
@@ -660,16 +714,17 @@ ahead of a release of the other line. The pipeline model has sixteen.
 We also ran the pipeline model with rules changed that were expected to
 pass. With the stop taken straight from the home interface, as it was before
 the manager registered it (``STOP_REGISTERED`` false), every property held
-with 542,584 states, and only the two cover points that need the registered
-stop were missed. With the release hold also forced high in the first
-stopped cycle, as an earlier draft of the architecture had it, the model
-passed with 661,852 states.
+with 316,421 states (542,584 before the reduction), and only the two cover
+points that need the registered stop were missed. Before the reduction, the
+model with the release hold also forced high in the first stopped cycle, as
+an earlier draft of the architecture had it, passed with 661,852 states.
+That variant was not run again.
 
-The counterexample runs use one thread and stop at the first error. The
-pipeline cases were all run again on the current model, and the message
-cases after the state reduction. Each message case gave the same error and a
-trace of the same length as before the reduction, when the counts ranged
-from 8,114 (M1) to 967,518 (M6).
+The counterexample runs use one thread and stop at the first error. Both
+sets were run again after the state reductions. Each case gave the same
+error and a trace of the same length as before its reduction, when the
+counts ranged from 8,114 (M1) to 967,518 (M6) for the message cases and
+from 3,991 (P7) to 635,318 (P10) for the pipeline cases.
 
 ==== ============================================== ======= =====================================================
 Case Switch                                         States  Error
@@ -681,24 +736,24 @@ M4   ``RETRY_ORDERED_WHILE_UNSENT``                 125,944 ordered stream commi
 M5   ``C_LINE_ORDER``                               30,531  not-held ack overtakes the release of the line
 M6   ``RETRY_IN_ORDER``                             335,416 ordered stream commits out of order
 M7   ``CREDIT_TO_OWNER``                            15,191  credits never exceed retried requests
-P1   ``RD_TAKES_WB``                                281,030 op result differs from the sequential reference
-P2   ``EX_FORWARD``                                 147,509 op result differs from the sequential reference
-P3   ``FP_GAP`` set to 3                            433,251 op result differs from the sequential reference
-P4   ``WB_RESERVE``                                 252,194 two writebacks in one cycle
-P5   ``ORDERED_WB_RULE``                            164,150 ordered ops commit out of order
-P6   ``BUSY_COUNTS_ISSUE``                          42,732  release read while an issued op has not committed
-P7   ``BANK_BLOCK``                                 3,991   release read and RD share a bank read port
-P8   ``INT_BEHIND_FP_ANY_BYTES``                    156,584 ops on one line commit out of acceptance order
-P9   ``INT_WAIT_STOPS_FP``                          262,135 a short op issues within the bound of its first hold
-P10  ``F1_TAKES_LANDED``                            635,318 partial sum differs from the sequential reference
-P11  ``HOLD_COVERS_REQUEST``                        25,013  manager acts on a line whose release was read
-P12  ``DRAIN_AFTER_RD``                             320,464 drain starts within four cycles of the last add
-P12  ``DRAIN_AFTER_RD``, ``STOP_REGISTERED``        273,912 drain starts within four cycles of the last add
+P1   ``RD_TAKES_WB``                                257,604 op result differs from the sequential reference
+P2   ``EX_FORWARD``                                 137,510 op result differs from the sequential reference
+P3   ``FP_GAP`` set to 3                            400,906 op result differs from the sequential reference
+P4   ``WB_RESERVE``                                 233,251 two writebacks in one cycle
+P5   ``ORDERED_WB_RULE``                            151,853 ordered ops commit out of order
+P6   ``BUSY_COUNTS_ISSUE``                          42,588  release read while an issued op has not committed
+P7   ``BANK_BLOCK``                                 3,911   release read and RD share a bank read port
+P8   ``INT_BEHIND_FP_ANY_BYTES``                    144,807 ops on one line commit out of acceptance order
+P9   ``INT_WAIT_STOPS_FP``                          243,217 a short op issues within the bound of its first hold
+P10  ``F1_TAKES_LANDED``                            319,462 partial sum differs from the sequential reference
+P11  ``HOLD_COVERS_REQUEST``                        24,554  manager acts on a line whose release was read
+P12  ``DRAIN_AFTER_RD``                             290,222 drain starts within four cycles of the last add
+P12  ``DRAIN_AFTER_RD``, ``STOP_REGISTERED``        271,535 drain starts within four cycles of the last add
 ==== ============================================== ======= =====================================================
 
-The pipeline counterexamples took between 0.2 s (P7) and 186 s (P12) each
-on the loaded machine. P10 needs most of the state space now, because every
-add first waits for its line to open. P8 now stops at the order check, which comes before
+The pipeline counterexamples took between 0.2 s (P7) and 265 s (P3) each
+on the loaded machine. P10 needs most of the state space, because every add
+first waits for its line to open. P8 now stops at the order check, which comes before
 the data check at WB, on the same sequence as its step list. No
 counterexample run is recorded for ``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
 
