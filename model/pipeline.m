@@ -69,7 +69,7 @@ type
   image_t: array [group_t] of value_t;
   age_t: 1..FP_DEPTH;
   partial_t: 0..3;
-  seq_t: 0..TRACKERS + FP_DEPTH;
+  seq_t: 0..OPS_LIMIT;
   class_t: enum { OP_INT, OP_FP, OP_ACC };
 
   -- before is the line as a sequential replay in acceptance order shows it
@@ -121,7 +121,6 @@ var
   -- op has issued, and whether one was held in the last cycle
   slot_wait: 0..WAIT_BOUND + 1;
   held_last: boolean;
-  turn_used: boolean;
 
   -- Cycles in a row in which an op waits or a release is under way, no slot
   -- is released, no op issues and no slot moves on
@@ -138,11 +137,11 @@ var
   order_accepted: value_t;
   pending: array [line_t] of seq_t;
 
-  -- Partials of line 0, the only line that takes accumulate adds, and the
-  -- partial the next add goes to, counted at issue
+  -- Partials of line 0, the only line that takes accumulate adds, counted
+  -- at issue. They are numbered from the one the next add goes to, which is
+  -- always partial 0.
   partial_ram: array [partial_t] of value_t;
   partial_issued: array [partial_t] of value_t;
-  next_partial: partial_t;
 
   -- Accumulate manager for line 0. acc_age counts cycles since the frame
   -- was decided. prep is the request of the trackers, and stop_q the stop
@@ -256,7 +255,35 @@ begin
     partial_ram[p] := 0;
     partial_issued[p] := 0;
   end;
-  next_partial := 0;
+end;
+
+-- Partials take turns, so renumbering them all by one step changes nothing
+-- that is checked. We renumber after every add issue so that the next add
+-- always goes to partial 0, which folds the four turns into one state.
+procedure rotate_partials();
+var
+  first_ram: value_t;
+  first_issued: value_t;
+begin
+  first_ram := partial_ram[0];
+  first_issued := partial_issued[0];
+  for p := 0 to PARTIALS - 2 do
+    partial_ram[p] := partial_ram[p + 1];
+    partial_issued[p] := partial_issued[p + 1];
+  end;
+  partial_ram[PARTIALS - 1] := first_ram;
+  partial_issued[PARTIALS - 1] := first_issued;
+
+  for k: age_t do
+    if pipe[k].valid then
+      if pipe[k].class = OP_ACC then
+        pipe[k].partial := (pipe[k].partial + PARTIALS - 1) % PARTIALS;
+      end;
+    end;
+  end;
+  if landed_valid then
+    landed_partial := (landed_partial + PARTIALS - 1) % PARTIALS;
+  end;
 end;
 
 function fp_in_use(): boolean;
@@ -522,7 +549,6 @@ begin
   burst := false;
   slot_wait := 0;
   held_last := false;
-  turn_used := false;
   stall := 0;
   landed_valid := false;
   clear_partials();
@@ -610,7 +636,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       elsif prep != PREP_NONE then
         action := ACT_CLEAR;
       end;
-    elsif acc_state != ACC_FREE & acc_victim then
+    elsif acc_state = ACC_RUN & acc_victim then
       if settled then
         action := acc_live ? ACT_COMBINE : ACT_DISCARD;
       end;
@@ -847,7 +873,6 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     end;
     long_stopped := INT_WAIT_STOPS_FP & int_held
                     | SHORT_TURN & held_last & short_eligible;
-    turn_used := false;
 
     -- A burst offers an FP op in every cycle for as long as an integer op
     -- waits on an open slot. A new one starts only once the last is out of
@@ -907,7 +932,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       for i := 0 to TRACKERS - 1 do
         if i < pick & waiting[i].class != OP_INT then
           if eligible(i) & held_last then
-            turn_used := true;
+            cover "short op goes ahead of an older long op after a hold" true;
           end;
         end;
       end;
@@ -928,11 +953,11 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
         if acc_state != ACC_RUN & acc_state != ACC_OPEN then
           error "accumulate add issues to a line not in accumulate mode";
         end;
-        pipe[1].partial := next_partial;
-        pipe[1].partial_before := partial_issued[next_partial];
-        partial_issued[next_partial] := (partial_issued[next_partial] + 1) % VALUES;
-        next_partial := (next_partial + 1) % PARTIALS;
+        pipe[1].partial := 0;
+        pipe[1].partial_before := partial_issued[0];
+        partial_issued[0] := (partial_issued[0] + 1) % VALUES;
         undefine pipe[1].partial_data;
+        rotate_partials();
       else
         undefine pipe[1].data;
         issued[l][waiting[pick].group] := (issued[l][waiting[pick].group] + 1) % VALUES;
@@ -946,6 +971,15 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       other_fp[1] := true;
     end;
     burst := offered;
+
+    -- The landed register is read only by an add at F1 in the next cycle, so
+    -- we clear it when no add is there to avoid a state apart for a value
+    -- that is never used
+    if landed_valid & !(pipe[2].valid & pipe[2].class = OP_ACC) then
+      landed_valid := false;
+      undefine landed_partial;
+      undefine landed_data;
+    end;
 
     -- Busy is registered, so it sees this cycle's issue only from the next cycle on
     for m: line_t do
@@ -1057,7 +1091,18 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       case ACT_VICTIM:
         acc_victim := true;
     end;
-    stop_q := STOP_REGISTERED & stop_now;
+
+    -- A drain runs the same whether its line was a victim or had live adds,
+    -- so we drop both bits while it runs
+    if acc_state = ACC_COMBINE then
+      undefine acc_live;
+      undefine acc_victim;
+    end;
+
+    -- The manager can act on the stop only while line 0 is running or a
+    -- request waits, so we keep the register low otherwise to avoid a state
+    -- apart for the first stopped cycle
+    stop_q := STOP_REGISTERED & stop_now & (acc_state = ACC_RUN | prep != PREP_NONE);
 
     -- Progress. A released slot waits for its grant, which the home may
     -- delay for any time, so the count is cleared while one is out. A
@@ -1069,12 +1114,6 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       stall := 0;
     elsif stall <= STALL_BOUND then
       stall := stall + 1;
-    end;
-
-    -- With no add outstanding every partial is even with its RAM, so we
-    -- restart the turn at partial 0 to fold the rotations into one state
-    if !acc_in_use() then
-      next_partial := 0;
     end;
   end;
 end;
@@ -1125,6 +1164,3 @@ cover "accumulate add takes the last add of its partial from the landed register
 cover "release read while an op waits"
   exists m: line_t do slot_state[m] = SLOT_READ end
   & waiting_count > 0;
-
-cover "short op goes ahead of an older long op after a hold"
-  turn_used;
