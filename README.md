@@ -473,7 +473,7 @@ pnr-check`.
 | Mutant M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | `dv/mutants/prove.sh` did not finish on the full-size retry bookkeeping within about 6.6 CPU-minutes. M29, waived before, is now killed by the directed stop cases of `unit.acc_manager` |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and for the latest RTL no single run passed from start to end before it landed | The last full pass was on 2 cores (`taskset -c 0,1`) at a30ebb4, in 39.1 minutes. For the latest RTL every step passed on a clean clone, but across two runs and a continuation after a fix to the coverage report (the test plan's What was run gives the step times): on 8 cores shared with a layout run, bins took 681 s, test 410 s and mutants 19 minutes |
 | `make model` run times vary about twofold with machine load: at a load near 24 the message model took 72 s and the pipeline model 73 s, and on their own at a load of 20 to 25 the pipeline model took 101 s to 135 s, against the five-minute limit | The message model has 771,625 states and the pipeline model 324,103 (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`) |
-| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Larger value ranges ran past five minutes. The wrong-partial faults are left to the top-level accumulate tests and the unit test of the accumulate manager |
+| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning, not by a planted fault. Larger value ranges ran past five minutes. Whether the top-level accumulate tests catch such a fault was not tried |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
