@@ -199,6 +199,49 @@ module fl_tb;
       env.error("control output is X or Z out of reset");
   end
 
+  // First cycles after reset
+  // Counted from the second rising edge after rst_n rises, where the unit leaves reset.
+  task automatic check_reset_release();
+    int unsigned edge_count = 0;
+    while (edge_count < DAT_CREDITS + 1) begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) return;
+      edge_count++;
+      #1;
+      if (!rst_n) return;
+      if (edge_count == 1 && (fab_req_credit !== 1'b0 || fab_dat_credit !== 1'b0 ||
+                              home_b_ready !== 1'b0 || home_d_ready !== 1'b0 ||
+                              apb_pready !== 1'b0))
+        env.error($sformatf("cycle after the first edge out of reset: credits %b%b, B and D ready %b%b, pready %b",
+                            fab_req_credit, fab_dat_credit, home_b_ready, home_d_ready,
+                            apb_pready));
+      if (edge_count == 2 && (home_b_ready !== 1'b0 || home_d_ready !== 1'b0 ||
+                              apb_pready !== 1'b1))
+        env.error($sformatf("first cycle after reset: B and D ready %b%b, pready %b",
+                            home_b_ready, home_d_ready, apb_pready));
+      if (edge_count >= 2 && edge_count < REQ_CREDITS + 2 && fab_req_credit !== 1'b1)
+        env.error($sformatf("no REQ credit pulse in cycle %0d after reset", edge_count - 1));
+      if (edge_count >= 2 && edge_count < DAT_CREDITS + 2 && fab_dat_credit !== 1'b1)
+        env.error($sformatf("no DAT credit pulse in cycle %0d after reset", edge_count - 1));
+      if (edge_count == 3 && home_b_valid) begin
+        env.reset_b_waiting++;
+        if (home_b_ready !== 1'b1)
+          env.error($sformatf("%s for line 0x%0h not taken in the second cycle after reset",
+                              home_b.kind == HB_RECALL ? "recall" : "notice", home_b.line));
+      end
+    end
+    env.reset_releases_checked++;
+  endtask
+
+  initial begin
+    #1;
+    wait (env != null);
+    forever begin
+      @(posedge rst_n);
+      if (env.check_reset_ports) check_reset_release();
+    end
+  end
+
   string test_name;
   int unsigned seed;
   longint max_cycles;

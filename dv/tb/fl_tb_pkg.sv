@@ -117,6 +117,11 @@ package fl_tb_pkg;
     longint req_first_credit = 0;
     int unsigned dat_credits_total = 0;
 
+    // Port rules of the first cycles after a reset, checked by fl_tb when a test asks
+    bit check_reset_ports = 0;
+    int unsigned reset_releases_checked = 0;
+    int unsigned reset_b_waiting = 0;
+
     // Observed counts
     int unsigned cnt_acquire = 0;
     int unsigned cnt_recall = 0;

@@ -958,6 +958,70 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Resets at random points of traffic, asserted and released between clock edges. fl_tb
+    // checks the credit pulses and B, D and PREADY over the first cycles after each reset.
+    task test_reset_port_rules();
+      localparam int unsigned ROUNDS = 6;
+      logic [31:0] value;
+      bit err;
+      longint released;
+      longint answered;
+      env.check_reset_ports = 1'b1;
+      start_test();
+      env.core_rate_permille = 20;
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        bit read_in_reset = round % 2 == 1;
+        random_traffic(500, 4, 16, 900 + 20 * round, 25, 3);
+        cycles(150 + $urandom_range(0, 450));
+        #($urandom_range(1, 9));
+        vif.rst_n = 1'b0;
+        env.note_reset();
+        repeat ($urandom_range(1, 5)) @(posedge vif.clk);
+
+        // A notice and a stray recall wait on B as the reset ends
+        if (!read_in_reset) begin
+          env.notice_request.push_back(line_at(1000 + round));
+          env.stray_recall[line_at(1010 + round)] = 1'b1;
+        end
+
+        // An APB read started in reset must wait for it to end
+        #($urandom_range(1, 4));
+        answered = 0;
+        fork
+          if (read_in_reset) begin
+            apb.read(REG_ID, value, err);
+            answered = env.now;
+          end
+          begin
+            #($urandom_range(1, 4));
+            vif.rst_n = 1'b1;
+            released = env.now;
+          end
+        join
+        if (read_in_reset) begin
+          if (err || value != ID_VALUE)
+            env.error($sformatf("APB read held across reset returned 0x%08h err %0d", value,
+                                err));
+          if (answered - released > 4)
+            env.error($sformatf("APB read held across reset answered %0d cycles after release",
+                                answered - released));
+        end
+        cycles(DAT_CREDITS + 4);
+      end
+
+      wait_idle();
+      $display("fl_tb: first cycles checked after %0d resets, %0d with B valid in the second cycle",
+               env.reset_releases_checked, env.reset_b_waiting);
+      if (env.reset_b_waiting < ROUNDS / 2)
+        env.error($sformatf("B was valid in the second cycle after only %0d resets",
+                            env.reset_b_waiting));
+      if (env.reset_releases_checked != ROUNDS + 1)
+        env.error($sformatf("the first cycles were checked after %0d of %0d resets",
+                            env.reset_releases_checked, ROUNDS + 1));
+      finish_test();
+    endtask
+
     // Epochs that ended without a commit are legal only for a head held by its stream
     function void report_empty_epochs();
       int unsigned empty = 0;
@@ -2748,6 +2812,7 @@ package fl_top_tests_pkg;
         "dr12_recall_vs_evict": test_dr12_recall_vs_evict();
         "dr13_reset_partners": test_dr13_reset_partners();
         "reset_first_access": test_reset_first_access();
+        "reset_port_rules": test_reset_port_rules();
         "r2_1_recall_after_grant": test_r2_1_recall_after_grant();
         "r2_2_grant_two_requesters": test_r2_2_grant_two_requesters();
         "r2_5_retry_no_lock": test_r2_5_retry_no_lock();
