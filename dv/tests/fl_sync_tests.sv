@@ -1399,6 +1399,59 @@ package fl_sync_tests_pkg;
       sync_finish();
     endtask
 
+    // BAR_ARRIVE with its reserved argument bits set, and no acquire for barrier requests
+    task test_bar_arrive_reserved();
+      fl_req r;
+      logic [15:0] g;
+      int found;
+      int unsigned acquires;
+      sync_start(1'b1, 1'b0);
+      acquires = env.cnt_acquire;
+
+      r = bar_arrive(3, 200, 16'd0);
+      r.flit.arg[31:24] = 8'hA5;
+      run_and_wait(r);
+      expect_status(r, ST_ERR_UNSUPPORTED);
+
+      for (int b = 0; b < 6; b++) begin
+        int unsigned barrier = 10 + 37 * b;
+        int unsigned participants = 2 + 3 * b;
+        logic [255:0] arrived = '0;
+        r = bar_init(0, barrier, participants, 2 * (b % 2));
+        run_and_wait(r);
+        expect_info(r, ST_OK, info_of(r).generation, 0, -1);
+        g = info_of(r).generation;
+
+        for (int i = 0; i < participants; i++) begin
+          int unsigned rid = $urandom_range(0, 255);
+          fl_req a = bar_arrive(rid, barrier, g, 1'($urandom_range(0, 1)));
+          a.flit.arg[31:24] = i == 0 ? 8'hFF : 8'($urandom_range(1, 255));
+          run_and_wait(a);
+          expect_info(a, ST_OK, g, i, 0);
+          arrived[rid] = 1'b1;
+
+          // A stale generation stays stale whatever the reserved bits hold
+          if (i == 0) begin
+            fl_req stale = bar_arrive(rid, barrier, g - 16'd1);
+            stale.flit.arg[31:24] = 8'($urandom_range(1, 255));
+            run_and_wait(stale);
+            expect_info(stale, ST_BAR_STALE, g, 0, -1);
+          end
+        end
+
+        wait_bar_wake(barrier, g, 2000, found);
+        if (found >= 0 && (env.snp_log[found].targets != arrived || env.snp_log[found].timed_out))
+          env.error($sformatf("barrier %0d wake targets %0h timed_out %0d, expected %0h", barrier,
+                              env.snp_log[found].targets, env.snp_log[found].timed_out, arrived));
+      end
+
+      wait_idle();
+      if (env.cnt_acquire != acquires)
+        env.error($sformatf("barrier requests sent %0d acquires", env.cnt_acquire - acquires));
+      expect_counter(2, 0);
+      sync_finish();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "bar_stale_uninit": test_bar_stale_uninit();
@@ -1423,6 +1476,7 @@ package fl_sync_tests_pkg;
         "mon_evicted_line": test_mon_evicted_line();
         "sync_ordered_retry": test_sync_ordered_retry();
         "mon_arm_repeat": test_mon_arm_repeat();
+        "bar_arrive_reserved": test_bar_arrive_reserved();
         default: super.run_test(name);
       endcase
     endtask
