@@ -169,7 +169,7 @@ as well and are not repeated there.
      - ``fl_home_if_chk.sv``, ``fl_line_buffer_chk.sv``
    * - Reset
      - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``, ``mix_reset``,
-       ``unit.tracker``: reset, ``unit.line_buffer``: reset_mid
+       ``reset_port_rules``, ``unit.tracker``: reset, ``unit.line_buffer``: reset_mid
      - All
    * - Registers and error log
      - ``apb_regs``, ``err_log``, ``csr_counters``
@@ -216,8 +216,8 @@ as well and are not repeated there.
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
        ``bar_timeout_race``, ``bar_timeout_frame_sweep``, ``bar_after_reset``,
-       ``bar_generation_wrap``, ``sync_ordered_mix``, ``sync_rand``, ``sync_counters``,
-       ``unit.barrier``
+       ``bar_generation_wrap``, ``bar_arrive_reserved``, ``sync_ordered_mix``,
+       ``sync_rand``, ``sync_counters``, ``unit.barrier``
      - ``fl_barrier_chk.sv``
    * - Monitors and wakes
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
@@ -1685,14 +1685,15 @@ depends on 63 pinned trackers leaving exactly one free.
 
 Some rules of the Interface Specification have no test of their own yet.
 The epoch skipping 0 when it wraps needs 2^24 grants and is out of reach in
-simulation. The initial REQ and DAT credit pulses are checked only for their
-totals and the cycle of the first one, not for one pulse per cycle. No test
-checks that ``home_b_ready_o`` and ``home_d_ready_o`` stay low in the first
-cycle after reset, that a recall is held on B only while the queue of
-not-held acknowledges is full, or that ingress makes no new credit grant
-while three grants wait for RSP. BAR_ARRIVE is always sent with
-``arg[31:24]`` at 0, and barrier requests are not checked for sending no
-acquire (monitor requests are, in ``mon_arm_repeat``).
+simulation. No test checks that a recall is held on B only while the queue
+of not-held acknowledges is full, or that ingress makes no new credit grant
+while three grants wait for RSP.
+``reset_port_rules`` checks the port rules of the first cycles after each of
+seven resets made in mid-traffic: one REQ and one DAT credit pulse per cycle
+from the first cycle (8 and 16 in all), B and D ready low and PREADY high in
+the first cycle, and a recall or notice waiting on B taken in the second.
+``bar_arrive_reserved`` sends BAR_ARRIVE with ``arg[31:24]`` set and checks
+that no acquire reaches the home.
 ``recall_ack_priority`` cannot see which releases were queued inside the
 unit when the recall came, so its cover counts releases that leave right
 behind the acknowledge.
