@@ -1378,11 +1378,11 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant F run below is of commit 468d5f3 and took 61 minutes, and the
-variant I run is of commit 6653b0e and took 26 minutes, both on the shared
-machine. The RTL of 6653b0e is the current RTL. That of 468d5f3 differs only
-in ``fl_home_release.sv``, where the later form regroups the count of queued
-evictions, and Yosys proves the two forms equal (``equiv_induct``).
+variant I run below is of commit 6653b0e and took 26 minutes on the shared
+machine. The variant F run took 61 minutes on a merge that was not kept in
+the history, whose RTL differs from that of 6653b0e only in
+``fl_home_release.sv``, where the later form regroups the count of queued
+evictions. Yosys proves the two forms equal (``equiv_induct``).
 
 .. list-table::
    :header-rows: 1

@@ -1334,6 +1334,20 @@ package fl_top_tests_pkg;
         if (latency > worst) worst = latency;
       end
       target("int_fetch_latency", real'(worst), 8.0, 1'b1);
+
+      // Lane-wise fetch, to its last data beat
+      worst = 0;
+      for (int k = 0; k < 10; k++) begin
+        fl_req r;
+        r = make_vec(1, OP_ADD, 1'b1, SZ_8, line, '1, '1);
+        cycles(10);
+        void'(submit(r));
+        wait_idle();
+        if (!r.done || r.rsp.status != ST_OK)
+          env.error($sformatf("latency probe %s did not complete", fl_ref_model::req_name(r)));
+        else if (r.t_done - r.t_sent > worst) worst = r.t_done - r.t_sent;
+      end
+      $display("MEASURE int_vec_fetch_latency %0d", worst);
       finish_test();
     endtask
 

@@ -229,7 +229,7 @@ accuracy figure comes from `make accuracy`.
 | integer adds per cycle on one hot line, unordered stream | at least 0.9 | 0.997 | `target_hot_line` |
 | integer adds per cycle on one hot line, ordered stream | at least 0.9 | 0.997 | `dr08_ordered_hot` |
 | 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.574 (no retries at that load) | `dr06_distinct_rate` |
-| random atomics of every opcode and form per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.573 (F), 0.583 (I) | `mix_distinct_rate` |
+| random atomics of every opcode and form per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.573 (F), 0.582 (I) | `mix_distinct_rate` |
 | buffer-hit FP fetch latency, scalar | at most 12 cycles | 10 cycles | `fp_target_latency` |
 | buffer-hit FP fetch latency, lane-wise (last of two data beats) | at most 12 cycles | 12 cycles | `fp_target_latency` |
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991 | `acc_target_hot_line` |
@@ -251,14 +251,15 @@ the architecture document.
 
 | variant | commit | cells | flops | macros | area | worst setup slack at 2.5 ns | run time |
 |---|---|---|---|---|---|---|---|
-| F | 468d5f3 | 651,068 | 64,879 | 70 | 101,168 µm² | +324.6 ps | 61 min |
+| F | 6653b0e, with the earlier `fl_home_release.sv` | 651,068 | 64,879 | 70 | 101,168 µm² | +324.6 ps | 61 min |
 | I | 6653b0e | 402,556 | 50,858 | 38 | 66,320 µm² | +477.9 ps | 26 min |
 
 Both variants meet 2.5 ns before placement with more than the 250 ps set
-aside for wires. Commit 468d5f3 holds the registered accumulate stop and the
-reordering C queue. Its RTL is the current RTL apart from
-`fl_home_release.sv`, whose later form only regroups the sum of queued
-evictions, and Yosys proves the two forms equal (`equiv_make`,
+aside for wires. The variant F run was made on a merge that was not kept in
+the history. Its RTL is that of 6653b0e (the registered accumulate stop and
+the reordering C queue) apart from `fl_home_release.sv`, whose later form
+only regroups the sum of queued evictions, and Yosys proves the two forms
+equal (`equiv_make`,
 `equiv_simple` and `equiv_induct`, all 4,368 cells proven). The RTL of
 6653b0e is the current RTL. The worst path of variant F now runs from the
 manager's slot line flops into its slot holds (+324.6 ps), and the stop
@@ -464,12 +465,12 @@ pnr-check`.
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
-| `make synth` takes about 80 minutes for each variant on a loaded machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about half of each run, and the FP datapath |
+| `make synth` takes 61 minutes for variant F and 26 minutes for variant I on the shared machine, against the 20-minute guide, and the speed script of ABC did not finish the full design in 64 minutes | ABC run time on the tracker pick (97,000 cells in F), which took about half of each run, and the FP datapath |
 | The hold check before placement shows -2 ps at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to the clock tree and hold repair of placement. Every finished layout run with RAM macros, `tracker` among them (+21.5 ps at BC), ends with positive hold slack |
-| Accumulate adds mixed into the distinct-line mix lower its rate: 0.563 at 2% of requests and 0.539 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55 | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
+| Accumulate adds mixed into the distinct-line mix lower its rate: 0.555 at 2% of requests (`mix_distinct_rate +acc_pct=2`) and 0.523 at 5% (`mix_distinct_rate +acc_pct=5`), against 0.55, both run by hand on the current RTL | Each accumulate add to a new line opens and later drains an accumulate slot, and lines are acquired twice. The default mix leaves accumulate adds out, because the requirement gives accumulate mode its own hot-line target |
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
-| With more than eight lines accumulating, an opening can wait hundreds of cycles (586 at worst in `acc_rand_mix`) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
+| With more than eight lines accumulating, an opening can wait hundreds of cycles (586 cycles in one run of `acc_rand_mix`, which does not print the wait, so `make test` does not measure it again) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
 | Mutant M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | `dv/mutants/prove.sh` did not finish on the full-size retry bookkeeping within about 6.6 CPU-minutes. M29, waived before, is now killed by the directed stop cases of `unit.acc_manager` |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and for the latest RTL no single run passed from start to end before it landed | The last full pass was on 2 cores (`taskset -c 0,1`) at a30ebb4, in 39.1 minutes. For the latest RTL every step passed on a clean clone, but across two runs and a continuation after a fix to the coverage report (the test plan's What was run gives the step times): on 8 cores shared with a layout run, bins took 681 s, test 410 s and mutants 19 minutes |
 | `make model` run times vary about twofold with machine load: at a load near 24 the message model took 72 s and the pipeline model 73 s, and on their own at a load of 20 to 25 the pipeline model took 101 s to 135 s, against the five-minute limit | The message model has 771,625 states and the pipeline model 324,103 (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`) |
@@ -492,4 +493,7 @@ pnr-check`.
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
 | `mix_random_all` (variant F) fails with seed 3, listed in `dv/tests/known_failures.txt`: the sync model reports a missed monitor wake for an ARM answered while its line was between a release and the next grant | Seeds 46 to 200 were run by hand on the design before the registered stop and the C queue (commit 60a1271), and seeds 78 and 152 fail there the same way, so the fault is older. The registered stop moved seed 3 onto it. Whether the design or the sync model is at fault has not been found, and until it is, a lost wake cannot be ruled out |
 | No test checks that B is held only while the queue of not-held acknowledges is full | The ports do not show why B is held |
-| An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
+| Some rules of the Interface Specification have no test: the saturation of ERR_COUNT and the wrap of the event counters, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and the epoch skipping 0 when it wraps | The counters and the epoch need 2^32 events or 2^24 grants, out of reach in simulation, and the other two cannot be seen at the ports. The test plan's Limits of the current tests lists them |
+| Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
+| Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
+| `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
