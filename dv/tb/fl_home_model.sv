@@ -196,6 +196,8 @@ module fl_home_model
           env.error($sformatf("%s for line 0x%0h without an accepted recall", c.kind.name(),
                               c.line));
         end else if (c.kind == HC_RACK_NOTHELD) begin
+          env.not_held_accepted.push_back(env.recall_taken[c.line]);
+          env.not_held_taken.push_back(env.now);
           if (line_state[c.line] == LS_OWNED)
             env.error($sformatf("RACK_NOTHELD for line 0x%0h, which the unit holds", c.line));
           close_recall(c.line);
@@ -311,6 +313,12 @@ module fl_home_model
       line_grant_stalled.delete();
       d_age = 0;
       d_stalled = 1'b0;
+      // Recalls lost at a reset may have been waiting as not-held acknowledges
+      foreach (recalls[l])
+        if (recalls[l].state == RC_ACCEPTED) begin
+          env.not_held_accepted.push_back(env.recall_taken[l]);
+          env.not_held_taken.push_back(env.now);
+        end
       recalls.delete();
       b_queue.delete();
       since_reset = 0;
@@ -432,6 +440,8 @@ module fl_home_model
         end
       end else if (b_valid_o && b_o.kind == HB_NOTICE && since_reset > 3) begin
         env.error($sformatf("home-write notice for line 0x%0h held on B", b_o.line));
+      end else if (b_valid_o && since_reset > 3) begin
+        env.b_held_time.push_back(env.now);
       end
 
       // Other agents

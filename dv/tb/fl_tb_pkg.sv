@@ -104,6 +104,14 @@ package fl_tb_pkg;
     longint recall_log_time[$];
     bit recall_log_owned[$];
 
+    // Cycles a recall was held on B, and for each RACK_NOTHELD the cycles its recall was
+    // accepted and its acknowledge taken on C
+    longint b_held_time[$];
+    longint not_held_accepted[$];
+    longint not_held_taken[$];
+    int unsigned b_held_fewest = 0;
+    int unsigned b_held_most = 0;
+
     // Check the recall bound only on recalls during which C was ready whenever valid
     bit recall_bound_c_ready_only = 0;
     int unsigned cnt_bound_ready = 0;
@@ -156,6 +164,29 @@ package fl_tb_pkg;
     function string first_failure();
       if (first_error != "") return first_error;
       return model.first_error != "" ? model.first_error : model.sync.first_error;
+    endfunction
+
+    // A recall may be held on B only while the queue of not-held acknowledges is full. Its
+    // depth is not given at the ports, but a full queue holds at least one acknowledge whose
+    // recall was accepted and whose RACK_NOTHELD has not yet been taken on C.
+    function void check_b_holds();
+      int unsigned bad = 0;
+      b_held_fewest = 0;
+      b_held_most = 0;
+      foreach (b_held_time[h]) begin
+        int unsigned open_count = 0;
+        foreach (not_held_accepted[n])
+          if (not_held_accepted[n] < b_held_time[h] && not_held_taken[n] >= b_held_time[h])
+            open_count++;
+        if (h == 0 || open_count < b_held_fewest) b_held_fewest = open_count;
+        if (open_count > b_held_most) b_held_most = open_count;
+        if (open_count == 0 && bad++ < 4)
+          error($sformatf("recall held on B at cycle %0d with no not-held acknowledge outstanding",
+                          b_held_time[h]));
+      end
+      if (b_held_time.size() > 0)
+        $display("fl_tb: recall held on B for %0d cycles, with %0d to %0d not-held acknowledges outstanding",
+                 b_held_time.size(), b_held_fewest, b_held_most);
     endfunction
 
     function fl_requester requester(int unsigned rid);

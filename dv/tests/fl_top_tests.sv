@@ -211,6 +211,7 @@ package fl_top_tests_pkg;
                               env.requesters[i].grant_count, env.requesters[i].retry_count));
       env.model.check_all();
       env.model.sync.check_all();
+      env.check_b_holds();
       $display("fl_tb: %0d responses, %0d commits replayed, %0d retries, %0d acquires, %0d grants, %0d grant errors, %0d recalls, %0d evictions, %0d notices, worst recall %0d cycles, %0d cycles",
                env.model.responses, env.model.replayed, env.cnt_retry, env.cnt_acquire, env.cnt_grant,
                env.cnt_grant_error, env.cnt_recall, env.cnt_evict, env.cnt_notice, env.recall_worst,
