@@ -9,6 +9,7 @@ module fl_tb;
   import fl_mix_tests_pkg::*;
   import fl_acc_review_tests_pkg::*;
   import fl_acc_recall_tests_pkg::*;
+  import fl_recall_edge_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -215,7 +216,11 @@ module fl_tb;
     void'($urandom(seed));
     $display("fl_tb: test %s seed %0d variant %s", test_name, seed, HAS_FP ? "F" : "I");
     // Test classes by name prefix
-    if (test_name.substr(0, 10) == "acc_recall_") begin
+    if (test_name.substr(0, 11) == "recall_edge_") begin
+      fl_recall_edge_tests edge_tests;
+      edge_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = edge_tests;
+    end else if (test_name.substr(0, 10) == "acc_recall_") begin
       fl_acc_recall_tests recall_tests;
       recall_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = recall_tests;
