@@ -2393,3 +2393,101 @@ list over seeds 3001 to 3010, on the testbench with those fixes, passed all
 60 runs in 31.4 minutes. After the fixes, the 145 top-level runs of the test
 lists that hold every use of the changed testbench code passed again, with
 no mismatch in 277,688 FP results.
+
+Recall edges
+============
+
+Three directed tests in ``dv/tests/fl_recall_edge_tests.sv`` push the recall
+bound, the B hold and the C queue to the edges the specification allows, and
+one check in the home model now runs in every top-level test.
+
+The check concerns B. The home model logs every cycle in which a recall is
+valid on B and not taken (from the fourth cycle out of reset), and for every
+RACK_NOTHELD the cycles in which its recall was accepted and its
+acknowledge taken on C. At the end of each test, every held cycle must have
+at least one such acknowledge outstanding, because a full queue of not-held
+acknowledges holds at least one. A recall lost at a reset counts as
+outstanding until the reset, so a hold before a reset is never blamed on
+it. The depth of the queue is not given at the ports, so a hold while the
+queue is only partly full is not caught. The run prints the fewest and the
+most acknowledges outstanding over its held cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``recall_edge_acc_eight``
+     - Each trial starts with nothing owned. Eight new lines each get a
+       lane-wise accumulate add over both halves, which opens the line. Their
+       grants are held until all eight acquires are in and then land one a
+       cycle. The eight lines are recalled one a cycle from
+       10 to 64 cycles after the grants are let go (every second cycle), in
+       grant order (forms 0 and 3) or in reverse (forms 1 and 2). In forms 2
+       and 3, two owned lines open accumulate mode with the recalls, so they
+       wait for a slot, and direct FP adds to one line and integer adds to
+       another issue beside the drains. In form 4 the adds wait on egress (the
+       unit has spent its RSP credits), the home recalls each line as soon as
+       it is granted, and credits come back one a cycle from 20 cycles before
+       to 6 cycles after the grants are let go. For every recall the test
+       takes the cycle its acknowledge is valid on C, and fails when more than
+       RECALL_BOUND cycles pass plus one for each other acknowledge taken on C
+       in between. It prints per trial the number of lines drained (answered
+       RACK_DATA), where the first recalled line's acknowledge came among the
+       eight, and the worst recall. It fails when no trial drains all eight
+       lines, and the usual replay checks the data, commit sequence numbers
+       and flags, followed by STICKY and DRAIN_FLAGS.
+   * - ``recall_edge_b_hold``
+     - Eight rounds. With C held, twelve owned lines are recalled at once, so
+       B brings them in consecutive cycles. No recall can then be answered
+       RACK_NOTHELD, so B must take every one, and the test fails on any
+       held cycle. Then, with C held again, 24 lines never held and four
+       owned lines are recalled at once in a shuffled order, which fills the
+       queue of not-held acknowledges, and then 24 lines never held are
+       recalled with C ready. The test fails when the queue never filled.
+       The check on B above judges every hold.
+   * - ``recall_edge_storm_c_held``
+     - 24 rounds, each over 32 new lines, so that every slot is taken. C is
+       then held and three to five more lines are asked for, so three
+       releases wait in the C queue. Two to eight recalls arrive at once, of
+       the lines those releases are leaving, the lines next in line for
+       eviction, the lines used last and a line never held. C stays held for
+       RECALL_BOUND + 40 to RECALL_BOUND + 80 cycles after the recalls and
+       then opens, ready in every cycle in even rounds and in about 40% of
+       cycles in odd ones. Every eighth round keeps C ready through the
+       storm, so the recall bound applies there. The per-line order and the
+       three limits of the Interface Specification (Recalls) are checked as
+       in ``recall_storm_c_held``. The test also counts, by the place of
+       each acknowledge after the stall, how many releases left ahead of it,
+       and fails when no acknowledge after the first was passed by three.
+
+The three tests were run on the RTL of commit 4ecde7c. We built both
+top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
+--jobs 2 --only recall_edge_`` (nine runs), which passed.
+``recall_edge_acc_eight`` took 63,494 cycles and about a minute. Its
+longest recall was 68 cycles (62 less the acknowledges taken in between),
+in form 1 with the recalls 40 cycles after the grants, and 37 of its 126
+trials drained all eight lines. Openings of accumulate mode on the eight
+lines complete about six cycles apart, so the number of lines drained
+rises by about one for every six cycles of delay, and the worst recalls
+come where seven or eight have opened. In form 4 no line was drained in any
+of its 14 trials and no recall took more than 23 cycles. An add that
+opens a line just granted never landed in the epoch of that grant when the
+home recalled the line at once, even with credits back 20 cycles before the
+grants, so the recall went ahead after its first-op wait and the add
+acquired the line again. The case of the Recall bound table of the
+Microarchitecture needs eight lines that are just granted and accumulating
+when their stops are raised after that wait, so the ports did not reach it
+(75 or 77 cycles). ``check_log.py`` found no mismatch in its 127,706 FP
+checks. In ``recall_edge_b_hold`` B was never held while only owned lines were
+recalled, and was held for 1,090 and 1,175 cycles (seeds 1 and 2) with
+exactly four not-held acknowledges outstanding in every held cycle. In
+``recall_edge_storm_c_held`` every acknowledge after the first stayed
+within three releases, and six (seed 1) and four (seed 2) acknowledges
+after the first were passed by exactly three. With the new check on B,
+``recall_storm_c_held`` (seeds 1 to 3), ``recall_ack_priority``,
+``rand_recall_storm`` (seeds 1 and 2) and ``recall_not_held`` passed in both
+variants and ``acc_recall_eight`` in variant F. In ``recall_storm_c_held``
+the held cycles had four to six not-held acknowledges outstanding. ``make
+test`` was not run.
