@@ -1685,9 +1685,10 @@ depends on 63 pinned trackers leaving exactly one free.
 
 Some rules of the Interface Specification have no test of their own yet.
 The epoch skipping 0 when it wraps needs 2^24 grants and is out of reach in
-simulation. No test checks that a recall is held on B only while the queue
-of not-held acknowledges is full, or that ingress makes no new credit grant
-while three grants wait for RSP.
+simulation. No test checks that ingress makes no new credit grant while
+three grants wait for RSP. That a recall is held on B only while the queue
+of not-held acknowledges is full is checked in part, as the Recall edges
+section says.
 ``reset_port_rules`` checks the port rules of the first cycles after each of
 seven resets made in mid-traffic: one REQ and one DAT credit pulse per cycle
 from the first cycle (8 and 16 in all), B and D ready low and PREADY high in
@@ -1702,7 +1703,8 @@ which C was ready whenever it was valid, and the acknowledge order only
 after stretches of C held with no recall taken in their last RECALL_BOUND
 cycles, because the specification states each rule only there. Whether a
 recall held on B was held because the queue of not-held acknowledges was
-full cannot be seen at the ports, so that rule is still not checked.
+full cannot be seen at the ports, which is why the check of every test
+(see Recall edges) asks only that some not-held acknowledge be outstanding.
 
 The accumulate recall tests place a recall against request headers, not
 against the cycle in which the manager takes the stop, picks a victim or

@@ -488,11 +488,11 @@ pnr-check`.
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | The message model lets the other agent work on one line only and keeps one C queue per line, so it cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has two byte groups per line but no READ or error ops, and in accumulate mode only line 0 accumulates, with no two-pass adds, frame spacing or frames of other lines | Larger models ran past five minutes (1,204,172 states and 417 s for the pipeline model with every op on both lines) |
 | The pipeline model's counterexamples P11 (an opening request not counted in the release hold) and P12 (a victim drain decided while an add to its line is in RD) have no top-level directed test. P11 is driven in `unit.acc_manager` | Both need the manager's internal cycles, which the ports do not show. Both rules are in the design and the models check them |
-| With the registered stop the worst recall counted by hand is 75 cycles, or 77 with an opening pass in the bank of the release read, against RECALL_BOUND = 80. No top-level test builds that case (eight lines just granted, their first adds held by missing RSP credits, the first-stopped line drained last), and the worst the tests have seen is 64 | Recall drains are granted round robin, not in stop order. Granting them oldest stop first would give about 68 cycles but needs an age order in the accumulate pick |
-| In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls) | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
+| With the registered stop the worst recall counted by hand is 75 cycles, or 77 with an opening pass in the bank of the release read, against RECALL_BOUND = 80. No top-level test builds that case (eight lines just granted, their first adds held by missing RSP credits, the first-stopped line drained last). `recall_edge_acc_eight` tries it in five forms and sees 68 cycles at worst (62 less the acknowledges that left C ahead), because an opening add never landed in the epoch of a line recalled right after its grant, so the case may not be reachable at the ports | Recall drains are granted round robin, not in stop order. Granting them oldest stop first would give about 68 cycles but needs an age order in the accumulate pick |
+| In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls). `recall_edge_storm_c_held` sees it happen, 6 and 4 times in seeds 1 and 2, always within the specification's limits | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
 | `mix_random_all` (variant F) fails with seed 3, listed in `dv/tests/known_failures.txt`: the sync model reports a missed monitor wake for an ARM answered while its line was between a release and the next grant | Seeds 46 to 200 were run by hand on the design before the registered stop and the C queue (commit 60a1271), and seeds 78 and 152 fail there the same way, so the fault is older. The registered stop moved seed 3 onto it. Whether the design or the sync model is at fault has not been found, and until it is, a lost wake cannot be ruled out |
-| No test checks that B is held only while the queue of not-held acknowledges is full | The ports do not show why B is held |
+| The rule that B is held only while the queue of not-held acknowledges is full is checked only in part: every test checks that in each cycle a recall waits on B at least one recall answered RACK_NOTHELD is outstanding (`recall_edge_b_hold` saw exactly 4 outstanding in every held cycle) | The specification gives no depth for that queue, so a hold while it is only partly full cannot be seen at the ports |
 | Some rules of the Interface Specification have no test: the saturation of ERR_COUNT and the wrap of the event counters, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and the epoch skipping 0 when it wraps | The counters and the epoch need 2^32 events or 2^24 grants, out of reach in simulation, and the other two cannot be seen at the ports. The test plan's Limits of the current tests lists them |
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
