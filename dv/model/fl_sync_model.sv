@@ -675,6 +675,13 @@ package fl_sync_pkg;
       return 1'b0;
     endfunction
 
+    // A DISARM sent before the ARM but still unanswered when the ARM's header arrived can be
+    // applied after it, unless both belong to the ordered stream with the DISARM first
+    static function bit may_follow(fl_sync_req disarm, fl_sync_req arm);
+      if (disarm.t_hdr >= arm.t_hdr || disarm.t_rsp <= arm.t_hdr) return 1'b0;
+      return !(disarm.flit.ordered && arm.flit.ordered && disarm.seq < arm.seq);
+    endfunction
+
     // Every ARM must see a wake for a line event it certainly preceded. A wake that frees
     // the entry (a monitor wake, or an overflow broadcast of the set) covers all later events
     // of that ARM, because the requester has to arm again. The pending broadcast (line 0)
@@ -706,6 +713,7 @@ package fl_sync_pkg;
             bit covered = 1'b0;
             if (x.advisory) continue;
             foreach (off[d]) if (off[d].t_hdr > a.t_hdr && off[d].t_hdr <= x.t_done) certain = 1'b0;
+            foreach (off[d]) if (may_follow(off[d], a)) certain = 1'b0;
             if (!certain) continue;
             if (cut && x.t_done + cut_margin > t_cut) continue;
             obligations++;
