@@ -983,9 +983,11 @@ package fl_sync_tests_pkg;
     int unsigned next_txn = 0;
 
     function req_flit_t script_req(fl_sync_model m, int unsigned rid, opcode_e op,
-                                   logic [31:0] arg, line_addr_t line, longint t);
+                                   logic [31:0] arg, line_addr_t line, longint t,
+                                   bit ordered = 1'b0);
       req_flit_t f = '0;
       f.opcode = op;
+      f.ordered = ordered;
       f.rid = req_id_t'(rid);
       f.txn = txn_id_t'(next_txn++);
       f.arg = arg;
@@ -1152,6 +1154,24 @@ package fl_sync_tests_pkg;
       script_expect(m, name, bad);
     endfunction
 
+    // A DISARM of rid 1 sent before its ARM and answered after the ARM's header, then an
+    // atomic after both answers with no wake
+    function void script_disarm(string name, int unsigned variant, bit bad);
+      fl_sync_model m = fresh_model();
+      line_addr_t line = 42'h123_4567;
+      req_flit_t disarm = script_req(m, 1, OP_MON_DISARM, '0, line, 10, variant != 0);
+      req_flit_t arm;
+      req_flit_t x;
+      if (variant == 2) script_rsp(m, disarm, ST_OK, 15);
+      arm = script_req(m, 1, OP_MON_ARM, '0, line, 20, variant == 1);
+      if (variant == 1) script_rsp(m, disarm, ST_OK, 25);
+      script_rsp(m, arm, ST_OK, 30);
+      if (variant == 0) script_rsp(m, disarm, ST_OK, 35);
+      x = script_req(m, 2, OP_ADD, '0, line, 40);
+      script_rsp(m, x, ST_OK, 50);
+      script_expect(m, name, bad);
+    endfunction
+
     task test_sync_model_selftest();
       script_barrier("completion across the generation wrap", 0, 0);
       script_barrier("two wakes for one generation", 1, 1);
@@ -1173,6 +1193,9 @@ package fl_sync_tests_pkg;
       script_monitor("overflow broadcast looked up before the ARM", 8, 1);
       script_monitor("drain lookup frees the entry before a notice", 9, 0);
       script_monitor("wake from a drain before the ARM, then a notice", 10, 1);
+      script_disarm("unordered ARM passing a held DISARM", 0, 0);
+      script_disarm("ordered ARM behind its DISARM", 1, 1);
+      script_disarm("ARM after the DISARM was answered", 2, 1);
       $display("TEST %s %s", test_name, env.total_errors() == 0 ? "PASS" : "FAIL");
       if (env.total_errors() != 0) $fatal(1, "test failed");
       $finish;
@@ -1399,6 +1422,62 @@ package fl_sync_tests_pkg;
       sync_finish();
     endtask
 
+    // An ordered DISARM held behind an atomic on a line whose grant is held, and a later
+    // unordered ARM of the same requester and line. The ARM is applied and answered first,
+    // then the DISARM removes its entry, so the atomic or notice after both owes rid 1 no
+    // wake (rounds 0 and 1). With both requests in the stream the ARM stands (round 2), and
+    // an atomic while the DISARM is still held must wake rid 1 (round 3).
+    task test_mon_arm_passes_disarm();
+      int unsigned n = 3700;
+      sync_start(1'b0, 1'b1);
+      for (int round = 0; round < 4; round++) begin
+        line_addr_t line = fresh_line(n);
+        line_addr_t held = fresh_line(n);
+        bit both_ordered = round == 2;
+        fl_req first;
+        fl_req disarm;
+        fl_req arm;
+        int from;
+        int found;
+
+        env.hold_line[held] = 1'b1;
+        first = submit(add_to(1, held, 1'b1));
+        disarm = submit(mon_req(1, OP_MON_DISARM, line, 1'b1));
+        cycles(20);
+        arm = submit(mon_req(1, OP_MON_ARM, line, both_ordered));
+        wait_for(arm, 200);
+        if (both_ordered && arm.done)
+          env.error($sformatf("round %0d: %s answered before the DISARM ahead of it in its stream",
+                              round, fl_ref_model::req_name(arm)));
+        if (!both_ordered && (!arm.done || disarm.done))
+          env.error($sformatf("round %0d: the unordered ARM was not answered while the DISARM was held",
+                              round));
+        from = env.snp_log.size();
+
+        // Round 3 looks the line up while the DISARM still waits for its stream
+        if (round == 3) begin
+          run_and_wait(add_to(2, line));
+          wait_mon_wake(line, 1, from, 500, found);
+        end
+        env.hold_line.delete(held);
+        wait_done(first);
+        wait_done(disarm);
+        wait_done(arm);
+        from = env.snp_log.size();
+        if (round == 1) env.notice_request.push_back(line);
+        else run_and_wait(add_to(2, line));
+        if (both_ordered) begin
+          wait_mon_wake(line, 1, from, 500, found);
+        end else begin
+          cycles(100);
+          $display("fl_tb: round %0d: %s for rid 1 after its DISARM was applied", round,
+                   find_mon_wake(line, 1, from) < 0 ? "no wake" : "a wake");
+        end
+        cycles(40);
+      end
+      sync_finish();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "bar_stale_uninit": test_bar_stale_uninit();
@@ -1423,6 +1502,7 @@ package fl_sync_tests_pkg;
         "mon_evicted_line": test_mon_evicted_line();
         "sync_ordered_retry": test_sync_ordered_retry();
         "mon_arm_repeat": test_mon_arm_repeat();
+        "mon_arm_passes_disarm": test_mon_arm_passes_disarm();
         default: super.run_test(name);
       endcase
     endtask
