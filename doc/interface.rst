@@ -642,7 +642,9 @@ at the time of its resend.
 
 Requests to one line take effect in acceptance order, each seeing the result
 of the one before. This holds whatever their requesters, forms and ordered
-bits are.
+bits are. Barrier and monitor requests are not line requests in this sense.
+They never wait for a line, and only the ordered stream orders them against
+other requests.
 
 Requests of one requester that carry ``ordered`` form its ordered stream.
 They commit in acceptance order whatever lines they target. A barrier or
@@ -706,6 +708,12 @@ Where requests meet
        Earlier ones may wake or not.
    * - A wake and a MON_DISARM of the same entry
      - Free. A wake that was already looked up is still sent.
+   * - MON_ARM and an earlier MON_DISARM of the same requester and line
+     - Applied in either order unless both are in the requester's ordered
+       stream. If the DISARM is still unanswered when the ARM's header
+       arrives, it may be applied after the ARM and remove its entry, so no
+       wake is certain for that ARM. For example, an ordered DISARM held
+       behind an atomic of its stream lets a later unordered ARM pass it.
    * - A recall and a release of the same line
      - A queued eviction becomes the recall acknowledge. One already valid
        on C is followed by RACK_NOTHELD.
@@ -1159,7 +1167,9 @@ broadcast instead of waiting. One broadcast wake, with ``line`` 0, is then
 sent as soon as the queue has room. It clears no entry.
 
 Wakes may be spurious but are never missed. A requester must recheck its
-condition after any wake and arm again if it still wants to wait. The wake
+condition after any wake and arm again if it still wants to wait. A DISARM
+of the same line that it sent before the ARM can still remove the entry (see
+Where requests meet). The wake
 that the guarantee promises is a monitor wake for L, or a broadcast wake,
 sent after the first such atomic committed or notice was transferred. Later
 atomics and notices find no entry and wake nobody until R arms again. A broadcast sent earlier does not count for it. A wake can
