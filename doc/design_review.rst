@@ -8,7 +8,8 @@ accumulate, barrier and monitor units and their seams added DR-15 to DR-20.
 A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. A directed test of grant errors found DR-27 in
 the specification. A review of the accumulate stop registered in the
-manager added DR-28 to DR-30. Each row below is a fault shown with a failing case, the
+manager added DR-28 to DR-30, and a random run found DR-31 in the
+specification. Each row below is a fault shown with a failing case, the
 fix that is now part of the design, and the test or run that covers it.
 
 .. list-table::
@@ -395,6 +396,27 @@ fix that is now part of the design, and the test or run that covers it.
        because no such frame comes first in its worst case.
      - ``unit.acc_manager``: the drain behind that frame injects its first
        pass at *T* + 5
+   * - DR-31
+     - Requester 7 sends an ordered MON_DISARM of line L, which waits behind
+       earlier requests of its stream, and 310 cycles later an unordered
+       MON_ARM of L. The ARM enters the monitor queue at once and is
+       answered, the DISARM is applied after it and removes the new entry
+       (it is answered 24 cycles after the ARM), and an atomic and notices
+       of L that follow wake nobody. The
+       sync model counted a wake as owed because it let only a DISARM sent
+       after the ARM remove its entry, and it failed ``mix_random_all``
+       seed 3 of variant F (seeds 78 and 152 before the registered stop). The
+       specification gave the order of the two requests as free in its set
+       rule, while its same-line rule could be read as covering them.
+     - Low
+     - The specification says that barrier and monitor requests are outside
+       the same-line order and that an ARM may be passed by an earlier
+       DISARM still unanswered at its header, unless both are in one
+       ordered stream. The sync model owes no wake in that case. The RTL is
+       unchanged.
+     - ``mon_arm_passes_disarm`` (an ordered DISARM held behind an atomic
+       on a held line, an unordered ARM passing it, and the same pair in one
+       stream), three histories of ``sync_model_selftest``
 
 Closure review
 ==============

@@ -223,7 +223,10 @@ are bound in every top-level build as well and are not repeated there.
        ``mon_arm_queued_grant``, ``mon_arm_commit_same_cycle``,
        ``mon_snp_credit_return``, ``mon_arm_repeat`` (repeated ARMs of one
        line take one way, so a set of four requesters does not overflow, and
-       monitor requests send no acquire), ``sync_rand``, ``unit.monitor``
+       monitor requests send no acquire), ``mon_arm_passes_disarm`` (an
+       unordered ARM passes an ordered DISARM of the same line held by its
+       stream, and with both in the stream the ARM must wake), ``sync_rand``,
+       ``unit.monitor``
      - ``fl_monitor_chk.sv``
    * - Registers in both variants, busy and first-cycle accesses
      - ``reg_reset_values``, ``reg_access``, ``reg_first_cycle``,
