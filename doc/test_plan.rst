@@ -1807,6 +1807,19 @@ runs of every listed test whose name contains recall or evict passed in both
 variants on both versions of the RTL, apart from ``recall_ack_priority``
 before the queue. ``make test`` was not run.
 
+``mon_arm_passes_disarm`` came with DR-31, whose fix is in the sync model
+and the specification, with the RTL unchanged. We built both top-level
+binaries with ``make JOBS=2`` and ran ``mix_random_all`` over seeds 1 to
+200 in each variant (``dv/regress/regress.py`` with a one-line list). All
+400 runs passed, seed 3 of variant F included. The 54 runs of
+``dv/tests/sync_tests.txt`` and the 18 checks of ``unit.monitor`` passed. On
+a copy of the testbench whose sync model still owed the wake,
+``mon_arm_passes_disarm`` failed with missed wakes in rounds 0 and 1,
+``sync_model_selftest`` rejected the new good history and seed 3 failed as
+before. The RTL of commit 60a1271 with the new sync model passed seeds 3, 78
+and 152. ``check_log.py`` was not run on these logs, and ``make test`` was
+not run.
+
 CI run time
 -----------
 

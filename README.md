@@ -489,7 +489,6 @@ pnr-check`.
 | With the registered stop the worst recall counted by hand is 75 cycles, or 77 with an opening pass in the bank of the release read, against RECALL_BOUND = 80. No top-level test builds that case (eight lines just granted, their first adds held by missing RSP credits, the first-stopped line drained last), and the worst the tests have seen is 64 | Recall drains are granted round robin, not in stop order. Granting them oldest stop first would give about 68 cycles but needs an age order in the accumulate pick |
 | In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls) | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
-| `mix_random_all` (variant F) fails with seed 3, listed in `dv/tests/known_failures.txt`: the sync model reports a missed monitor wake for an ARM answered while its line was between a release and the next grant | Seeds 46 to 200 were run by hand on the design before the registered stop and the C queue (commit 60a1271), and seeds 78 and 152 fail there the same way, so the fault is older. The registered stop moved seed 3 onto it. Whether the design or the sync model is at fault has not been found, and until it is, a lost wake cannot be ruled out |
 | No test checks that B is held only while the queue of not-held acknowledges is full | The ports do not show why B is held |
 | `make gls-top-test-all` drops the plusargs of list rows, so for example `rand_traffic 7002` runs without its credit and lag settings | The target takes the test name and seed of each row only |
 | An integer fetch waits about 51 cycles (54 at worst) beside FP streams that keep 0.59 FP ops per cycle issuing to other lines (`fp_dr17_int_beside_fp`) | The issue pick is oldest first, so the fetch waits behind older FP ops. No younger FP op overtakes it, which is what DR-17 requires, and the test bounds the wait from the stream rate |
