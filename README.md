@@ -230,6 +230,7 @@ accuracy figure comes from `make accuracy`.
 | integer adds per cycle on one hot line, ordered stream | at least 0.9 | 0.997 | `dr08_ordered_hot` |
 | 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.574 (no retries at that load) | `dr06_distinct_rate` |
 | random atomics of every opcode and form per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.573 (F), 0.582 (I) | `mix_distinct_rate` |
+| buffer-hit integer fetch latency, lane-wise (last of two data beats) | at most 8 cycles, read here as the scalar case | 9 cycles (see Known issues) | `target_int_latency` |
 | buffer-hit FP fetch latency, scalar | at most 12 cycles | 10 cycles | `fp_target_latency` |
 | buffer-hit FP fetch latency, lane-wise (last of two data beats) | at most 12 cycles | 12 cycles | `fp_target_latency` |
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991 | `acc_target_hot_line` |
@@ -461,7 +462,7 @@ pnr-check`.
 
 | issue | reason |
 |---|---|
-| The lane-wise FP fetch meets the 12-cycle target with no cycle to spare, and a lane-wise integer fetch takes 10 cycles to its last data beat against the 8-cycle integer budget | Two operand beats in and two data beats out. The requirement's latency figures are read here as the scalar case, which takes 7 (integer) and 10 (FP) cycles |
+| The lane-wise FP fetch meets the 12-cycle target with no cycle to spare, and a lane-wise integer fetch takes 9 cycles to its last data beat (`target_int_latency`, which prints it without a limit) against the 8-cycle integer budget | Two operand beats in and two data beats out. The requirement's latency figures are read here as the scalar case, which takes 7 (integer) and 10 (FP) cycles |
 | Direct FP ops to one line issue at most one every four cycles even on disjoint bytes | Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | The barrier unit takes at most one request every four cycles | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper. Barrier throughput is not a stated target |
 | Barrier timeouts run late while the fabric withholds SNP credits long enough to fill the wake queue | A generation is closed only when its wake has room, as the specification now says |
