@@ -497,3 +497,4 @@ pnr-check`.
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
+| An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
