@@ -51,7 +51,6 @@ package fl_pkg;
   localparam int unsigned LINE_W = LINE_BYTES * 8;
   localparam int unsigned BEAT_W = 256;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
-  localparam int unsigned BEATS_PER_LINE = LINE_W / BEAT_W;
   localparam int unsigned CHUNK_W = 64;
   localparam int unsigned BEAT_POISON_W = BEAT_W / CHUNK_W;
   localparam int unsigned LINE_POISON_W = LINE_W / CHUNK_W;

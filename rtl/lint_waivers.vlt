@@ -1,7 +1,8 @@
 `verilator_config
 
-// The package also holds sizes and fields of units that later builds add
-lint_off -rule UNUSEDPARAM -file "*rtl/fl_pkg.sv"
+// The recall bound is a limit of the specification that only the home
+// interface checker and the tests read
+lint_off -rule UNUSEDPARAM -file "*rtl/fl_pkg.sv" -match "*'RECALL_BOUND'*"
 
 // req_beats() takes the whole flit so callers stay simple, but reads two fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_pkg.sv" -match "*'flit'*"
