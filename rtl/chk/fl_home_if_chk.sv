@@ -374,6 +374,18 @@ module fl_home_if_chk
       hif_home_a_o
   ));
 
+  // Home side holds
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    home_hif_b_valid_i && !hif_home_b_ready_o |=> home_hif_b_valid_i && $stable(
+      home_hif_b_i
+  ));
+  a_d_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    home_hif_d_valid_i && !hif_home_d_ready_o |=> home_hif_d_valid_i && $stable(
+      home_hif_d_i
+  ));
+
   // Releases and recall acks
   a_c_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
