@@ -11,10 +11,10 @@ module fl_acc_manager
     input logic rst_ni,
 
     // Registers
-    input  logic      [3:0] csr_acc_ftz_i,
-    output logic            acc_csr_drain_flags_valid_o,
-    output fp_flags_t       acc_csr_drain_flags_o,
-    output logic            acc_csr_drain_o,
+    input  logic      [FTZ_W-1:0] csr_acc_ftz_i,
+    output logic                  acc_csr_drain_flags_valid_o,
+    output fp_flags_t             acc_csr_drain_flags_o,
+    output logic                  acc_csr_drain_o,
 
     // Trackers
     output logic      [NUM_SLOT-1:0] acc_trk_slot_mode_o,

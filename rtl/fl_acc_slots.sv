@@ -11,7 +11,7 @@ module fl_acc_slots
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [3:0] csr_acc_ftz_i,
+    input logic [FTZ_W-1:0] csr_acc_ftz_i,
 
     // Trackers
     output logic      [NUM_SLOT-1:0] acc_trk_slot_mode_o,

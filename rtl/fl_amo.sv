@@ -67,11 +67,11 @@ module fl_amo
   input  logic apb_psel_i,
   input  logic apb_penable_i,
   input  logic apb_pwrite_i,
-  input  logic [11:0] apb_paddr_i,
-  input  logic [31:0] apb_pwdata_i,
-  input  logic [3:0] apb_pstrb_i,
-  input  logic [2:0] apb_pprot_i,
-  output logic [31:0] apb_prdata_o,
+  input  reg_addr_t apb_paddr_i,
+  input  reg_data_t apb_pwdata_i,
+  input  logic [APB_STRB_W-1:0] apb_pstrb_i,
+  input  logic [APB_PROT_W-1:0] apb_pprot_i,
+  output reg_data_t apb_prdata_o,
   output logic apb_pready_o,
   output logic apb_pslverr_o,
 
@@ -80,7 +80,7 @@ module fl_amo
 
   // Feature bits read by software: monitors, barriers, accumulate mode,
   // FP datapath
-  localparam logic [3:0] BUILD_FEATURES = {1'b1, 1'b1, HAS_FP, HAS_FP};
+  localparam logic [FEATURES_W-1:0] BUILD_FEATURES = {1'b1, 1'b1, HAS_FP, HAS_FP};
 
   logic rst_n;
 

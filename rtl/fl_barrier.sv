@@ -32,8 +32,6 @@ module fl_barrier
 
   localparam int unsigned PHASE_W = 2;
   localparam int unsigned COUNT_W = 10;
-  localparam int unsigned GEN_W = 16;
-  localparam int unsigned TIMEOUT_W = 13;
   localparam int unsigned TICK_W = 13;
   localparam int unsigned WAKE_DEPTH = 4;
   localparam int unsigned WAKE_CNT_W = $clog2(WAKE_DEPTH + 1);
@@ -44,20 +42,20 @@ module fl_barrier
   localparam logic [PHASE_W-1:0] PHASE_LATE_RD = 2'd3;
   localparam logic [PHASE_W-1:0] PHASE_LAST = 2'd3;
 
-  typedef logic [GEN_W-1:0] generation_t;
+  typedef logic [BAR_GEN_W-1:0] generation_t;
   typedef logic [TICK_W-1:0] tick_t;
   typedef logic [WAKE_CNT_W-1:0] wake_count_t;
 
   // Barrier RAM row, 64 bits. The participant count is kept less one so that
   // 1,024 fits in ten bits.
   typedef struct packed {
-    logic                 initialized;
-    logic                 last_timed_out;
-    logic [COUNT_W-1:0]   last_index;
-    logic [COUNT_W-1:0]   arrivals;
-    generation_t          generation;
-    logic [TIMEOUT_W-1:0] timeout;
-    tick_t                deadline;
+    logic                     initialized;
+    logic                     last_timed_out;
+    logic [COUNT_W-1:0]       last_index;
+    logic [COUNT_W-1:0]       arrivals;
+    generation_t              generation;
+    logic [BAR_TIMEOUT_W-1:0] timeout;
+    tick_t                    deadline;
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -70,12 +68,12 @@ module fl_barrier
 
   // One read-modify-write between its read and its compare
   typedef struct packed {
-    access_e              kind;
-    logic [BAR_W-1:0]     barrier;
-    req_id_t              rid;
-    generation_t          generation;
-    logic [COUNT_W-1:0]   last_index;
-    logic [TIMEOUT_W-1:0] timeout;
+    access_e                  kind;
+    logic [BAR_W-1:0]         barrier;
+    req_id_t                  rid;
+    generation_t              generation;
+    logic [COUNT_W-1:0]       last_index;
+    logic [BAR_TIMEOUT_W-1:0] timeout;
   } access_t;
 
   // The same access after its compare, holding what it writes
@@ -399,7 +397,7 @@ module fl_barrier
         end else begin
           cmp_result.status = ST_OK;
           cmp_result.info.generation = entry.generation;
-          cmp_result.info.arrival = 11'(entry.arrivals);
+          cmp_result.info.arrival = BAR_PART_W'(entry.arrivals);
           cmp_update.close = entry.arrivals == entry.last_index;
           cmp_update.write_entry = 1'b1;
           cmp_update.write_mask = 1'b1;

@@ -8,7 +8,7 @@ module fl_csr
   import fl_pkg::*;
 #(
     parameter bit HAS_FP = 1'b1,
-    parameter logic [3:0] FEATURES = 4'b0000
+    parameter logic [FEATURES_W-1:0] FEATURES = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,11 +17,11 @@ module fl_csr
     input logic apb_psel_i,
     input logic apb_penable_i,
     input logic apb_pwrite_i,
-    input logic [11:0] apb_paddr_i,
-    input logic [31:0] apb_pwdata_i,
-    input logic [3:0] apb_pstrb_i,
-    input logic [2:0] apb_pprot_i,
-    output logic [31:0] apb_prdata_o,
+    input reg_addr_t apb_paddr_i,
+    input reg_data_t apb_pwdata_i,
+    input logic [APB_STRB_W-1:0] apb_pstrb_i,
+    input logic [APB_PROT_W-1:0] apb_pprot_i,
+    output reg_data_t apb_prdata_o,
     output logic apb_pready_o,
     output logic apb_pslverr_o,
 
@@ -41,8 +41,8 @@ module fl_csr
     input fp_flags_t acc_csr_drain_flags_i
 );
 
-  localparam int unsigned DATA_W = 32;
-  localparam int unsigned FTZ_W = 4;
+  localparam int unsigned DATA_W = APB_DATA_W;
+  localparam int unsigned WRITE_FIELD_W = 16;
   localparam int unsigned FLAGS_W = $bits(fp_flags_t);
   localparam int unsigned STICKY_SEL_W = REQ_W;
   localparam int unsigned ERR_SOURCES = 3;
@@ -56,6 +56,13 @@ module fl_csr
   localparam int unsigned ERR_VALID_BIT = 0;
   localparam int unsigned ERR_OVERFLOW_BIT = 1;
 
+  // ERR_INFO fields
+  // The requester field keeps 8 bits at every table size.
+  localparam int unsigned ERR_CODE_LSB = 0;
+  localparam int unsigned ERR_RID_LSB = 8;
+  localparam int unsigned ERR_RID_W = 8;
+  localparam int unsigned ERR_TXN_LSB = 16;
+
   // APB phases
   logic access;
   logic write_en;
@@ -65,7 +72,7 @@ module fl_csr
   logic addr_mapped;
   logic addr_writable;
   logic access_error;
-  logic [11:0] addr_q;
+  reg_addr_t addr_q;
   logic error_q;
 
   // Register storage
@@ -116,8 +123,8 @@ module fl_csr
   // Protection attributes are ignored, and no register field sits above
   // bit 15, so these inputs are deliberately left unread.
   // verilator lint_off UNUSEDSIGNAL
-  logic [18:0] unused_apb;
-  assign unused_apb = {apb_pprot_i, apb_pwdata_i[31:16]};
+  logic [APB_PROT_W+DATA_W-WRITE_FIELD_W-1:0] unused_apb;
+  assign unused_apb = {apb_pprot_i, apb_pwdata_i[DATA_W-1:WRITE_FIELD_W]};
   // verilator lint_on UNUSEDSIGNAL
 
   // PREADY follows the synchronized reset directly, so a transfer waiting
@@ -163,7 +170,7 @@ module fl_csr
     endcase
   end
 
-  assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != 4'hF)));
+  assign access_error = !addr_mapped || (apb_pwrite_i && (!addr_writable || (apb_pstrb_i != '1)));
 
   // Read mux
   always_comb begin
@@ -171,7 +178,7 @@ module fl_csr
     unique case (addr_q)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
-      REG_FEATURES: read_data[3:0] = FEATURES;
+      REG_FEATURES: read_data[FEATURES_W-1:0] = FEATURES;
       REG_CTRL: read_data[HOLD_W-1:0] = hold_window_q;
       REG_FTZ: read_data[FTZ_W-1:0] = ftz_q;
       REG_DRAIN_FLAGS: read_data[FLAGS_W-1:0] = HAS_FP ? drain_flags_q : '0;
@@ -182,9 +189,9 @@ module fl_csr
         read_data[ERR_OVERFLOW_BIT] = err_overflow_q;
       end
       REG_ERR_INFO: begin
-        read_data[3:0]   = err_code_q;
-        read_data[15:8]  = 8'(err_rid_q);
-        read_data[25:16] = err_txn_q;
+        read_data[ERR_CODE_LSB+:$bits(err_code_e)] = err_code_q;
+        read_data[ERR_RID_LSB+:ERR_RID_W] = ERR_RID_W'(err_rid_q);
+        read_data[ERR_TXN_LSB+:TXN_W] = err_txn_q;
       end
       REG_ERR_LINE_LO: read_data = err_line_q[LINE_LO_W-1:0];
       REG_ERR_LINE_HI: read_data[LINE_HI_W-1:0] = err_line_q[LINE_ADDR_W-1:LINE_LO_W];

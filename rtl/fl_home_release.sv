@@ -152,7 +152,7 @@ module fl_home_release
   logic evict_credit;
   logic [C_CNT_W-1:0] c_count;
   logic [C_CNT_W-1:0] c_evict_count;
-  logic [2:0] c_stage_evict;
+  logic [HOME_C_STAGES-1:0] c_stage_evict;
   logic select_room;
   logic select_advance;
   c_stage_t select_head;

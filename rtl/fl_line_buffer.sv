@@ -71,7 +71,7 @@ module fl_line_buffer
     output pipe_rsp_t lb_egr_rsp_o,
 
     // Registers
-    input logic [3:0] csr_lb_ftz_i,
+    input logic [FTZ_W-1:0] csr_lb_ftz_i,
     output err_report_t lb_csr_err_o,
     output logic lb_csr_commit_o,
     output logic lb_csr_flags_valid_o,

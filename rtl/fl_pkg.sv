@@ -37,6 +37,13 @@ package fl_pkg;
   localparam int unsigned REQ_W = $clog2(NUM_REQ);
   localparam int unsigned MAX_PARTICIPANTS = 1024;
 
+  // Barrier fields of request args, responses and wakes
+  localparam int unsigned BAR_GEN_W = 16;
+  localparam int unsigned BAR_PART_W = $clog2(MAX_PARTICIPANTS + 1);
+  localparam int unsigned BAR_TIMEOUT_W = 13;
+  localparam int unsigned BAR_INFO_PAD_W = 4;
+  localparam int unsigned BAR_ARRIVE_PAD_W = 8;
+
   // Addresses and data
   // The formal sizes keep four line addresses, which is enough for every
   // collision and keeps the tags of the proofs short.
@@ -85,6 +92,7 @@ package fl_pkg;
   // Ownership
   localparam int unsigned RECALL_BOUND = 80;
   localparam int unsigned HOME_C_DEPTH = 4;
+  localparam int unsigned HOME_C_STAGES = 3;
 
   typedef logic [TRK_W-1:0] trk_idx_t;
   typedef logic [SLOT_W-1:0] slot_idx_t;
@@ -142,6 +150,9 @@ package fl_pkg;
     FMT_FP16 = 2'd2,
     FMT_BF16 = 2'd3
   } fp_fmt_e;
+
+  // FTZ has one bit per format, indexed by fp_fmt_e
+  localparam int unsigned FTZ_W = 2 ** $bits(fp_fmt_e);
 
   typedef enum logic [2:0] {
     RM_RNE = 3'd0,
@@ -207,23 +218,23 @@ package fl_pkg;
 
   // Barrier outcome carried in sync_info of a response
   typedef struct packed {
-    logic [15:0] generation;
-    logic [10:0] arrival;
-    logic        timed_out;
-    logic [3:0]  reserved;
+    logic [BAR_GEN_W-1:0]      generation;
+    logic [BAR_PART_W-1:0]     arrival;
+    logic                      timed_out;
+    logic [BAR_INFO_PAD_W-1:0] reserved;
   } bar_info_t;
 
   // Request arg of barrier INIT and ARRIVE
   typedef struct packed {
-    logic [12:0]      timeout;
-    logic [10:0]      participants;
-    logic [BAR_W-1:0] barrier;
+    logic [BAR_TIMEOUT_W-1:0] timeout;
+    logic [BAR_PART_W-1:0]    participants;
+    logic [BAR_W-1:0]         barrier;
   } bar_init_arg_t;
 
   typedef struct packed {
-    logic [7:0]       reserved;
-    logic [15:0]      generation;
-    logic [BAR_W-1:0] barrier;
+    logic [BAR_ARRIVE_PAD_W-1:0] reserved;
+    logic [BAR_GEN_W-1:0]        generation;
+    logic [BAR_W-1:0]            barrier;
   } bar_arrive_arg_t;
 
   // Fabric RSP flit
@@ -253,7 +264,7 @@ package fl_pkg;
     wake_kind_e           kind;
     line_addr_t           line;
     logic [BAR_W-1:0]     barrier;
-    logic [15:0]          generation;
+    logic [BAR_GEN_W-1:0] generation;
     logic                 timed_out;
     logic [NUM_REQ-1:0]   targets;
   } snp_flit_t;
@@ -411,7 +422,7 @@ package fl_pkg;
     wake_kind_e         kind;
     line_addr_t         line;
     logic [BAR_W-1:0]   barrier;
-    logic [15:0]        generation;
+    logic [BAR_GEN_W-1:0] generation;
     logic               timed_out;
     logic [NUM_REQ-1:0] targets;
   } wake_t;
@@ -451,37 +462,49 @@ package fl_pkg;
   // Configuration from the register block
   typedef struct packed {
     logic [HOLD_W-1:0] hold_window;
-    logic [3:0]        ftz;
+    logic [FTZ_W-1:0]  ftz;
   } csr_cfg_t;
 
-  // Register offsets (byte addresses on APB)
-  localparam logic [11:0] REG_ID            = 12'h000;
-  localparam logic [11:0] REG_VERSION       = 12'h004;
-  localparam logic [11:0] REG_FEATURES      = 12'h008;
-  localparam logic [11:0] REG_CTRL          = 12'h010;
-  localparam logic [11:0] REG_FTZ           = 12'h014;
-  localparam logic [11:0] REG_DRAIN_FLAGS   = 12'h018;
-  localparam logic [11:0] REG_STICKY_SEL    = 12'h020;
-  localparam logic [11:0] REG_STICKY        = 12'h024;
-  localparam logic [11:0] REG_ERR_STATUS    = 12'h030;
-  localparam logic [11:0] REG_ERR_INFO      = 12'h034;
-  localparam logic [11:0] REG_ERR_LINE_LO   = 12'h038;
-  localparam logic [11:0] REG_ERR_LINE_HI   = 12'h03C;
-  localparam logic [11:0] REG_ERR_COUNT     = 12'h040;
-  localparam logic [11:0] REG_IRQ_ENABLE    = 12'h044;
-  localparam logic [11:0] REG_CNT_COMMIT    = 12'h080;
-  localparam logic [11:0] REG_CNT_RETRY     = 12'h084;
-  localparam logic [11:0] REG_CNT_ACQUIRE   = 12'h088;
-  localparam logic [11:0] REG_CNT_RECALL    = 12'h08C;
-  localparam logic [11:0] REG_CNT_EVICT     = 12'h090;
-  localparam logic [11:0] REG_CNT_NOTICE    = 12'h094;
-  localparam logic [11:0] REG_CNT_DRAIN     = 12'h098;
-  localparam logic [11:0] REG_CNT_BAR_WAKE  = 12'h09C;
-  localparam logic [11:0] REG_CNT_MON_WAKE  = 12'h0A0;
-  localparam logic [11:0] REG_CNT_BROADCAST = 12'h0A4;
+  // APB4 port
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
 
-  localparam logic [31:0] ID_VALUE = 32'h464C_414D;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
+  typedef logic [APB_DATA_W-1:0] reg_data_t;
+
+  // Register offsets (byte addresses on APB)
+  localparam reg_addr_t REG_ID            = 'h000;
+  localparam reg_addr_t REG_VERSION       = 'h004;
+  localparam reg_addr_t REG_FEATURES      = 'h008;
+  localparam reg_addr_t REG_CTRL          = 'h010;
+  localparam reg_addr_t REG_FTZ           = 'h014;
+  localparam reg_addr_t REG_DRAIN_FLAGS   = 'h018;
+  localparam reg_addr_t REG_STICKY_SEL    = 'h020;
+  localparam reg_addr_t REG_STICKY        = 'h024;
+  localparam reg_addr_t REG_ERR_STATUS    = 'h030;
+  localparam reg_addr_t REG_ERR_INFO      = 'h034;
+  localparam reg_addr_t REG_ERR_LINE_LO   = 'h038;
+  localparam reg_addr_t REG_ERR_LINE_HI   = 'h03C;
+  localparam reg_addr_t REG_ERR_COUNT     = 'h040;
+  localparam reg_addr_t REG_IRQ_ENABLE    = 'h044;
+  localparam reg_addr_t REG_CNT_COMMIT    = 'h080;
+  localparam reg_addr_t REG_CNT_RETRY     = 'h084;
+  localparam reg_addr_t REG_CNT_ACQUIRE   = 'h088;
+  localparam reg_addr_t REG_CNT_RECALL    = 'h08C;
+  localparam reg_addr_t REG_CNT_EVICT     = 'h090;
+  localparam reg_addr_t REG_CNT_NOTICE    = 'h094;
+  localparam reg_addr_t REG_CNT_DRAIN     = 'h098;
+  localparam reg_addr_t REG_CNT_BAR_WAKE  = 'h09C;
+  localparam reg_addr_t REG_CNT_MON_WAKE  = 'h0A0;
+  localparam reg_addr_t REG_CNT_BROADCAST = 'h0A4;
+
+  localparam reg_data_t ID_VALUE = 'h464C_414D;
+  localparam reg_data_t VERSION_VALUE = 'h0001_0000;
+
+  // FEATURES has one bit per optional unit
+  localparam int unsigned FEATURES_W = 4;
 
   // Operand beats that follow a request header
   function automatic logic [1:0] req_beats(req_flit_t flit);

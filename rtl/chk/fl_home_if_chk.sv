@@ -57,7 +57,7 @@ module fl_home_if_chk
     input logic [HOME_C_DEPTH-1:0] c_queue_head,
     input logic [HOME_C_DEPTH-1:0] c_queue_push,
     input logic c_queue_lock,
-    input logic [2:0] c_stage_evict
+    input logic [HOME_C_STAGES-1:0] c_stage_evict
 );
 
   // Cycles each other recall ack in the window may add
@@ -444,7 +444,7 @@ module fl_home_if_chk
     c_head_older  = '0;
     c_head_count  = 0;
     c_evict_count = 0;
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < HOME_C_STAGES; i++) begin
       c_evict_count += c_stage_evict[i];
     end
     for (int unsigned i = 0; i < HOME_C_DEPTH; i++) begin
