@@ -6,6 +6,7 @@
 // half of the line.
 module fl_fp_datapath
   import fl_pkg::*;
+  import fl_fp_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -22,7 +23,9 @@ module fl_fp_datapath
     output fp_flags_t  fp_lb_flags_o
 );
 
-  localparam int unsigned NUM_LANE = LINE_W / 64;
+  localparam int unsigned NUM_LANE = LINE_W / LANE_W;
+  localparam int unsigned LANE_BYTES = LANE_W / 8;
+  localparam int unsigned SLICE_BYTES = FP16_W / 8;
 
   fp_ctrl_t ctrl;
   line_data_t pass_f1;
@@ -40,7 +43,7 @@ module fl_fp_datapath
   line_data_t pass_f3_q;
   line_data_t pass_f4_q;
 
-  logic [NUM_LANE-1:0][63:0] lane_result;
+  logic [NUM_LANE-1:0][LANE_W-1:0] lane_result;
   fp_flags_t [NUM_LANE-1:0] lane_flags;
 
   assign ctrl = lb_fp_ctrl_i;
@@ -96,13 +99,13 @@ module fl_fp_datapath
 
   // Lanes
   for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane
-    logic [3:0] a_valid;
-    logic [3:0] b_valid;
+    logic [NUM_SLICE-1:0] a_valid;
+    logic [NUM_SLICE-1:0] b_valid;
 
     // Masks are uniform within an element, so the even bytes tell every case
-    for (genvar k = 0; k < 4; k++) begin : g_mask
-      assign a_valid[k] = lb_fp_a_valid_i[lane*8+2*k];
-      assign b_valid[k] = lb_fp_b_valid_i[lane*8+2*k];
+    for (genvar k = 0; k < NUM_SLICE; k++) begin : g_mask
+      assign a_valid[k] = lb_fp_a_valid_i[lane*LANE_BYTES+SLICE_BYTES*k];
+      assign b_valid[k] = lb_fp_b_valid_i[lane*LANE_BYTES+SLICE_BYTES*k];
     end
 
     fl_fp_lane u_lane (
@@ -111,13 +114,13 @@ module fl_fp_datapath
         .lane_load_f2_i  (valid_f2_q),
         .lane_load_f3_i  (valid_f3_q),
         .lane_ctrl_i     (ctrl),
-        .lane_a_i        (lb_fp_a_i[lane*64+:64]),
-        .lane_b_i        (lb_fp_b_i[lane*64+:64]),
+        .lane_a_i        (lb_fp_a_i[lane*LANE_W+:LANE_W]),
+        .lane_b_i        (lb_fp_b_i[lane*LANE_W+:LANE_W]),
         .lane_a_valid_i  (a_valid),
         .lane_b_valid_i  (b_valid),
         .lane_fmt_f4_i   (fmt_f4_q),
         .lane_narrow_f4_i(narrow_f4_q),
-        .lane_pass_f4_i  (pass_f4_q[lane*64+:64]),
+        .lane_pass_f4_i  (pass_f4_q[lane*LANE_W+:LANE_W]),
         .lane_result_o   (lane_result[lane]),
         .lane_flags_o    (lane_flags[lane])
     );
@@ -127,15 +130,20 @@ module fl_fp_datapath
   always_comb begin
     fp_lb_result_o = '0;
     for (int lane = 0; lane < NUM_LANE; lane++) begin
-      if (narrow_f4_q) fp_lb_result_o[lane*32+:32] = lane_result[lane][31:0];
-      else fp_lb_result_o[lane*64+:64] = lane_result[lane];
+      if (narrow_f4_q) begin
+        fp_lb_result_o[lane*FP32_W+:FP32_W] = lane_result[lane][FP32_W-1:0];
+      end else begin
+        fp_lb_result_o[lane*LANE_W+:LANE_W] = lane_result[lane];
+      end
     end
   end
 
   // Flags
   always_comb begin
     fp_lb_flags_o = '0;
-    for (int lane = 0; lane < NUM_LANE; lane++) fp_lb_flags_o |= lane_flags[lane];
+    for (int lane = 0; lane < NUM_LANE; lane++) begin
+      fp_lb_flags_o |= lane_flags[lane];
+    end
     fp_lb_flags_o.div_zero = 1'b0;
   end
 

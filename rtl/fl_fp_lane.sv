@@ -6,27 +6,26 @@
 // the slices that computed.
 module fl_fp_lane
   import fl_pkg::*;
+  import fl_fp_pkg::*;
 (
     input logic clk_i,
 
-    input logic        lane_load_f1_i,
-    input logic        lane_load_f2_i,
-    input logic        lane_load_f3_i,
-    input fp_ctrl_t    lane_ctrl_i,
-    input logic [63:0] lane_a_i,
-    input logic [63:0] lane_b_i,
-    input logic [3:0]  lane_a_valid_i,
-    input logic [3:0]  lane_b_valid_i,
+    input logic                     lane_load_f1_i,
+    input logic                     lane_load_f2_i,
+    input logic                     lane_load_f3_i,
+    input fp_ctrl_t                 lane_ctrl_i,
+    input logic     [   LANE_W-1:0] lane_a_i,
+    input logic     [   LANE_W-1:0] lane_b_i,
+    input logic     [NUM_SLICE-1:0] lane_a_valid_i,
+    input logic     [NUM_SLICE-1:0] lane_b_valid_i,
 
-    input fp_fmt_e     lane_fmt_f4_i,
-    input logic        lane_narrow_f4_i,
-    input logic [63:0] lane_pass_f4_i,
+    input fp_fmt_e              lane_fmt_f4_i,
+    input logic                 lane_narrow_f4_i,
+    input logic    [LANE_W-1:0] lane_pass_f4_i,
 
-    output logic [63:0] lane_result_o,
-    output fp_flags_t   lane_flags_o
+    output logic      [LANE_W-1:0] lane_result_o,
+    output fp_flags_t              lane_flags_o
 );
-
-  localparam int unsigned NUM_SLICE = 4;
 
   // Slice geometry, sized by the widest format each slice carries
   typedef struct packed {
@@ -35,11 +34,12 @@ module fl_fp_lane
     int unsigned exp_w;
   } slice_geometry_t;
 
+  // The 16-bit slices take FP16 significands and BF16 exponents
   localparam slice_geometry_t SLICE_GEOMETRY[NUM_SLICE] = '{
-      '{elem_w: 64, sig_w: 53, exp_w: 11},
-      '{elem_w: 32, sig_w: 24, exp_w: 8},
-      '{elem_w: 16, sig_w: 11, exp_w: 8},
-      '{elem_w: 16, sig_w: 11, exp_w: 8}
+      '{elem_w: FP64_W, sig_w: FP64_FRAC_W + 1, exp_w: FP64_EXP_W},
+      '{elem_w: FP32_W, sig_w: FP32_FRAC_W + 1, exp_w: FP32_EXP_W},
+      '{elem_w: FP16_W, sig_w: FP16_FRAC_W + 1, exp_w: BF16_EXP_W},
+      '{elem_w: FP16_W, sig_w: FP16_FRAC_W + 1, exp_w: BF16_EXP_W}
   };
 
   fp_ctrl_t ctrl;
@@ -47,15 +47,15 @@ module fl_fp_lane
   logic [NUM_SLICE-1:0] slice_a_valid;
   logic [NUM_SLICE-1:0] slice_b_valid;
   logic [NUM_SLICE-1:0] present;
-  logic [NUM_SLICE-1:0][63:0] slice_a;
-  logic [NUM_SLICE-1:0][63:0] slice_b;
+  logic [NUM_SLICE-1:0][LANE_W-1:0] slice_a;
+  logic [NUM_SLICE-1:0][LANE_W-1:0] slice_b;
 
   logic [NUM_SLICE-1:0] use_f1;
   logic [NUM_SLICE-1:0] use_f2_q;
   logic [NUM_SLICE-1:0] use_f3_q;
   logic [NUM_SLICE-1:0] use_f4_q;
 
-  logic [NUM_SLICE-1:0][63:0] result;
+  logic [NUM_SLICE-1:0][LANE_W-1:0] result;
   fp_flags_t [NUM_SLICE-1:0] flags;
 
   assign ctrl = lane_ctrl_i;
@@ -67,26 +67,26 @@ module fl_fp_lane
       FMT_FP64: begin
         slice_a[0] = lane_a_i;
         slice_b[0] = lane_b_i;
-        slice_a[1] = {32'b0, lane_a_i[63:32]};
-        slice_b[1] = {32'b0, lane_b_i[63:32]};
+        slice_a[1] = LANE_W'(lane_a_i[FP32_W+:FP32_W]);
+        slice_b[1] = LANE_W'(lane_b_i[FP32_W+:FP32_W]);
         slice_a_valid[1] = lane_a_valid_i[2];
         slice_b_valid[1] = lane_b_valid_i[2];
         present = 4'b0001;
       end
       FMT_FP32: begin
-        slice_a[0] = {32'b0, lane_a_i[31:0]};
-        slice_b[0] = {32'b0, lane_b_i[31:0]};
-        slice_a[1] = {32'b0, lane_a_i[63:32]};
-        slice_b[1] = {32'b0, lane_b_i[63:32]};
+        slice_a[0] = LANE_W'(lane_a_i[0+:FP32_W]);
+        slice_b[0] = LANE_W'(lane_b_i[0+:FP32_W]);
+        slice_a[1] = LANE_W'(lane_a_i[FP32_W+:FP32_W]);
+        slice_b[1] = LANE_W'(lane_b_i[FP32_W+:FP32_W]);
         slice_a_valid[1] = lane_a_valid_i[2];
         slice_b_valid[1] = lane_b_valid_i[2];
         present = 4'b0011;
       end
       default: begin
-        slice_a[0] = {48'b0, lane_a_i[15:0]};
-        slice_b[0] = {48'b0, lane_b_i[15:0]};
-        slice_a[1] = {48'b0, lane_a_i[31:16]};
-        slice_b[1] = {48'b0, lane_b_i[31:16]};
+        slice_a[0] = LANE_W'(lane_a_i[0+:FP16_W]);
+        slice_b[0] = LANE_W'(lane_b_i[0+:FP16_W]);
+        slice_a[1] = LANE_W'(lane_a_i[FP16_W+:FP16_W]);
+        slice_b[1] = LANE_W'(lane_b_i[FP16_W+:FP16_W]);
         slice_a_valid[1] = lane_a_valid_i[1];
         slice_b_valid[1] = lane_b_valid_i[1];
         present = 4'b1111;
@@ -98,10 +98,10 @@ module fl_fp_lane
     slice_b_valid[2] = lane_b_valid_i[2];
     slice_a_valid[3] = lane_a_valid_i[3];
     slice_b_valid[3] = lane_b_valid_i[3];
-    slice_a[2] = {48'b0, lane_a_i[47:32]};
-    slice_b[2] = {48'b0, lane_b_i[47:32]};
-    slice_a[3] = {48'b0, lane_a_i[63:48]};
-    slice_b[3] = {48'b0, lane_b_i[63:48]};
+    slice_a[2] = LANE_W'(lane_a_i[2*FP16_W+:FP16_W]);
+    slice_b[2] = LANE_W'(lane_b_i[2*FP16_W+:FP16_W]);
+    slice_a[3] = LANE_W'(lane_a_i[3*FP16_W+:FP16_W]);
+    slice_b[3] = LANE_W'(lane_b_i[3*FP16_W+:FP16_W]);
   end
 
   // Slices in use
@@ -110,9 +110,15 @@ module fl_fp_lane
                              ({NUM_SLICE{ctrl.narrow}} & (slice_a_valid | slice_b_valid)));
 
   always_ff @(posedge clk_i) begin
-    if (lane_load_f1_i) use_f2_q <= use_f1;
-    if (lane_load_f2_i) use_f3_q <= use_f2_q;
-    if (lane_load_f3_i) use_f4_q <= use_f3_q;
+    if (lane_load_f1_i) begin
+      use_f2_q <= use_f1;
+    end
+    if (lane_load_f2_i) begin
+      use_f3_q <= use_f2_q;
+    end
+    if (lane_load_f3_i) begin
+      use_f4_q <= use_f3_q;
+    end
   end
 
   // Slices
@@ -144,33 +150,47 @@ module fl_fp_lane
         .unit_flags_o  (flags[slice])
     );
 
-    assign result[slice] = 64'(slice_result);
+    assign result[slice] = LANE_W'(slice_result);
   end
 
   // Result merge
+  // A narrowed result sits in the low 32 bits, with zeros above it.
   always_comb begin
     lane_result_o = lane_pass_f4_i;
     if (!lane_narrow_f4_i) begin
       unique case (lane_fmt_f4_i)
         FMT_FP64: begin
-          if (use_f4_q[0]) lane_result_o = result[0];
+          if (use_f4_q[0]) begin
+            lane_result_o = result[0];
+          end
         end
         FMT_FP32: begin
-          if (use_f4_q[0]) lane_result_o[31:0] = result[0][31:0];
-          if (use_f4_q[1]) lane_result_o[63:32] = result[1][31:0];
+          for (int slice = 0; slice < 2; slice++) begin
+            if (use_f4_q[slice]) begin
+              lane_result_o[slice*FP32_W+:FP32_W] = result[slice][FP32_W-1:0];
+            end
+          end
         end
         default: begin
-          if (use_f4_q[0]) lane_result_o[15:0] = result[0][15:0];
-          if (use_f4_q[1]) lane_result_o[31:16] = result[1][15:0];
-          if (use_f4_q[2]) lane_result_o[47:32] = result[2][15:0];
-          if (use_f4_q[3]) lane_result_o[63:48] = result[3][15:0];
+          for (int slice = 0; slice < NUM_SLICE; slice++) begin
+            if (use_f4_q[slice]) begin
+              lane_result_o[slice*FP16_W+:FP16_W] = result[slice][FP16_W-1:0];
+            end
+          end
         end
       endcase
     end else if (lane_fmt_f4_i == FMT_FP64) begin
-      lane_result_o = {32'b0, use_f4_q[0] ? result[0][31:0] : 32'b0};
+      lane_result_o = '0;
+      if (use_f4_q[0]) begin
+        lane_result_o[0+:FP32_W] = result[0][FP32_W-1:0];
+      end
     end else begin
-      lane_result_o = {32'b0, use_f4_q[1] ? result[1][15:0] : 16'b0,
-                       use_f4_q[0] ? result[0][15:0] : 16'b0};
+      lane_result_o = '0;
+      for (int slice = 0; slice < 2; slice++) begin
+        if (use_f4_q[slice]) begin
+          lane_result_o[slice*FP16_W+:FP16_W] = result[slice][FP16_W-1:0];
+        end
+      end
     end
   end
 
@@ -178,7 +198,9 @@ module fl_fp_lane
   always_comb begin
     lane_flags_o = '0;
     for (int slice = 0; slice < NUM_SLICE; slice++) begin
-      if (use_f4_q[slice]) lane_flags_o |= flags[slice];
+      if (use_f4_q[slice]) begin
+        lane_flags_o |= flags[slice];
+      end
     end
   end
 

@@ -4,21 +4,43 @@ package fl_fp_pkg;
 
   localparam int unsigned NUM_FMT = 4;
 
+  // Format fields
+  localparam int unsigned FP64_W = 64;
+  localparam int unsigned FP64_EXP_W = 11;
+  localparam int unsigned FP64_FRAC_W = FP64_W - 1 - FP64_EXP_W;
+  localparam int unsigned FP64_BIAS = 1023;
+  localparam int unsigned FP32_W = 32;
+  localparam int unsigned FP32_EXP_W = 8;
+  localparam int unsigned FP32_FRAC_W = FP32_W - 1 - FP32_EXP_W;
+  localparam int unsigned FP32_BIAS = 127;
+  localparam int unsigned FP16_W = 16;
+  localparam int unsigned FP16_EXP_W = 5;
+  localparam int unsigned FP16_FRAC_W = FP16_W - 1 - FP16_EXP_W;
+  localparam int unsigned FP16_BIAS = 15;
+  localparam int unsigned BF16_W = 16;
+  localparam int unsigned BF16_EXP_W = 8;
+  localparam int unsigned BF16_FRAC_W = BF16_W - 1 - BF16_EXP_W;
+
+  // One lane carries an FP64 element, split into 16-bit slices
+  localparam int unsigned LANE_W = FP64_W;
+  localparam int unsigned NUM_SLICE = LANE_W / FP16_W;
+
   // Format geometry, indexed like fp_fmt_e
   function automatic int unsigned fmt_width(int unsigned fmt);
     unique case (fmt)
-      0: return 64;
-      1: return 32;
-      default: return 16;
+      0: return FP64_W;
+      1: return FP32_W;
+      2: return FP16_W;
+      default: return BF16_W;
     endcase
   endfunction
 
   function automatic int unsigned fmt_exp_width(int unsigned fmt);
     unique case (fmt)
-      0: return 11;
-      1: return 8;
-      2: return 5;
-      default: return 8;
+      0: return FP64_EXP_W;
+      1: return FP32_EXP_W;
+      2: return FP16_EXP_W;
+      default: return BF16_EXP_W;
     endcase
   endfunction
 
@@ -27,12 +49,12 @@ package fl_fp_pkg;
     return fmt_width(fmt) - fmt_exp_width(fmt);
   endfunction
 
-  function automatic logic [10:0] fmt_bias(fp_fmt_e fmt);
+  function automatic logic [FP64_EXP_W-1:0] fmt_bias(fp_fmt_e fmt);
     unique case (fmt)
-      FMT_FP64: return 11'd1023;
-      FMT_FP32: return 11'd127;
-      FMT_FP16: return 11'd15;
-      default:  return 11'd127;
+      FMT_FP64: return FP64_EXP_W'(FP64_BIAS);
+      FMT_FP32: return FP64_EXP_W'(FP32_BIAS);
+      FMT_FP16: return FP64_EXP_W'(FP16_BIAS);
+      default:  return FP64_EXP_W'(FP32_BIAS);
     endcase
   endfunction
 
