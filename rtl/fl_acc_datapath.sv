@@ -333,7 +333,15 @@ module fl_acc_datapath
   end
 
   always_ff @(posedge clk_i) begin
-    late_q <= {late_q[1:0], f1_q.state};
+    if (f1_valid_q) begin
+      late_q[0] <= f1_q.state;
+    end
+    if (late_valid_q[0]) begin
+      late_q[1] <= late_q[0];
+    end
+    if (late_valid_q[1]) begin
+      late_q[2] <= late_q[1];
+    end
   end
 
   // F4 to WB
