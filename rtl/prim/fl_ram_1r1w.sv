@@ -2,6 +2,7 @@
 // A read of the row being written returns the old data. With
 // FL_ASAP7_MACROS defined, arrays over 4,096 bits are built from the
 // fakeregfile_64x64 macro (depth up to 64) and smaller ones stay in flops.
+// A larger array deeper than 64 rows is an elaboration error.
 module fl_ram_1r1w #(
   parameter int unsigned WIDTH = 64,
   parameter int unsigned DEPTH = 64,
@@ -19,6 +20,10 @@ module fl_ram_1r1w #(
 
 `ifdef FL_ASAP7_MACROS
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096) && (DEPTH <= 64);
+
+  if ((WIDTH * DEPTH > 4096) && (DEPTH > 64)) begin : g_too_deep
+    $error("fl_ram_1r1w: no fakeregfile macro is deep enough for %0d rows", DEPTH);
+  end
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
