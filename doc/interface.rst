@@ -1182,6 +1182,12 @@ unchanged until it is taken. Ready may depend on valid. E is the one
 exception. Its valid is raised only in the cycle of a D transfer, so it
 depends on E ready, and it always transfers.
 
+Two readies of the unit also depend on the flit they are offered.
+``home_b_ready_o`` depends on B ``kind``, because a notice is taken even
+while a recall waits for room. ``home_d_ready_o`` depends on D ``err``,
+because a grant error needs no free slot, and on ``home_e_ready_i``. No
+other ready of the unit depends on a payload field.
+
 .. list-table:: Home channel fields
    :header-rows: 1
    :widths: 14 26 60
