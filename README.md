@@ -262,12 +262,24 @@ the reordering C queue) apart from `fl_home_release.sv`, whose later form
 only regroups the sum of queued evictions, and Yosys proves the two forms
 equal (`equiv_make`,
 `equiv_simple` and `equiv_induct`, all 4,368 cells proven). The RTL of
-6653b0e is the current RTL. The worst path of variant F now runs from the
+6653b0e is that of 4ecde7c. The worst path of variant F now runs from the
 manager's slot line flops into its slot holds (+324.6 ps), and the stop
 port leads only to its own flop in the manager. The worst path of variant I
 runs from the tracker valids into the acquire table (+477.9 ps). Both runs shared the machine with layout
 runs and other builds. No placement or routing of the whole block has been
 run.
+
+The synthesis, layout and gate-level figures of this README were made on the
+RTL of 4ecde7c or earlier. Since then the RTL has had a clean-up that keeps
+its logic: named widths in place of literal ones, one statement per line in
+the FP lane, an explicit enable on the `late_q` stages of the accumulate
+datapath and an elaboration check in `fl_ram_1r1w`. Yosys proves every
+changed module equal to its form at 4ecde7c (`equiv_make`, `equiv_simple`
+and `equiv_induct`, flattened for `fl_csr`, `fl_fp_lane`, `fl_fp_widen`,
+`fl_ram_1r1w` and `fl_home_release`, and module by module with the
+submodules as opaque cells for the rest). In `fl_acc_datapath` the `late_q`
+flops are left out of the pairing and `equiv_simple -seq 6` proves all
+3,566 cells, because `equiv_induct` cannot see through the opaque FP cell.
 
 ## Layout runs
 
