@@ -4,9 +4,10 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [-n] [-r CLASS] [-x FILE]... UNIT [TOP_TEST]" >&2
+  echo "usage: dv/mutants/draw.sh [-n] [-r CLASS | -a CLASS] [-x FILE]... UNIT [TOP_TEST]" >&2
   echo "  -n        print the draw without adding it to the table" >&2
   echo "  -r CLASS  draw one control or datapath row in place of a row whose line is gone" >&2
+  echo "  -a CLASS  draw one more row of the class the table has fewer of" >&2
   echo "  -x FILE   leave out a file of the unit whose lines are about to move" >&2
   echo "  TOP_TEST  test from a list in dv/tests, needed when UNIT has no unit testbench" >&2
   exit 2
@@ -14,17 +15,21 @@ usage() {
 
 dry_run=0
 replace=""
+add=""
 excluded=()
 while [[ ${1:-} == -* ]]; do
   case $1 in
     -n) dry_run=1 && shift ;;
     -r) replace=${2:-} && shift 2 ;;
+    -a) add=${2:-} && shift 2 ;;
     -x) [[ -f ${2:-} ]] || usage
         excluded+=("$2") && shift 2 ;;
     *) usage ;;
   esac
 done
 [[ -z $replace || $replace == control || $replace == datapath ]] || usage
+[[ -z $add || $add == control || $add == datapath ]] || usage
+[[ -z $replace || -z $add ]] || usage
 (($# >= 1 && $# <= 2)) || usage
 unit=fl_${1#fl_}
 short=${unit#fl_}
@@ -77,13 +82,24 @@ have_rows=0
 if [[ -f $table ]] && awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
   have_rows=1
 fi
-if ((have_rows && !${#replace})); then
-  echo "$unit already has rows in $table, later draws only add other units or replacements" >&2
+if ((have_rows && !${#replace} && !${#add})); then
+  echo "$unit already has rows in $table, later draws only add other units, replacements or rows of the smaller class" >&2
   exit 1
 fi
-if ((!have_rows && ${#replace})); then
-  echo "$unit has no rows to replace" >&2
+if ((!have_rows && (${#replace} || ${#add}))); then
+  echo "$unit has no rows to replace or add to" >&2
   exit 1
+fi
+
+# A row added to a unit that has rows may only even the split of the table
+if [[ -n $add ]]; then
+  read -r have_class have_other < <(awk -F'\t' -v c="$add" '
+    $1 ~ /^M[0-9]+$/ { if ($5 == c) mine++; else other++ }
+    END { print mine + 0, other + 0 }' "$table")
+  if ((have_class >= have_other)); then
+    echo "the table has $have_class $add rows against $have_other, so no $add row is added" >&2
+    exit 1
+  fi
 fi
 
 # Fault operators as pattern and replacement. A pattern never matches a
@@ -181,17 +197,19 @@ control=$(grep -P '^[^\t]*\t[^\t]*\tcontrol\t' <<<"$candidates" |
 datapath=$(grep -P '^[^\t]*\t[^\t]*\tdatapath\t' <<<"$candidates" |
   shuf --random-source=<(random_source "$unit/datapath") || true)
 
-if [[ -n $replace ]]; then
-  # A replacement takes the first line of its pool whose text no row of the
-  # unit already has, so a rerun on the same RTL draws the same line. Text
-  # alone counts because a split can move a row's line to another file.
+if [[ -n $replace || -n $add ]]; then
+  # A replacement or an added row takes the first line of its pool whose
+  # text no row of the unit already has, so a rerun on the same RTL draws
+  # the same line. Text alone counts because a split can move a row's line
+  # to another file.
+  class=${replace:-$add}
   pool=$control
-  [[ $replace == control ]] || pool=$datapath
+  [[ $class == control ]] || pool=$datapath
   picked=$(awk -F'\t' -v u="$unit" '
     function key(text) { gsub(/[ \t]+/, " ", text); return text }
     FNR == NR { if ($2 == u) taken[key($6)] = 1; next }
     !(key($4) in taken) { print; exit }' "$table" - <<<"$pool")
-  [[ -n $picked ]] || { echo "$unit has no $replace line left" >&2; exit 1; }
+  [[ -n $picked ]] || { echo "$unit has no $class line left" >&2; exit 1; }
 else
   # Half from each pool, the odd one to control. A unit with too few lines in
   # one pool takes the rest from the other, and we say so.
