@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Sequential equivalence of a mutant row and the design, module by module
+# Sequential equivalence of a mutant row and the design in one module, by eqy
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
 
 usage() {
-  echo "usage: dv/mutants/prove.sh [-r] ID MODULE" >&2
-  echo "  -r  build both sides with FL_REDUCED_SIZES" >&2
+  echo "usage: dv/mutants/prove.sh [-r] ID MODULE [SIGNAL]..." >&2
+  echo "  -r      build both sides with FL_REDUCED_SIZES" >&2
+  echo "  SIGNAL  net of MODULE that eqy must not pair between the two sides" >&2
   exit 2
 }
 
@@ -15,9 +16,11 @@ defines=""
 if [[ ${1:-} == -r ]]; then
   defines="-D FL_REDUCED_SIZES" && shift
 fi
-(($# == 2)) || usage
+(($# >= 2)) || usage
 id=$1
 module=$2
+shift 2
+unpaired=("$@")
 work=$(realpath -m "${BUILD:-build}/proofs/$id")
 rm -rf "$work"
 mkdir -p "$work/mutant"
@@ -41,27 +44,48 @@ print(f"  old: {row['old']}")
 print(f"  new: {row['new']}")
 EOF
 
-# Both sides flattened to an AIG with the asynchronous resets as plain
-# inputs. Every flop and RAM word starts at zero on both sides, so dsec
-# compares them from one common state and the reset input reaches the
-# reset values from there.
-for side in original mutant; do
+# Both sides elaborated from their own tree
+for side in gold gate; do
   root=.
-  [[ $side == mutant ]] && root=$work/mutant
+  [[ $side == gate ]] && root=$work/mutant
   (cd "$root" && yosys -q -l "$work/$side.log" -p "
     read_slang -f rtl/fl_amo_f.f --top $module $defines
     hierarchy -top $module
-    proc; flatten; opt_clean
-    memory -nomap; memory_map; opt -fast -nodffe -nosdff
-    async2sync; dffunmap
-    setundef -undriven -zero
-    setundef -init -zero
-    techmap; opt -fast -nodffe -nosdff; dffunmap
-    setundef -zero; aigmap
-    write_aiger -zinit $work/$side.aig")
+    proc
+    write_rtlil $work/$side.il")
 done
 
-# dsec prints one verdict, and anything else fails
-yosys-abc -c "dsec $work/original.aig $work/mutant.aig" | tee "$work/dsec.log"
-grep -q 'Networks are equivalent' "$work/dsec.log" || { echo "$id: not proved equivalent"; exit 1; }
+# RAMs become flops, so eqy pairs their words like any other state. The
+# asynchronous resets become plain inputs, and every flop starts at zero on
+# both sides, so a fault in a reset value meets the reset input from one
+# common state. Without the zero start eqy would begin each side anywhere.
+prepare="memory -nomap
+memory_map
+opt_clean
+async2sync
+setundef -init -zero"
+
+# The listed nets stay unpaired, so the logic around the fault falls into
+# one partition that pdr proves as a whole. The other partitions take the
+# quick SAT induction first.
+{
+  printf '[gold]\nread_rtlil %s/gold.il\n%s\n\n' "$work" "$prepare"
+  printf '[gate]\nread_rtlil %s/gate.il\n%s\n\n' "$work" "$prepare"
+  if ((${#unpaired[@]})); then
+    printf '[match *]\n'
+    printf 'gold-nomatch %s\n' "${unpaired[@]}"
+    printf '\n'
+  fi
+  printf '[strategy sat]\nuse sat\ndepth 5\n\n'
+  printf '[strategy pdr]\nuse sby\nengine abc pdr\n'
+} >"$work/$id.eqy"
+
+# Only a PASS of every partition counts, and anything else fails
+status=0
+(cd "$work" && eqy -j 2 -d eqy "$id.eqy") >"$work/eqy.log" 2>&1 || status=$?
+tail -n 3 "$work/eqy.log"
+if ((status != 0)) || [[ ! -f $work/eqy/PASS ]]; then
+  echo "$id: not proved equivalent, see $work/eqy.log"
+  exit 1
+fi
 echo "$id: equivalent to the design in $module"

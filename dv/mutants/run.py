@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -60,12 +61,14 @@ def read_waivers():
 
 
 def read_proofs():
-    """Survivors to prove equivalent, as prove.sh arguments after the row id."""
+    """Survivors to prove equivalent, as prove.sh options and arguments after the row id."""
     proofs = {}
     for row in read_list(PROOFS):
-        if len(row) < 2:
+        options = [item for item in row[1:] if item.startswith("-")]
+        rest = row[1 + len(options):]
+        if not rest:
             sys.exit(f"proof {row[0]} names no module")
-        proofs[row[0]] = row[1:]
+        proofs[row[0]] = (options, rest)
     return proofs
 
 
@@ -253,19 +256,24 @@ def run_mutant(row, args):
 
 def prove(row, args):
     """Runs the equivalence proof of a surviving row on the current text."""
-    extra = args.proofs[row["id"]]
-    command = [str(ROOT / "dv/mutants/prove.sh")] + extra[:-1] + [row["id"], extra[-1]]
+    options, rest = args.proofs[row["id"]]
+    command = [str(ROOT / "dv/mutants/prove.sh")] + options + [row["id"]] + rest
     env = dict(args.env, BUILD=str(args.work.parent))
     log = args.work / f"{row['id']}.proof.log"
+    # The proof gets a session of its own, so a time-out stops eqy and its
+    # solvers together
+    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, env=env, start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, env=env,
-                              timeout=args.proof_timeout)
+        output, _ = proc.communicate(timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "survived", f"proof ran past {args.proof_timeout} s"
-    log.write_text(proc.stdout + proc.stderr)
+    log.write_text(output)
     if proc.returncode != 0:
         return "survived", f"not proved equivalent, see {log}"
-    return "equivalent", f"dsec proves it equal to the design in {extra[-1]}"
+    return "equivalent", f"eqy proves it equal to the design in {rest[0]}"
 
 
 def main():
