@@ -1150,7 +1150,8 @@ Planted faults
 ==============
 
 We check the tests themselves by planting faults in the RTL. The table
-``dv/mutants/table.tsv`` holds 30 of them. Every row is a deliberate test bug
+``dv/mutants/table.tsv`` holds 34 of them, the 30 of the unit shares and
+four added to even the two classes. Every row is a deliberate test bug
 that changes one line, with the old text, the new text and the test that
 must catch it. ``make mutants`` plants each row alone in a copy of the
 design, never in the product, builds the copy and runs the row's test on it.
@@ -1192,14 +1193,86 @@ back, and drop a ``~`` or ``!``.
 The table is committed before its rows run. A row leaves it only when it no
 longer builds or its line is gone, and later draws only add rows. Option
 ``-r`` draws one row of a given class in place of a row whose line is gone,
-and ``-x`` leaves out a file whose lines are about to move. Rows M33 to M36
-were drawn with ``-x`` on the tracker, tracker pick and FP datapath top
+and ``-x`` leaves out a file whose lines are about to move. Option ``-a``
+adds one row of a given class to a unit that already has rows, and only
+while the table has fewer rows of that class than of the other. Rows M33 to
+M36 were drawn with ``-x`` on the tracker, tracker pick and FP datapath top
 files, which were being changed at the time.
+
+Six rows have left the table, each because its old text was gone from every
+file of its unit. The text went with an RTL change, and the row was removed
+in a later commit of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 12 18 18 14
+
+   * - Row
+     - Unit
+     - Class
+     - Text gone in
+     - Row removed in
+     - Replaced by
+   * - M03
+     - ``fl_tracker``
+     - datapath
+     - d4d07bb
+     - 88820e0
+     - M33
+   * - M04
+     - ``fl_tracker``
+     - datapath
+     - d4d07bb
+     - 88820e0
+     - M34
+   * - M06
+     - ``fl_line_buffer``
+     - control
+     - e9f14ab
+     - 43ff5bb
+     - M31
+   * - M11
+     - ``fl_fabric_ingress``
+     - control
+     - e9f14ab
+     - 43ff5bb
+     - M32
+   * - M20
+     - ``fl_csr``
+     - control
+     - d4d07bb
+     - 88820e0
+     - M36
+   * - M21
+     - ``fl_fp_datapath``
+     - control
+     - d4d07bb
+     - 88820e0
+     - M35
+
+Row M35 was drawn from the datapath pool although M21, which it replaced,
+was a control row. The rows M03 and M33 plant the same fault on the same
+tracker line, renamed and moved to ``fl_trk_acquire.sv``.
+
+Control and datapath
+--------------------
+
+The shares alone give 16 control and 14 datapath rows, because the odd row
+of the line buffer (3) and of the registers (1) goes to control. When the
+home interface was drawn, its files had no datapath candidate line, so
+``draw.sh`` took all four of its rows from control and printed a note.
+That made 18 and 12, and the datapath replacement M35 of control row M21
+made 17 and 13. No row could leave for this, so ``draw.sh -a datapath``
+added four datapath rows. The home interface, whose release logic now sits
+in ``fl_home_release.sv``, has three datapath candidate lines, and they
+became M37 to M39. The fourth, M40, went to the line buffer, the larger of
+the two units whose odd row went to control. The table now has 17 rows of
+each class.
 
 Rows
 ----
 
-The table has 17 control rows and 13 datapath rows. A test named
+The table has 17 control rows and 17 datapath rows. A test named
 ``unit.<name>`` runs every seed of that unit testbench until one fails. The
 other tests are top-level tests, and every one of them runs on the variant I
 testbench here.
@@ -1383,25 +1456,45 @@ in the cycle after a pop and never in the first cycle after reset
 A row that survives its test gets a new test or an equivalence proof, and
 at most two rows may be waived, each with its reason in
 ``dv/mutants/waivers.txt``. The rows proved equivalent are listed in
-``dv/mutants/proofs.txt`` with the module that holds the line. When such a
-row survives, ``make mutants`` reruns its proof on the current text with
-``dv/mutants/prove.sh``, and a proof that fails or does not finish leaves the
-row failed. The script plants the row in a copy, flattens the module with and
-without the fault, turns the asynchronous resets into plain inputs
-(``async2sync``), sets every flop and RAM word to start at zero
-(``setundef -init -zero``), writes both sides as AIGER files and runs
-``dsec`` of yosys-abc on them. Because reset is a free input from one common
-state, the proof covers every sequence of resets and inputs at the module's
-ports. It is run by hand as ``dv/mutants/prove.sh M32 fl_ingress_retry``,
-with ``-r`` in front for the reduced table sizes of ``FL_REDUCED_SIZES``.
+``dv/mutants/proofs.txt`` with the module that holds the line and the nets
+that eqy must leave unpaired. When such a row survives, ``make mutants``
+reruns its proof on the current text with ``dv/mutants/prove.sh``, and a
+proof that fails, ends undecided or runs past 1,200 s leaves the row failed.
+
+The script plants the row in a copy and elaborates the module from both
+trees. On both sides the RAMs become flops, the asynchronous resets become
+plain inputs (``async2sync``) and every flop starts at zero (``setundef
+-init -zero``). eqy then pairs the nets of equal name, cuts the module into
+partitions between paired nets and proves each partition by SAT induction,
+or by the ``abc pdr`` engine of SymbiYosys where the induction does not
+close. A fault in a reset value makes its flop differ between the two
+sides, so that net and the nets it reaches, up to the point where the sides
+agree again, must stay unpaired, and the partition holding them is proved
+as a whole. Because reset is a free input from one common state, the proof
+covers every sequence of resets and inputs at the module's ports. Without
+the zero start eqy would let the two sides begin in different states, and
+no fault in a reset value could be proved.
 
 Row M32 changes the reset value of the bypass flop of the retry queue banks
 from 0 to 1. The flop is loaded on every clock after reset, and the queue
 head it selects is taken only when the queue holds an entry, which needs a
-push after reset. ``dv/mutants/prove.sh -r M32 fl_ingress_retry`` proves the
-row equivalent in about 15 s at the reduced sizes (16 requesters). At full
-size (256 requesters) dsec had not finished after 28 minutes on a loaded
-machine (6.6 CPU-minutes), so the proof stands for the reduced sizes only.
+push after reset. Its proof leaves ``bank_bypass_q``, ``queue_head_rid``,
+``queue_pop`` and ``queue_count_q`` unpaired, so the partition of the
+candidate register also holds the queue count that keeps the head unused
+in the first cycle after reset. At the reduced sizes of
+``FL_REDUCED_SIZES`` (16 requesters) the command
+
+.. code-block:: sh
+
+   dv/mutants/prove.sh -r M32 fl_ingress_retry bank_bypass_q queue_head_rid queue_pop queue_count_q
+
+proves all 182 partitions, four of them by pdr, in 90 s on the loaded
+machine (46 CPU-seconds). At full size (256 requesters) eqy had not
+finished cutting the module into partitions after FULLSIZE minutes, so the
+proof stands for the reduced sizes only. To check that the unpaired
+partition can fail, a reset value of 1 for ``queue_count_q`` was planted in
+a scratch copy and proved with the same nets unpaired, and eqy failed the
+four partitions that pdr had proved for M32.
 
 Row M29 was waived until the directed stop cases of ``unit.acc_manager``
 came in. It makes the first of the two open passes of an accumulate frame

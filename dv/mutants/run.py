@@ -260,15 +260,20 @@ def prove(row, args):
     command = [str(ROOT / "dv/mutants/prove.sh")] + options + [row["id"]] + rest
     env = dict(args.env, BUILD=str(args.work.parent))
     log = args.work / f"{row['id']}.proof.log"
-    # The proof gets a session of its own, so a time-out stops eqy and its
-    # solvers together
+    # eqy starts its solvers in sessions of their own and stops them when it
+    # is terminated, so a time-out terminates the proof's session and kills
+    # it only when it does not end
     proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, env=env, start_new_session=True)
     try:
         output, _ = proc.communicate(timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
+        os.killpg(proc.pid, signal.SIGTERM)
+        try:
+            proc.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.communicate()
         return "survived", f"proof ran past {args.proof_timeout} s"
     log.write_text(output)
     if proc.returncode != 0:
