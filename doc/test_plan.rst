@@ -1415,7 +1415,7 @@ testbench here.
      - ``fl_ingress_retry.sv``
      - control
      - ``rand_retry_storm``
-     - Survives, proved equivalent at reduced sizes
+     - Survives, proved equivalent by eqy at reduced sizes
    * - M33
      - ``fl_trk_acquire.sv``
      - datapath
@@ -1436,10 +1436,32 @@ testbench here.
      - control
      - ``reg_err_codes``
      - Killed
+   * - M37
+     - ``fl_home_release.sv``
+     - datapath
+     - ``rand_recall_storm``
+     - RESULT37
+   * - M38
+     - ``fl_home_release.sv``
+     - datapath
+     - ``rand_recall_storm``
+     - RESULT38
+   * - M39
+     - ``fl_home_release.sv``
+     - datapath
+     - ``rand_recall_storm``
+     - RESULT39
+   * - M40
+     - ``fl_lb_response.sv``
+     - datapath
+     - ``unit.line_buffer``
+     - Killed
 
 The last ``make mutants`` run, in the 2-core CI run under "CI run time"
 below, killed 28 rows, proved M32 equivalent and waived
 M29. It took 22.5 minutes and 48 CPU-minutes with two rows at a time.
+Rows M37 to M40 came later and were run on their own with ``python3
+dv/mutants/run.py --id``, which gave the results above.
 
 Survivors
 ---------

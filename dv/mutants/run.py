@@ -254,15 +254,32 @@ def run_mutant(row, args):
     return verdict, note + detail
 
 
+def stop_leftovers(folder):
+    """Kills the processes still working in a proof folder after a time-out."""
+    # eqy starts its solvers in sessions of their own, and when it is
+    # terminated in the middle of its own output it can die without stopping
+    # them, so they are found by their working folder
+    folder = str(folder.resolve())
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            cwd = os.readlink(entry / "cwd")
+        except OSError:
+            continue
+        if cwd == folder or cwd.startswith(folder + "/"):
+            try:
+                os.kill(int(entry.name), signal.SIGKILL)
+            except OSError:
+                pass
+
+
 def prove(row, args):
     """Runs the equivalence proof of a surviving row on the current text."""
     options, rest = args.proofs[row["id"]]
     command = [str(ROOT / "dv/mutants/prove.sh")] + options + [row["id"]] + rest
     env = dict(args.env, BUILD=str(args.work.parent))
     log = args.work / f"{row['id']}.proof.log"
-    # eqy starts its solvers in sessions of their own and stops them when it
-    # is terminated, so a time-out terminates the proof's session and kills
-    # it only when it does not end
     proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, env=env, start_new_session=True)
     try:
@@ -274,6 +291,7 @@ def prove(row, args):
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.communicate()
+        stop_leftovers(args.work.parent / "proofs" / row["id"])
         return "survived", f"proof ran past {args.proof_timeout} s"
     log.write_text(output)
     if proc.returncode != 0:
