@@ -1440,17 +1440,17 @@ testbench here.
      - ``fl_home_release.sv``
      - datapath
      - ``rand_recall_storm``
-     - RESULT37
+     - Killed by ``a_home_rack_for_recall``
    * - M38
      - ``fl_home_release.sv``
      - datapath
      - ``rand_recall_storm``
-     - RESULT38
+     - Killed by ``a_release_held``
    * - M39
      - ``fl_home_release.sv``
      - datapath
      - ``rand_recall_storm``
-     - RESULT39
+     - Killed by ``a_home_c_ack_first``
    * - M40
      - ``fl_lb_response.sv``
      - datapath
@@ -1461,7 +1461,9 @@ The last ``make mutants`` run, in the 2-core CI run under "CI run time"
 below, killed 28 rows, proved M32 equivalent and waived
 M29. It took 22.5 minutes and 48 CPU-minutes with two rows at a time.
 Rows M37 to M40 came later and were run on their own with ``python3
-dv/mutants/run.py --id``, which gave the results above.
+dv/mutants/run.py --id``, which gave the results above. The first build of
+M37 had a compile terminated by the memory guard of another job on the
+machine, so M37 was run a second time, and its test failed as listed.
 
 Survivors
 ---------
@@ -1492,10 +1494,12 @@ or by the ``abc pdr`` engine of SymbiYosys where the induction does not
 close. A fault in a reset value makes its flop differ between the two
 sides, so that net and the nets it reaches, up to the point where the sides
 agree again, must stay unpaired, and the partition holding them is proved
-as a whole. Because reset is a free input from one common state, the proof
-covers every sequence of resets and inputs at the module's ports. Without
-the zero start eqy would let the two sides begin in different states, and
-no fault in a reset value could be proved.
+as a whole. Because reset is a free input and both sides start from the
+same all-zero state, the proof covers every sequence of resets and inputs
+at the module's ports from that state. A power-up state other than zero,
+in the RAM words for example, is not covered. Without the zero start eqy
+would let the two sides begin in different states, and no fault in a reset
+value could be proved this way.
 
 Row M32 changes the reset value of the bypass flop of the retry queue banks
 from 0 to 1. The flop is loaded on every clock after reset, and the queue
@@ -1511,9 +1515,16 @@ in the first cycle after reset. At the reduced sizes of
    dv/mutants/prove.sh -r M32 fl_ingress_retry bank_bypass_q queue_head_rid queue_pop queue_count_q
 
 proves all 182 partitions, four of them by pdr, in 90 s on the loaded
-machine (46 CPU-seconds). At full size (256 requesters) eqy had not
-finished cutting the module into partitions after FULLSIZE minutes, so the
-proof stands for the reduced sizes only. To check that the unpaired
+machine (46 CPU-seconds). At full size (256 requesters) the proof did not
+finish, so it stands for the reduced sizes only. Run by hand, eqy was still
+cutting the flattened module into partitions after 10 minutes. With the
+hierarchy kept (``read_slang --keep-hierarchy``) the cut took 16.5 minutes,
+and in the next 14 minutes, with two jobs at low priority, 318 of the 840
+partitions were proved before the run was stopped. Three of the four
+partitions that pdr proves at the reduced sizes were among them, and the
+one holding ``queue_head_q`` was not reached. Most of the rest are the 256
+words of the owed counts and of the unsent-count RAM. Each of them is the
+same logic on both sides, but it is not proved. To check that the unpaired
 partition can fail, a reset value of 1 for ``queue_count_q`` was planted in
 a scratch copy and proved with the same nets unpaired, and eqy failed the
 four partitions that pdr had proved for M32.
