@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -60,12 +61,14 @@ def read_waivers():
 
 
 def read_proofs():
-    """Survivors to prove equivalent, as prove.sh arguments after the row id."""
+    """Survivors to prove equivalent, as prove.sh options and arguments after the row id."""
     proofs = {}
     for row in read_list(PROOFS):
-        if len(row) < 2:
+        options = [item for item in row[1:] if item.startswith("-")]
+        rest = row[1 + len(options):]
+        if not rest:
             sys.exit(f"proof {row[0]} names no module")
-        proofs[row[0]] = row[1:]
+        proofs[row[0]] = (options, rest)
     return proofs
 
 
@@ -251,21 +254,49 @@ def run_mutant(row, args):
     return verdict, note + detail
 
 
+def stop_leftovers(folder):
+    """Kills the processes still working in a proof folder after a time-out."""
+    # eqy starts its solvers in sessions of their own, and when it is
+    # terminated in the middle of its own output it can die without stopping
+    # them, so they are found by their working folder
+    folder = str(folder.resolve())
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            cwd = os.readlink(entry / "cwd")
+        except OSError:
+            continue
+        if cwd == folder or cwd.startswith(folder + "/"):
+            try:
+                os.kill(int(entry.name), signal.SIGKILL)
+            except OSError:
+                pass
+
+
 def prove(row, args):
     """Runs the equivalence proof of a surviving row on the current text."""
-    extra = args.proofs[row["id"]]
-    command = [str(ROOT / "dv/mutants/prove.sh")] + extra[:-1] + [row["id"], extra[-1]]
+    options, rest = args.proofs[row["id"]]
+    command = [str(ROOT / "dv/mutants/prove.sh")] + options + [row["id"]] + rest
     env = dict(args.env, BUILD=str(args.work.parent))
     log = args.work / f"{row['id']}.proof.log"
+    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, env=env, start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, env=env,
-                              timeout=args.proof_timeout)
+        output, _ = proc.communicate(timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        try:
+            proc.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.communicate()
+        stop_leftovers(args.work.parent / "proofs" / row["id"])
         return "survived", f"proof ran past {args.proof_timeout} s"
-    log.write_text(proc.stdout + proc.stderr)
+    log.write_text(output)
     if proc.returncode != 0:
         return "survived", f"not proved equivalent, see {log}"
-    return "equivalent", f"dsec proves it equal to the design in {extra[-1]}"
+    return "equivalent", f"eqy proves it equal to the design in {rest[0]}"
 
 
 def main():
