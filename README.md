@@ -82,7 +82,7 @@ seconds of its processes, and the run ends with its total.
 | `make elab` | Yosys with read_slang on both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the coverage files of the `make test` runs and fails below 90% of the lines or branches of a unit, or when a cover point of `doc/test_plan.rst` is below its minimum. The simulation builds always count coverage, so `make test` writes the files (`build/cov`). When that folder holds no file, `make coverage` runs `make test` first |
 | `make formal` | SymbiYosys proofs of `formal/` at the small table sizes of `fl_pkg` (`FL_FORMAL_SIZES`) and a cover run beside each bounded proof, one result line per run with its engine and depth. A cover run fails when any of its covers is not reached. The test plan lists the properties and covers |
-| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`), and at most two survivors may be waived in `dv/mutants/waivers.txt`, each with its reason |
+| `make mutants` | Runs the tests of `dv/mutants/table.tsv` on the binaries of `make bins`, where they must pass, then plants each fault of the table (deliberate test bugs) in a copy of the design and runs its test, which must fail. A survivor listed in `dv/mutants/proofs.txt` must pass its equivalence proof (`dv/mutants/prove.sh`, with eqy), and at most two survivors may be waived in `dv/mutants/waivers.txt`, each with its reason |
 | `make accuracy` | Runs the BF16 accuracy test of accumulate mode over 10,000 reductions (`ACCURACY_REDUCTIONS`) and checks the median error ratio against exact rationals (outside CI; `make test` runs 512 reductions) |
 | `make regress` | Runs the random top-level tests of both variants over ten seeds (300 runs, three at a time) and checks their FP results as `make test` does (outside CI). `REGRESS_FIRST_SEED` moves the seeds, and `REGRESS_LIST=dv/regress/long_tests.txt REGRESS_FP_CHECK=0` runs long integer backpressure, reset and recall storm tests instead. The `dv/regress/stress_*.txt` lists run the random tests with output credits withheld, many lane-wise requests, or accumulate lines drained by recalls |
 | `make model` | Runs the two Murphi models with rumur (outside CI) |
@@ -100,7 +100,8 @@ The versions below are those we run.
 | Verilator | 5.052 | `lint`, every simulation build, `gls-top-test` |
 | slang | 11.0.0 | `lint` |
 | Yosys with read_slang, and its yosys-abc | 0.69 | `elab`, `formal`, the proofs of `mutants`, `gls-top-test` |
-| SymbiYosys with Yices | SBY 0.68, Yices 2.7.0 | `formal` |
+| SymbiYosys with Yices | SBY 0.68, Yices 2.7.0 | `formal`, the proofs of `mutants` (through eqy) |
+| EQY | 3bee46b | the proofs of `mutants` |
 | Python 3 with venv, softfloatpy from PyPI | 3.11, 1.2.3.post1 | `fpref`, `test`, `regress` |
 | gcc, make, perl, ccache | gcc 12.4, ccache 4.11 | C++ builds, the FP reference, the mutant draw |
 | rumur | 2025.02.02 | `model` |
@@ -111,7 +112,7 @@ The versions below are those we run.
 of them is missing, and python3-venv when Python has no `ensurepip`. It then
 makes a fresh venv in `build/fpref_venv` and installs softfloatpy
 1.2.3.post1 there from PyPI. Verilator, slang, Yosys with yosys-abc,
-SymbiYosys and Yices must already be on PATH, and `.ci/run` stops at once
+SymbiYosys, EQY and Yices must already be on PATH, and `.ci/run` stops at once
 when one is missing. The Debian 13 packages are older (Verilator 5.032,
 Yosys 0.52 without read_slang) and slang has none, so these are installed
 from their own releases. The other tools of the table are not needed by
@@ -484,7 +485,8 @@ pnr-check`.
 | Integer fetches to a hot accumulate line cost two issue cycles each, so the accumulate rate is 1 - 2/P with a fetch every P cycles (0.908 with a fetch every 22.8 cycles in `acc_target_hot_line`), and below 0.9 when fetches come more often than every 20 cycles | An integer op writes back three cycles after issue and an FP op six, so an idle cycle must free the integer op's WB slot |
 | Lane-wise accumulate adds run at most 0.5 requests per cycle on one line (0.497 measured) | Each lane-wise request carries two operand beats |
 | With more than eight lines accumulating, an opening can wait hundreds of cycles (586 cycles in one run of `acc_rand_mix`, which does not print the wait, so `make test` does not measure it again) | Victims drain one at a time, about 27 cycles each, and openings queue behind them |
-| Mutant M32 (reset value of a queue bypass flop) is proved equivalent at the reduced table sizes only | `dv/mutants/prove.sh` did not finish on the full-size retry bookkeeping within about 6.6 CPU-minutes. M29, waived before, is now killed by the directed stop cases of `unit.acc_manager` |
+| Mutant M32 (reset value of a queue bypass flop) is proved equivalent by eqy at the reduced table sizes only, from an all-zero start state | At full size eqy took 16.5 minutes to partition the retry bookkeeping and proved 318 of 840 partitions in 14 more before it was stopped. The nets around each proved fault are named by hand in `dv/mutants/proofs.txt`, so a rename makes the proof fail |
+| The mutant table has 34 rows against the requirements' 30, 17 in control logic and 17 in the datapath | The first draws gave 17 control and 13 datapath rows (the home interface had no datapath line when it was drawn, and M35 replaced a control row from the datapath pool), and rows can only be added, so four datapath rows (M37 to M40) were drawn. M37 to M39 are killed by bound checker assertions only. The test plan's mutant section has the history |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and for the latest RTL no single run passed from start to end before it landed | The last full pass was on 2 cores (`taskset -c 0,1`) at a30ebb4, in 39.1 minutes. For the latest RTL every step passed on a clean clone, but across two runs and a continuation after a fix to the coverage report (the test plan's What was run gives the step times): on 8 cores shared with a layout run, bins took 681 s, test 410 s and mutants 19 minutes |
 | `make model` run times vary about twofold with machine load: at a load near 24 the message model took 72 s and the pipeline model 73 s, and on their own at a load of 20 to 25 the pipeline model took 101 s to 135 s, against the five-minute limit | The message model has 771,625 states and the pipeline model 324,103 (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`) |
 | In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning, not by a planted fault. Larger value ranges ran past five minutes. Whether the top-level accumulate tests catch such a fault was not tried |
