@@ -1770,8 +1770,13 @@ flow's own ``BLOCKS`` stopped in power grid generation (PDN-0006), because
 the lane had been routed up to M7 and its abstract blocked M7 over its M6
 power pins. A block routed only up to M5 avoids this. With the scheme above,
 ``fp_datapath``, ``line_buffer`` and ``ingress`` passed floorplanning and
-the power grid with their blocks in place, and went on into placement and
-routing, but none of the three had finished when these figures were
+the power grid with their blocks in place. ``fp_datapath`` went on to a
+routed design with positive setup and hold slack at both corners and no
+DRC violation, but ``lb_fp_ctrl_i[11]`` reaches all eight lane blocks from
+one BUFx5 input buffer, and that net's slew is 331.6 ps against the 320 ps
+limit, so the run fails its check. Buffering the port in the parent, or
+giving each lane its own copy of the control flops, is the fix to try.
+``line_buffer`` and ``ingress`` had not finished when these figures were
 written.
 
 ``make pnr`` makes the runs and ``make pnr-check`` checks them against the
@@ -1840,12 +1845,12 @@ run and ``make pnr-check``.
      - pass
    * - ``make pnr-fp_datapath``
      - ``fl_fp_datapath`` (full, 8 lane blocks)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished, see below
+     - 9,399
+     - +59.7 ps
+     - +8.7 ps
+     - 0
+     - 0
+     - fails on one net over the slew limit, see below
    * - ``make pnr-ingress_retry``
      - ``fl_ingress_retry`` (reduced)
      - 2,793
@@ -1949,7 +1954,7 @@ run and ``make pnr-check``.
      - --
      - --
      - --
-     - not made past synthesis
+     - not finished, see below
    * - ``make pnr-monitor``
      - ``fl_monitor`` (reduced)
      - 25,471
@@ -1975,7 +1980,16 @@ run, with the stop registered in the manager and the normal port split, had
 every one a path from the stop flops (``hif_acc_stop_q``) through the slot
 pick into the tracker holds. Hold is +19.7 ps at BC.
 
-The ``acc_manager`` run was taken only through floorplanning, with the
+The ``acc_manager`` run was later resumed from floorplanning with the
+fourth ``acc_slots`` run as its block. After global routing and its repair
+the estimates were -81.2 ps setup on 267 endpoints into the datapath's F1
+hold flops (``f1_held_q``) and -251.0 ps hold at the write data pins of the
+partial-sum RAM macros, which hold repair could not fix. Both suggest that
+the clock reaches the RAM macros late against the flops that feed and read
+them. Its detailed route took 13.4 GB and had not finished when these
+figures were written.
+
+The first ``acc_manager`` run was taken only through floorplanning, with the
 flow's ``floorplan`` target and the arguments that ``make pnr`` passes, to
 check how a parent reads a block. Synthesis left ``fl_acc_slots`` as a black
 box (26,608 cells with the 32 RAM macros), the macro rows placed the block

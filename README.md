@@ -304,7 +304,7 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-int_alu` | fl_int_alu (full, block) | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
 | `make pnr-fp_unit` | fl_fp_unit (full) | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
 | `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,191 | +482.1 ps | +42.4 ps | 0 | 0 | pass, made again on this machine with the same figures |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its eight lane blocks and was in detailed routing when this was written. An earlier run with the flow's own blocks stopped in power grid generation |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,399 | +59.7 ps | +8.7 ps | 0 | 0 | fails on one max-slew violation (331.6 ps against 320 ps): the input buffer of `lb_fp_ctrl_i[11]` drives all eight lane blocks. First finished run |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
 | `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass, with the beats in two banks |
@@ -317,23 +317,37 @@ net, DRC or antenna violation, and on any report it cannot find or read.
 | `make pnr-lb_response` | fl_lb_response (full, block) | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) |  |  |  |  |  | not finished. It passed floorplanning and the power grid with its four blocks and was in placement when this was written |
 | `make pnr-acc_slots` | fl_acc_slots (full, block) | 26,010 | -17.2 ps | +19.7 ps | 0 | 0 | fails setup on 34 endpoints, fourth run, with the registered stop: from the stop flops through the slot pick into the tracker holds. The third run, with the stop straight from the port, missed by 46.2 ps |
-| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not made past synthesis |
+| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) |  |  |  |  |  | not finished, in detailed routing when this was written. After global routing and its repair the estimates were -81.2 ps setup on 267 endpoints into the datapath's F1 hold flops and -251.0 ps hold at the write data pins of the partial-sum RAM macros |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` for its run and was read by `make
 pnr-check`. 16 of the 21 runs pass it, and `make pnr` as a whole does not
 pass yet (see known issues). The RTL of every unit that was laid out is
-that of the current commit, apart from `fl_home_if`, whose run was made on
-commit d10f878 (see below). The runs were made in clones of main at several commits, which
+that of 4ecde7c, which Yosys proves equal to the current RTL (see Measured
+results), apart from `fl_home_if`, whose run was made on commit d10f878
+(see below). The runs were made in clones of main at several commits, which
 differ in `syn/` only where this list says so:
 
 - On the machine of the latest runs none of the earlier results were left,
   so `fp_lane` was made again (from commit 60a1271, same figures) as the
-  block of `fp_datapath`. `fp_datapath` then passed floorplanning,
-  placement and clock tree synthesis with its eight lane blocks and was in
-  detailed routing (1,202 violations left in its first pass) when it was
-  stopped to free memory for the runs below. `ingress_beats` was stopped
-  in detailed routing for the same reason. Neither counts as an attempt.
+  block of `fp_datapath`. `fp_datapath` (commit 60a1271) was stopped in
+  detailed routing once to free memory and then resumed from its global
+  route. It finished with every net routed, no DRC violation and positive
+  setup and hold slack at both corners, and fails `make pnr-check` only on
+  `input1095`, the input buffer of `lb_fp_ctrl_i[11]`, a BUFx5 whose net
+  reaches all eight lane blocks (331.6 ps slew against the 320 ps limit).
+  Buffering that port in the parent is the fix to try.
+  `ingress_beats` was stopped in detailed routing for memory, resumed, and
+  paused again to give the CPU to the runs above. It does not count as an
+  attempt.
+- `acc_manager` (commit 312adde) was resumed from floorplanning with the
+  fourth `acc_slots` run as its block. After global routing and its repair
+  the estimates were -81.2 ps setup on 267 endpoints, into the F1 hold
+  flops of the accumulate datapath (`f1_held_q`), and -251.0 ps hold at the
+  write data pins of the partial-sum RAM macros, which repair could not
+  fix. Both point to the clock reaching the RAM macros late against the
+  flops around them. Its detailed route took 13.4 GB and was still running
+  when this was written.
 - The third `home_if` run has the reordering C queue (commit d10f878, whose
   `fl_home_release.sv` Yosys proves equal to the current one) and the SDC of
   that commit, which still gave the stop output 160 ps. The worst path is
@@ -342,8 +356,7 @@ differ in `syn/` only where this list says so:
 - The fourth `acc_slots` run (commit 312adde, the registered stop and the
   current SDC) had +103.3 ps of setup slack after clock tree synthesis but
   -17.2 ps after routing, on paths from the manager's stop flops through the
-  slot pick into the tracker holds. `acc_manager` was started after it and
-  stopped unfinished.
+  slot pick into the tracker holds.
 
 - `int_alu`, `lb_slot_state`, `lb_response` and `fp_lane` ran with the
   accumulate stop budget at 200 ps, before it became 160 ps. None of them
@@ -493,7 +506,7 @@ pnr-check`.
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
-| `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 46.2 ps (see the next row). The four parent runs were started last, each once its blocks had passed. When this was written `acc_manager` had gone no further than synthesis, `fp_datapath` was in detailed routing, and `line_buffer` and `ingress` were in placement or earlier. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs, the FP datapath's own logic and ingress's own logic have no routed layout | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, so at most two or three run at once, and the blocks of a parent must be routed first. No parent run has had two real attempts |
+| `make pnr` does not pass. Of its 21 runs, 16 pass (`barrier`, `csr`, `egress`, `int_alu`, `fp_unit`, `fp_lane`, `ingress_retry`, `ingress_decode`, `ingress_beats`, `ingress_credit`, `tracker`, `home_if`, `lb_wb`, `lb_slot_state`, `lb_response`, `monitor`). `acc_slots` fails setup by 17.2 ps (see the next row). `fp_datapath` finished once and fails only on one input net over the slew limit. `acc_manager` was in detailed routing when this was written, with negative setup and hold estimates after global routing, and `line_buffer` and `ingress` have not been run on the machine that holds their blocks' results. So the line buffer's own logic, the accumulate manager's datapath and partial RAMs and ingress's own logic have no routed layout that passes | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes on the shared machine, and the `acc_manager` parent took 13.4 GB, so at most two or three run at once, and the blocks of a parent must be routed first. Only `fp_datapath` among the parents has had one finished attempt |
 | The accumulate stop path misses 2.5 ns after layout by 17.2 ps: the fourth `acc_slots` run fails setup on 34 endpoints from the manager's own stop flops (`hif_acc_stop_q`) through the slot pick into the tracker holds, and `acc_manager` has never been laid out. The third run, with the stop taken straight from the port, missed by 46.2 ps | Registering the stop removed the budget split between the two units, but the registered stop still crosses the pick and the holds in one cycle, about 2.3 ns of logic. The whole-block synthesis gives +324.6 ps before placement. Taking the holds from registered decisions, or the pick from a stop decoded a cycle ahead, would remove the path and has not been tried. The third `home_if` run, with the C queue, passes (+27.3 ps setup, +18.5 ps hold) |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
