@@ -2181,6 +2181,70 @@ DAT out credits in fewer than 10% of cycles, the tests multiply their idle
 waits by ten over that percentage (by five at 2%), because every response
 then waits for its credit.
 
+Runs on commit 4ecde7c
+~~~~~~~~~~~~~~~~~~~~~~
+
+Commit 4ecde7c has the registered accumulate stop and the reordering C
+queue. Each list below was run once with ``make regress JOBS=2
+REGRESS_JOBS=2`` under ``nice -n 10`` at a load of 12 to 25, and no run
+failed. ``check_log.py`` found no mismatch in any FP log. Seeds 2001 to 2010
+of the random list had been run before on older commits, so seeds 2011 to
+2020 and the 8000 seeds are new.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Seeds
+     - Runs
+     - FP results checked
+     - Wall time
+   * - ``random_tests.txt``
+     - 2001 to 2020
+     - 600
+     - 1,647,239
+     - 61.1 min
+   * - ``stress_recalls.txt``
+     - 8001 to 8004
+     - 28
+     - 243,255
+     - 4.2 min
+   * - ``stress_acc.txt``
+     - 8001 to 8004
+     - 48
+     - 583,548
+     - 4.1 min
+   * - ``stress_beats.txt``
+     - 8001 to 8003
+     - 48
+     - 365,791
+     - 8.9 min
+   * - ``stress_credits.txt``
+     - 8001 and 8002
+     - 30
+     - 134,265
+     - 17.4 min
+   * - ``stress_credits_slow.txt``
+     - 8001 and 8002
+     - 30
+     - 131,709
+     - 22.2 min
+   * - ``long_tests.txt`` (``REGRESS_FP_CHECK=0``)
+     - 8001 and 8002
+     - 12
+     - not checked (integer only)
+     - 5.9 min
+
+The random list replayed 1,403,162 commits with 186,718 recalls, and its
+worst recall took 44 cycles (``acc_rand_mix`` variant F, seed 2018). In
+the stress lists the worst recall took 58 cycles (``acc_recall_eight``
+variant F, seed 8002). ``mix_random_all`` and ``sync_rand`` sent 10,201 ARMs
+with no missed wake. Separately, ``mix_random_all`` passed seeds 1 to 200 in
+both variants once the sync model had its rule for an ARM that passes an
+earlier DISARM (DR-31). Note that ``make regress`` clears
+``build/regress`` at each call, so the logs of one list must be copied
+before the next is run.
+
 Runs on commit 052bae8
 ~~~~~~~~~~~~~~~~~~~~~~
 
