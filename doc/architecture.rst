@@ -1774,8 +1774,10 @@ the power grid with their blocks in place. ``fp_datapath`` went on to a
 routed design with positive setup and hold slack at both corners and no
 DRC violation, but ``lb_fp_ctrl_i[11]`` reaches all eight lane blocks from
 one BUFx5 input buffer, and that net's slew is 331.6 ps against the 320 ps
-limit, so the run fails its check. Buffering the port in the parent, or
-giving each lane its own copy of the control flops, is the fix to try.
+limit, so the run fails its check. ``syn/config.mk`` now gives this run a
+slew margin of 20%, so that its repairs aim below the limit, and no run
+has been made with it yet. Giving each lane its own copy of the control
+flops would be the RTL fix.
 ``line_buffer`` and ``ingress`` had not finished when these figures were
 written.
 

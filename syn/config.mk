@@ -33,6 +33,12 @@ export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
 ifeq ($(DESIGN_NAME),fl_lb_wb)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+# In the FP datapath a control input can reach all eight lane blocks from
+# one input buffer. The first run ended with such a net 11.6 ps over the slew
+# limit after routing, so its repairs aim 20% below the limit.
+ifeq ($(DESIGN_NAME),fl_fp_datapath)
+export SLEW_MARGIN = 20
+endif
 
 # Blocks
 # A run may place the abstracts of other runs as macros. It names them in a

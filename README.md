@@ -336,7 +336,8 @@ differ in `syn/` only where this list says so:
   setup and hold slack at both corners, and fails `make pnr-check` only on
   `input1095`, the input buffer of `lb_fp_ctrl_i[11]`, a BUFx5 whose net
   reaches all eight lane blocks (331.6 ps slew against the 320 ps limit).
-  Buffering that port in the parent is the fix to try.
+  `syn/config.mk` now gives this run a slew margin of 20%, so that its
+  repairs aim below the limit. No run has been made with it yet.
   `ingress_beats` was stopped in detailed routing for memory, resumed, and
   paused again to give the CPU to the runs above. It does not count as an
   attempt.
