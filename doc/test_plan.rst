@@ -1848,8 +1848,21 @@ few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 What was run
 ============
 
-The registered accumulate stop and the reordering C queue were checked by
-three runs of ``.ci/run`` steps on clean clones with an empty HOME. The
+The last run of ``.ci/run`` was made on a clean clone of commit a306485
+with an empty HOME, under ``taskset -c 0,1`` on the shared 8-core machine
+while two layout runs were kept on cores 2 to 7. Its later commits change
+documents and the slew margin of the ``fp_datapath`` layout run only. It
+passed ``make lint`` (36 s), ``make fpref`` (86 s), ``make -j2 bins``
+(1,351 s), ``make test`` (1,123 s, 519 runs passed, none failed, no known
+failure listed), ``make elab`` (48 s), ``make coverage`` (9 s, 99.1% of
+lines and 99.6% of branches, every cover point at its minimum) and ``make
+formal`` (187 s, all twelve runs). ``make mutants`` had killed 14 rows and
+proved M32 equivalent with eqy, with no survivor, and was still running
+its other rows when this was written, so that run has no total time. The
+8-core time of a whole run on this RTL was not measured here.
+
+Before that, the registered accumulate stop and the reordering C queue were
+checked by three runs of ``.ci/run`` steps on clean clones with an empty HOME. The
 first, on commit e80c68b under ``taskset -c 0,1`` with other work kept off
 those cores, took 33 s for ``make lint``, 79 s for ``make fpref``, 1,278 s
 for ``make -j2 bins`` and 905 s for ``make test``, which failed on
@@ -1864,8 +1877,8 @@ also took a run label, ``make coverage``, ``make formal`` (12 runs) and
 that clone. No single run of ``.ci/run`` passed from start to end before
 this landing.
 
-The last run of ``.ci/run`` was made on a clean clone of commit a30ebb4,
-whose RTL and tests are those of this document, with an empty HOME, under
+An earlier full run of ``.ci/run`` was made on a clean clone of commit a30ebb4,
+whose RTL and tests were those of this document then, with an empty HOME, under
 ``taskset -c 0,1`` on the shared 8-core machine while its other work (five
 layout runs) was kept off cores 0 and 1. It passed every step in 39.1
 minutes, 17.7 of them in ``make mutants`` and 9.9 in building the
