@@ -1856,10 +1856,11 @@ passed ``make lint`` (36 s), ``make fpref`` (86 s), ``make -j2 bins``
 (1,351 s), ``make test`` (1,123 s, 519 runs passed, none failed, no known
 failure listed), ``make elab`` (48 s), ``make coverage`` (9 s, 99.1% of
 lines and 99.6% of branches, every cover point at its minimum) and ``make
-formal`` (187 s, all twelve runs). ``make mutants`` had killed 14 rows and
-proved M32 equivalent with eqy, with no survivor, and was still running
-its other rows when this was written, so that run has no total time. The
-8-core time of a whole run on this RTL was not measured here.
+formal`` (187 s, all twelve runs) and ``make mutants`` (3,202 s, 33 rows
+killed and M32 proved equivalent with eqy, none waived), 100 minutes 53 s
+in all, against the 90 minutes this section aims at for 2 cores. Memory was
+full and swapping through the run, because of the layout runs. The 8-core
+time of a whole run on this RTL was not measured here.
 
 Before that, the registered accumulate stop and the reordering C queue were
 checked by three runs of ``.ci/run`` steps on clean clones with an empty HOME. The
