@@ -203,7 +203,9 @@ as well and are not repeated there.
        ``acc_dr16_drain_gaps``, ``acc_rand_mix``,
        ``dr21_two_pass_then_drain``, ``dr22_first_add_recall``,
        ``dr23_poison_hot_acc``, ``dr24_drain_beside_release``,
-       ``dr25_lru_victim``, ``unit.line_buffer``: open_beside_release
+       ``dr25_lru_victim``, ``acc_rows_pow2``, ``acc_rows_slots``,
+       ``acc_rows_interleave`` (see Partial rows of accumulate lines),
+       ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
    * - Recalls of accumulate lines beside adds, openings, slot evictions,
        READ and DRAIN
@@ -371,6 +373,71 @@ specification gives no bound otherwise, and counts the others. The reference
 model replays every epoch as in any test. ``+storm_kinds=2`` limits the
 recalls to owned lines, which keeps the queue of not-held acknowledges from
 filling and B from being held.
+
+Partial rows of accumulate lines
+--------------------------------
+
+The pipeline model keeps every partial at 0 at rest, so it cannot tell an add
+that reads the wrong partial from one that reads the right one. Three
+top-level tests check this at the ports with operands that are powers of two.
+Each element draws them from a window of exponents whose every sum the
+storage format holds exactly (2^-17 to 2^6 for FP32, 2^-24 to 2^-14 for FP16
+and 2^0 to 2^7 for BF16), so a READ or a drained element tells which adds it
+holds. A lost add, an add that read a partial before the previous add of
+that partial landed, a leak from another half or another line and a combine
+that misses a partial all change such a sum.
+
+Exact sums do not depend on the partial an add took, so most elements also
+get a pair of big values of opposite sign (2^60 for FP32, 2^15 for FP16 and
+2^40 for BF16). The line value and a later add, or two adds, carry the pair,
+and they sit in one partial or in the two partials of one inner add. In a
+wide partial sum the big value absorbs every window value, and the pair then
+cancels to +0. The window values that vanish are therefore exactly those
+that shared a partial, or an inner add, with the pair. An add in the wrong
+partial, adds counted from n = 1, or a tree that pairs P0 with P2 then
+changes some element. For example, an FP32 element whose line value is 2^60
+and whose add 4 carries -2^60 loses the window value of add 0 and keeps
+those of adds 1, 2, 3 and 5. If add 1 landed in P0, its value would vanish
+too. The reference model computes every expected value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``acc_rows_pow2``
+     - One line takes 30 runs of 10 to 20 adds from one requester, in FP32,
+       FP16 and BF16 and every rounding mode. An add is lane-wise over both
+       halves (two passes) or over one half, or scalar on one of three hot
+       elements, so that runs of scalar adds meet their partial through
+       forwarding. Two READs of random size fall among the adds, and a run
+       ends in DRAIN, a recall, an integer op or the next fill. The last six
+       runs use a line whose last chunk is poisoned, with refused scalar and
+       lane-wise adds among the planned ones, which must not move the
+       partial. The test also replays every run in the model with one fault
+       planted: an add into the next partial, a lost add, the second pass of
+       a two-pass add into the next partial, adds counted from n = 1, and
+       P1 and P2 swapped in the tree. It fails when a kind of fault changes
+       the drained line in fewer than half of its trials, and prints the
+       counts.
+   * - ``acc_rows_slots``
+     - Ten lines, two more than the accumulate slots, take planned runs of 8
+       to 14 adds in four rounds, each line from its own requester and the
+       lines interleaved at random with a few READs. Openings keep draining
+       the least recently used line, so slots change hands in mid-run and a
+       line opens again with its partials empty. In rounds 1 and 3 the home
+       also recalls lines while their adds arrive. Each line ends with DRAIN
+       and READ, READ alone or nothing. The test fails when the home took
+       fewer than four recalls during the runs.
+   * - ``acc_rows_interleave``
+     - One line runs through six rounds of six segments of 6 to 14 planned
+       adds, with a READ of 1 to 64 bytes after about one add in four. A
+       segment ends in an add of another format or rounding mode, which
+       drains the line and opens it again, or in DRAIN, an integer op or a
+       direct FP op. Variant I refuses these requests in ``fp_unsupported``,
+       ``acc_rand_mix`` and ``acc_cidx_wrap``, so this test is listed for
+       variant F only.
 
 Targets
 -------
@@ -1967,6 +2034,46 @@ a copy of the testbench whose sync model still owed the wake,
 before. The RTL of commit 60a1271 with the new sync model passed seeds 3, 78
 and 152. ``check_log.py`` was not run on these logs, and ``make test`` was
 not run.
+
+The tests of Partial rows of accumulate lines came last. We built
+``build/top_f/Vfl_tb`` with ``make JOBS=2`` and ran them with ``python3
+dv/run_tests.py --only acc_rows_ --jobs 2``. All five runs passed, in 33 s
+for the five at a load of about 30. The faults that ``acc_rows_pow2``
+plants in its replay of each run changed the drained line in these trials
+(seed 1, then seed 2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Fault
+     - Seed 1
+     - Seed 2
+   * - An add into the next partial
+     - 309 of 435
+     - 301 of 424
+   * - A lost add
+     - 407 of 435
+     - 391 of 424
+   * - The second pass of a two-pass add into the next partial
+     - 64 of 75
+     - 65 of 82
+   * - Adds counted from n = 1
+     - 30 of 30
+     - 30 of 30
+   * - P1 and P2 swapped in the tree
+     - 29 of 30
+     - 30 of 30
+
+Each trial looks only at the drained line, so the READs among the adds can
+show a fault that a trial misses. These faults were planted in the model's
+replay, not in the RTL, and the tests have not yet been run against a fault
+planted in the RTL. On the same binary ``acc_example``, ``acc_end_events``,
+``acc_p10_landed_partial``, ``acc_recall_after_add``,
+``dr21_two_pass_then_drain`` and ``acc_rand_mix`` (seed 1 each) passed, and
+``check_log.py`` found no mismatch in the 154,697 checks of the 11 FP logs.
+Variant I was not built to the end, so no test ran in it, and ``make test``
+was not run.
 
 CI run time
 -----------

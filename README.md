@@ -503,7 +503,7 @@ pnr-check`.
 | The mutant table has 34 rows against the requirements' 30, 17 in control logic and 17 in the datapath | The first draws gave 17 control and 13 datapath rows (the home interface had no datapath line when it was drawn, and M35 replaced a control row from the datapath pool), and rows can only be added, so four datapath rows (M37 to M40) were drawn. M37 to M39 are killed by bound checker assertions only. The test plan's mutant section has the history |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and its last 2-core run took 100.9 minutes, past the 90 minutes the test plan aims at | That run, on a clean clone of a306485 under `taskset -c 0,1` with layout runs on the other six cores and memory full, passed every step: bins 1,351 s, test 1,123 s and mutants 3,202 s for 34 rows (the test plan's What was run). The previous landing's CI run on 8 cores passed in 1,016 s |
 | `make model` run times vary about twofold with machine load: at a load near 24 the message model took 72 s and the pipeline model 73 s, and on their own at a load of 20 to 25 the pipeline model took 101 s to 135 s, against the five-minute limit | The message model has 771,625 states and the pipeline model 324,103 (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`) |
-| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning, not by a planted fault. Larger value ranges ran past five minutes. Whether the top-level accumulate tests catch such a fault was not tried |
+| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning, not by a planted fault. Larger value ranges ran past five minutes. The top-level tests `acc_rows_pow2`, `acc_rows_slots` and `acc_rows_interleave` use operands whose sums change with the partial each add took (the test plan's Partial rows of accumulate lines), but they have not been run against a fault planted in the RTL |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
