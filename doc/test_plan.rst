@@ -428,8 +428,10 @@ too. The reference model computes every expected value.
        the least recently used line, so slots change hands in mid-run and a
        line opens again with its partials empty. In rounds 1 and 3 the home
        also recalls lines while their adds arrive. Each line ends with DRAIN
-       and READ, READ alone or nothing. The test fails when the home took
-       fewer than four recalls during the runs.
+       and READ, READ alone or nothing. Only a slot taken by an opening
+       leaves a drain index between two adds of one format and rounding
+       mode, and the test fails when the replay finds fewer than ten such
+       indices or the home took fewer than four recalls during the runs.
    * - ``acc_rows_interleave``
      - One line runs through six rounds of six segments of 6 to 14 planned
        adds, with a READ of 1 to 64 bytes after about one add in four. A
@@ -2073,7 +2075,11 @@ planted in the RTL. On the same binary ``acc_example``, ``acc_end_events``,
 ``dr21_two_pass_then_drain`` and ``acc_rand_mix`` (seed 1 each) passed, and
 ``check_log.py`` found no mismatch in the 154,697 checks of the 11 FP logs.
 Variant I was not built to the end, so no test ran in it, and ``make test``
-was not run.
+was not run. The check on slots taken in ``acc_rows_slots`` came after that.
+With it, the five runs passed again on a new build, the replay found 27 and
+20 drain indices between two adds of one key in seeds 1 and 2, and
+``acc_example`` passed. ``check_log.py`` found no mismatch in those six FP
+logs.
 
 CI run time
 -----------

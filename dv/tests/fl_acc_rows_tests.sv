@@ -358,6 +358,26 @@ package fl_acc_rows_tests_pkg;
       finish_test();
     endtask
 
+    // A drain index between two adds of one key can only come from a slot taken by an
+    // opening, because DRAIN has a response and a recall ends the epoch
+    function void count_slot_drains();
+      int unsigned taken = 0;
+      env.model.replay_all();
+      foreach (env.model.epochs[key]) begin
+        fl_epoch e = env.model.epochs[key];
+        foreach (e.drain_index[i]) begin
+          int c = e.drain_index[i];
+          if (e.ops.exists(c - 1) && e.ops.exists(c + 1) &&
+              fl_ref_model::is_acc_add(e.ops[c-1].flit) &&
+              fl_ref_model::is_acc_add(e.ops[c+1].flit) &&
+              e.ops[c-1].flit.fmt == e.ops[c+1].flit.fmt && e.ops[c-1].flit.rm == e.ops[c+1].flit.rm)
+            taken++;
+        end
+      end
+      $display("fl_tb: %0d drains between two adds of one key", taken);
+      if (taken < 10) env.error($sformatf("cover: only %0d slots taken in mid-run", taken));
+    endfunction
+
     // Ten lines, more than the eight accumulate slots, take their planned adds interleaved
     // at random, so openings keep draining other lines and slots change hands mid-run. Odd
     // rounds also recall lines while their adds arrive.
@@ -409,6 +429,7 @@ package fl_acc_rows_tests_pkg;
       check_sticky('{1, 2, 3, 4, 5, 6, 7, 8, 9, 10});
       recall_every_line();
       expect_drain_flags(env.model.drain_flags_expected(), "after the slot changes");
+      count_slot_drains();
       finish_test();
     endtask
 
