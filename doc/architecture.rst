@@ -415,7 +415,8 @@ the release may be read. The home interface drives this stop
 (``hif_acc_stop_o``) from a flop of its own, loaded from the same next state
 as the slot state, so it always equals the drain state and the port has no
 decode or fan-out of the slot state in front of it. The checker assertion
-``a_stop_is_drain`` compares the flop with the drain state in every cycle.
+``a_stop_is_drain`` compares the flop with the drain state in every cycle,
+and the ``home_stop`` proof shows the same without a bound.
 The manager registers the stop again before its pick uses it, so it acts on
 a stop one cycle after the slot enters SLOT_DRAIN. Its release hold in that
 first cycle was made before it saw the stop. That is safe, because a slot

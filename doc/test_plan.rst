@@ -778,6 +778,13 @@ sent to the requester of the ingress response, a monitor wake taken without
 an SNP credit, and a two-beat fetch whose first beat is marked last) each
 failed the egress proof within 8 steps.
 
+The stop proof (``home_stop``) runs the home interface harness with
+``FL_STOP_DRAIN``, which leaves ``home_stop_is_drain`` as its only assertion,
+and has no cover task. Its twin is ``a_stop_is_drain`` in the home interface
+checker. It took 24 s (11 s of CPU time) in one ``make formal-home_stop`` run
+at a load average of about 14. A copy of ``fl_home_if.sv`` whose stop flop
+was loaded from the current slot state instead of the next one failed it.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 12 10 20
@@ -909,9 +916,9 @@ failed the egress proof within 8 steps.
    * - The accumulate stop of every slot equals the slot's drain state in
        every cycle, so the flop that drives it is an exact copy
      - ``fl_home_if``
-     - simulation only
-     - none
-     - none
+     - abc pdr
+     - unbounded
+     - 24 s
      - ``a_stop_is_drain`` (in ``fl_home_if_chk.sv``)
    * - The accumulate manager acts on the stop and recall bits of the cycle
        before, and a slot whose release may go before the manager has seen

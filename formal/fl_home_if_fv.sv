@@ -441,7 +441,9 @@ module fl_home_if_fv
   // Properties
   always_comb begin
     if (rst_ni) begin
-`ifdef FL_RECALL_BOUND
+`ifdef FL_STOP_DRAIN
+      home_stop_is_drain : assert (acc_stop == u_dut.is_drain);
+`elsif FL_RECALL_BOUND
       home_recall_bound : assert (!recall_late);
 `else
       home_one_holder : assert (!two_holders);
