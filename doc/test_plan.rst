@@ -1546,6 +1546,68 @@ first pass, one cycle early. With the stop cases in, ``unit.acc_manager``
 seed 1 reports one error on it, so the row is now killed and no row is
 waived. Which check fails was not looked into.
 
+Accumulate partial faults
+-------------------------
+
+The pipeline model keeps every partial row of an accumulate line at 0 at
+rest, so it cannot tell an add that reads the wrong row from a correct one.
+To see whether the simulations can, six faults of that kind were planted by
+hand, each alone in a copy of the design at commit 45bd7f2, and each copy
+was built as variant F. Every copy ran the 33 accumulate runs of variant F
+in the test lists (the rows whose name begins with ``acc_``), seeds 1 to 3
+of ``mix_random_all`` and seeds 1 to 3 of ``unit.acc_manager``. The
+unchanged copy passed all 39 runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 30 24
+
+   * - Fault
+     - Line
+     - New text
+     - Runs that fail
+   * - A half 1 add reads the partial row of half 0
+     - ``fl_acc_datapath.sv:123``
+     - ``ram_rd_row = {rd_pass_i.acc, rd_pass_i.half &&
+       (rd_pass_i.kind != PASS_ADD)};``
+     - 21 of 39
+   * - A partial due from the pass in F4 is taken from the landed
+       register, which holds the add before it
+     - ``fl_acc_datapath.sv:192``
+     - ``return SRC_LANDED;``
+     - 28 of 39
+   * - The forwarding tag of a read ignores the half, so a pass takes the
+       row of the other half or misses its own
+     - ``fl_acc_datapath.sv:205``
+     - ``tag_a_rd.row = {rd_pass_i.acc, 1'b0};``
+     - 22 of 39
+   * - A partial being written at WB is read from the RAM, which still
+       holds the old value
+     - ``fl_acc_datapath.sv:198``
+     - ``return SRC_RAM;``
+     - 38 of 39
+   * - The combine leaves P3 out
+     - ``fl_acc_datapath.sv:248``
+     - ``b_units = (rd_pass_i.partial[1] ? '0 : valid_rd[1]) &
+       touched_rd;``
+     - 31 of 39
+   * - A combine of a line touched only in half 1 runs half 0, so the sums
+       of half 1 are never written
+     - ``fl_acc_frames.sv:53``
+     - ``lead_half = 1'b0;``
+     - 14 of 39
+
+Every fault was killed, and in every case by ``unit.acc_manager`` (all
+three seeds), by ``acc_rand_mix`` (all four seeds) and by
+``acc_dr05_slot_rotation`` seed 1. The last fault is the one the directed
+tests see least. To show it, a test must add only into bytes 32 to 63 of a
+line and then read, drain or recall it. Among the directed tests only
+``acc_dr05_slot_rotation`` seed 1, ``acc_fetch_in_flight``,
+``acc_open_beside_release`` and ``acc_cidx_wrap`` failed on it, and none of
+the recall tests did. ``acc_target_hot_line`` passed against all six
+faults, and ``acc_example``, ``acc_dr04_signed_zero``, ``acc_ftz``,
+``acc_recall_lru_victim`` and ``acc_recall_slot_taken`` against five.
+
 Coverage
 ========
 
