@@ -97,12 +97,18 @@ fpref: $(FPREF_LIB)
 # short draw of the BF16 accuracy target
 bins: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 
+# The accuracy draw is one serial run of about two CPU-minutes, so it starts
+# first and runs beside the test pool. Its output is printed at the end.
 test: bins
 	status=0; \
 	rm -rf $(BUILD)/fplog; \
+	mkdir -p $(BUILD)/accuracy; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy \
+	  > $(BUILD)/accuracy/test_draw.log 2>&1 & draw=$$!; \
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
 	$(FPREF_PYTHON) dv/fpref/check_log.py --processes $(JOBS) $(BUILD)/fplog || status=1; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy || status=1; \
+	wait $$draw || status=1; \
+	cat $(BUILD)/accuracy/test_draw.log; \
 	exit $$status
 
 # BF16 accuracy of accumulate mode against direct adds, 10,000 reductions by default
