@@ -18,8 +18,12 @@ COVER_F := dv/coverage/cover.f
 # Only the model's hot code is optimized. The cold code holds the coverage
 # tables, thousands of calls in one function, which take gcc many minutes at -O1
 # and seconds without optimization.
+# Functions are cut at 2,000 statements. Whole, the combinational logic of a top
+# is one function of about 36,000 lines that takes gcc over two minutes at -O1,
+# and a planted row that touches it recompiles all of it.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 $(VCOVER)
+          -O2 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -std=c++17 \
+          -MAKEFLAGS OPT_FAST=-O1 $(VCOVER)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 # Verilator hands its C++ to a make of its own. Under make -j that make joins
