@@ -18,8 +18,12 @@ COVER_F := dv/coverage/cover.f
 # Only the model's hot code is optimized. The cold code holds the coverage
 # tables, thousands of calls in one function, which take gcc many minutes at -O1
 # and seconds without optimization.
+# Functions are cut at 2,000 statements. Whole, the combinational logic of a top
+# is one function of about 36,000 lines that takes gcc over two minutes at -O1,
+# and a planted row that touches it recompiles all of it.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 $(VCOVER)
+          -O2 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -std=c++17 \
+          -MAKEFLAGS OPT_FAST=-O1 $(VCOVER)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 # Verilator hands its C++ to a make of its own. Under make -j that make joins
@@ -97,12 +101,18 @@ fpref: $(FPREF_LIB)
 # short draw of the BF16 accuracy target
 bins: $(UNIT_BINS) $(FP_UNIT_VECTORS) $(BUILD)/top_f/Vfl_tb $(BUILD)/top_i/Vfl_tb
 
+# The accuracy draw is one serial run of about two CPU-minutes, so it starts
+# first and runs beside the test pool. Its output is printed at the end.
 test: bins
 	status=0; \
 	rm -rf $(BUILD)/fplog; \
+	mkdir -p $(BUILD)/accuracy; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy \
+	  > $(BUILD)/accuracy/test_draw.log 2>&1 & draw=$$!; \
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
 	$(FPREF_PYTHON) dv/fpref/check_log.py --processes $(JOBS) $(BUILD)/fplog || status=1; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) ACCURACY_REDUCTIONS=512 accuracy || status=1; \
+	wait $$draw || status=1; \
+	cat $(BUILD)/accuracy/test_draw.log; \
 	exit $$status
 
 # BF16 accuracy of accumulate mode against direct adds, 10,000 reductions by default
