@@ -138,13 +138,16 @@ as well and are not repeated there.
        (four requesters owed one to four credits each, whose grants must go
        round them in the order of their first RETRY), ``retry_refused_resend``
        (resends refused for poison or format give back their credit and
-       reserved tracker, and a forged credit changes no count)
+       reserved tracker, and a forged credit changes no count),
+       ``port_hold_window``, ``port_requester_ids`` (see Single rules at the
+       ports)
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
        ``ingress_response_order`` (refusals, poisoned operands, forged
        credits and RETRY flits of two requesters leave RSP in header order
-       while RSP credits trickle back), every test with fetches
+       while RSP credits trickle back), ``port_rsp_line_order``,
+       ``port_reset_credits``, every test with fetches
      - ``fl_egress_chk.sv``
    * - Home handshake and grant ack
      - ``m1_release_after_ack``, ``m2_ack_reuse``, every test through the
@@ -169,11 +172,16 @@ as well and are not repeated there.
      - ``fl_home_if_chk.sv``, ``fl_line_buffer_chk.sv``
    * - Reset
      - ``dr13_reset_partners``, ``reset_first_access``, ``rand_reset``, ``mix_reset``,
-       ``reset_port_rules``, ``unit.tracker``: reset, ``unit.line_buffer``: reset_mid
+       ``reset_port_rules``, ``port_reset_credits``, ``unit.tracker``: reset,
+       ``unit.line_buffer``: reset_mid
      - All
    * - Registers and error log
-     - ``apb_regs``, ``err_log``, ``csr_counters``
+     - ``apb_regs``, ``err_log``, ``csr_counters``, ``port_wide_lines``
+       (line fields of the log)
      - ``fl_csr_chk.sv``
+   * - Line addresses above bit 22
+     - ``port_wide_lines``
+     - All
    * - Variant I refusals and FEATURES
      - ``fp_unsupported``, ``apb_regs``
      -
@@ -217,7 +225,7 @@ as well and are not repeated there.
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
        ``bar_timeout_race``, ``bar_timeout_frame_sweep``, ``bar_after_reset``,
        ``bar_generation_wrap``, ``bar_arrive_reserved``, ``sync_ordered_mix``,
-       ``sync_rand``, ``sync_counters``, ``unit.barrier``
+       ``sync_rand``, ``sync_counters``, ``port_sync_fields``, ``unit.barrier``
      - ``fl_barrier_chk.sv``
    * - Monitors and wakes
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
@@ -228,7 +236,7 @@ as well and are not repeated there.
        monitor requests send no acquire), ``mon_arm_passes_disarm`` (an
        unordered ARM passes an ordered DISARM of the same line held by its
        stream, and with both in the stream the ARM must wake), ``sync_rand``,
-       ``unit.monitor``
+       ``port_mon_sets``, ``port_sync_fields``, ``unit.monitor``
      - ``fl_monitor_chk.sv``
    * - Registers in both variants, busy and first-cycle accesses
      - ``reg_reset_values``, ``reg_access``, ``reg_first_cycle``,
@@ -2719,3 +2727,98 @@ after the first were passed by exactly three. With the new check on B,
 variants and ``acc_recall_eight`` in variant F. In ``recall_storm_c_held``
 the held cycles had four to six not-held acknowledges outstanding. ``make
 test`` was not run.
+
+Single rules at the ports
+=========================
+
+Seven tests in ``dv/tests/fl_port_tests.sv`` each take one rule of the
+Interface Specification that the tests above reach only in passing, in one
+variant or not at all. Each runs in both variants and ends with the usual
+recall sweep and replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``port_reset_credits``
+     - The fabric pulses all three output credits in every cycle the unit is
+       in reset, without counting them, and then gives exactly 5 RSP, 3 DAT
+       out and 2 SNP credits, one a cycle from the first cycle after reset.
+       Seven store adds must then leave exactly 5 RSP flits, five fetches
+       exactly 3 DAT out beats, and three monitor wakes exactly 2 SNP flits,
+       each until more credits come. A unit that counts a pulse seen in reset
+       sends too many, and one that drops the pulse of the first cycle sends
+       too few. Rounds 1 to 3 reset the unit in mid-traffic while the fabric
+       keeps it near 63 credits on each channel, so a counter kept over the
+       reset shows as well. Other tests give credits by percentage and count
+       pulses during the reset as given, so they cannot see either fault.
+       ``fl_tb`` also checks the REQ and DAT credit pulses, B, D and PREADY in
+       the first cycles after each reset.
+   * - ``port_wide_lines``
+     - Every other test uses line addresses below bit 23. Here 48 lines are
+       eight low parts, each with six patterns of bits 23 to 41, so the lines
+       differ only in their high bits. Four requesters send 1,500 random
+       integer requests (and FP ones in variant F) over them, with evictions
+       and home recalls. Then a recall of each high line must leave its low
+       twin owned, each source of the error log (ingress, the execute
+       pipeline and the home interface) must capture all 42 bits in
+       ERR_LINE_LO and ERR_LINE_HI, and a monitor wake must carry a line
+       with bits 41 and 33 set.
+   * - ``port_mon_sets``
+     - The testbench takes the monitor set of a line from ``fl_pkg``, and
+       the set mates of the other monitor tests differ in the two low bytes
+       only, so a fault in the upper terms of the set function would pass
+       them. This test computes the set from the formula of the Interface
+       Specification and first compares the package function with it on
+       2,000 random lines. Five requesters arm five lines of one set that
+       differ in bytes 2 to 4 and bits 41:40, and an add to the first must
+       bring a broadcast wake to all 256 requesters. Then eight lines are
+       armed, four of one set and four that differ from it in one upper term
+       each. An add to each must give a monitor wake to its requester and no
+       broadcast, where a set function that dropped any term would overflow
+       the set.
+   * - ``port_rsp_line_order``
+     - Six requesters send 2,400 requests to eight lines (integer, READ,
+       lane-wise, ordered and, in variant F, FP and accumulate adds), with
+       poisoned grants and home recalls. DAT out credits come back in 4% of
+       cycles and RSP credits in every cycle for the first half, and the
+       other way round for the second. The responses of each line, sorted by
+       epoch and commit index, must have left RSP in that order, because
+       pipeline responses leave in WB order. The reference model checks RSP
+       order only within ordered streams. The test requires 1,500 same-line
+       pairs, 100 of them a response with data followed by one without.
+   * - ``port_hold_window``
+     - With every tracker pinned, a request waits under hold windows of 64,
+       300, 1,100 and 33,000 cycles (CTRL bits 6, 8, 10 and 15), and a
+       tracker is freed halfway through. The request must take it without
+       RETRY. With windows of 0, 1 and 300 and no tracker freed, RETRY must
+       come no sooner than the window and at most 24 cycles after it.
+       ``hold_expire`` checks only the expiry, with windows of 64 and 16.
+   * - ``port_requester_ids``
+     - Other tests retry requesters 1 to 16 only. Here requesters 133, 5,
+       255, 127, 69, 0, 128 and 200, whose ids share low bits, are retried in
+       that order while every tracker is pinned, and the credit grants must
+       follow it. Then for five pairs of ids that share their low bits
+       ((5, 133), (200, 72), (255, 127), (0, 128) and (37, 69)) the first is
+       retried and granted and holds its resend, and a second tracker is
+       freed. An ordered request of the second must be taken without RETRY,
+       and a new ordered request of the first must get RETRY within 32 cycles
+       although a tracker is free (rules 5 and 7 of Retry and credit grants).
+   * - ``port_sync_fields``
+     - Barrier and monitor requests are sent with ``vec`` mostly 1, a mask of
+       0, all ones, a non-uniform one or random bits, every ``size`` value
+       including 7, and random ``fmt``, ``rm`` (5 to 7 included), ``fetch``
+       and offset. Each is followed by a lane-wise add with two operand
+       beats, and headers and beats lag at random. The barriers must behave
+       as usual (INIT of three, arrival indices 0 to 2, a completed wake to
+       the three, a stale arrival, a refused INIT), the monitors must wake,
+       and the replay of the adds shows any operand beat that a barrier or
+       monitor request took. Earlier tests vary only ``fetch``, ``size`` and
+       the offset of monitor requests and ``fetch`` of barrier requests.
+
+To give exact budgets and pulses in reset, the fabric model has two knobs
+(``credit_noise_in_reset`` and ``out_credit_budget_on`` in ``fl_env``),
+which no other test sets. Each RSP flit's cycle is kept in ``fl_req`` for
+the order check.

@@ -79,6 +79,8 @@ package fl_ref_pkg;
     longint t_beats = 0;
     longint t_done = 0;
     longint t_retry = 0;
+    // Cycle its COMP flit was taken from RSP
+    longint t_rsp = 0;
     bit sent = 0;
     bit done = 0;
     bit lost = 0;

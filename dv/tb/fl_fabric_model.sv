@@ -37,6 +37,8 @@ module fl_fabric_model
   int unsigned dato_given;
   int unsigned snp_given;
   int unsigned rr_next;
+  // Rising edges since rst_ni rose, counted up to 2, where the unit leaves reset
+  int unsigned edges_since_reset;
   dat_flit_t dat_queue[$];
   fl_req dat_owner[$];
   fl_req beat_wait[$];
@@ -105,6 +107,7 @@ module fl_fabric_model
       end else if (f.kind == RSP_COMP) begin
         env.model.note_rsp_flit(r, r.flit.credit && !r.credit_forged);
         r.rsp = f;
+        r.t_rsp = env.now;
         r.beats_seen = 0;
         r.rsp_data[0] = '0;
         r.rsp_data[1] = '0;
@@ -190,9 +193,13 @@ module fl_fabric_model
       req_flit_o <= '0;
       dat_valid_o <= 1'b0;
       dat_flit_o <= '0;
-      rsp_credit_o <= 1'b0;
-      dato_credit_o <= 1'b0;
-      snp_credit_o <= 1'b0;
+      rsp_credit_o <= env.credit_noise_in_reset;
+      dato_credit_o <= env.credit_noise_in_reset;
+      snp_credit_o <= env.credit_noise_in_reset;
+      edges_since_reset = 0;
+      env.rsp_flits = 0;
+      env.dato_flits = 0;
+      env.snp_flits = 0;
       env.req_credits = 0;
       env.dat_credits = 0;
       env.req_credits_total = 0;
@@ -206,6 +213,8 @@ module fl_fabric_model
       beat_wait.delete();
       beat_queue.delete();
     end else begin
+      if (edges_since_reset < 2) edges_since_reset++;
+
       // Link credits from the unit
       env.model.sync.now = env.now;
       if (req_credit_i) begin
@@ -229,6 +238,7 @@ module fl_fabric_model
       if (rsp_valid_i) begin
         if (rsp_given == 0) env.error("RSP flit sent without a credit");
         else rsp_given--;
+        env.rsp_flits++;
         if (env.trace)
           $display("[%0d] RSP %s rid %0d txn %0d %s epoch %0d cidx %0d beats %0d grant %0d", env.now,
                    rsp_flit_i.kind.name(), rsp_flit_i.rid, rsp_flit_i.txn, rsp_flit_i.status.name(),
@@ -238,11 +248,13 @@ module fl_fabric_model
       if (dato_valid_i) begin
         if (dato_given == 0) env.error("DAT out flit sent without a credit");
         else dato_given--;
+        env.dato_flits++;
         beat_queue.push_back(dato_flit_i);
       end
       if (snp_valid_i) begin
         if (snp_given == 0) env.error("SNP flit sent without a credit");
         else snp_given--;
+        env.snp_flits++;
         if (!env.model.mon_present && !env.model.bar_present)
           env.error($sformatf("wake of kind %s with no barrier or monitor in the build",
                               snp_flit_i.kind.name()));
@@ -260,20 +272,44 @@ module fl_fabric_model
       rsp_credit_o <= 1'b0;
       dato_credit_o <= 1'b0;
       snp_credit_o <= 1'b0;
-      if (rsp_given < OUT_CREDIT_MAX && $urandom_range(0, 99) < env.rsp_credit_pct) begin
+      if (env.credit_noise_in_reset && edges_since_reset < 2) begin
+        // The unit samples these at or before the edge that ends its reset, so they count
+        // for nothing
         rsp_credit_o <= 1'b1;
-        rsp_given++;
-      end
-      if (dato_given < OUT_CREDIT_MAX && $urandom_range(0, 99) < env.dato_credit_pct) begin
         dato_credit_o <= 1'b1;
-        dato_given++;
-      end
-      // SNP credits start with the first REQ credit, because pulses while the unit is still
-      // in reset are lost and a small cap would then run dry for good
-      if (snp_given < OUT_CREDIT_MAX && snp_given < env.snp_credit_cap &&
-          env.req_credits_total > 0 && $urandom_range(0, 99) < env.snp_credit_pct) begin
         snp_credit_o <= 1'b1;
-        snp_given++;
+      end else if (env.out_credit_budget_on) begin
+        if (env.rsp_budget > 0 && rsp_given < OUT_CREDIT_MAX) begin
+          rsp_credit_o <= 1'b1;
+          rsp_given++;
+          env.rsp_budget--;
+        end
+        if (env.dato_budget > 0 && dato_given < OUT_CREDIT_MAX) begin
+          dato_credit_o <= 1'b1;
+          dato_given++;
+          env.dato_budget--;
+        end
+        if (env.snp_budget > 0 && snp_given < OUT_CREDIT_MAX) begin
+          snp_credit_o <= 1'b1;
+          snp_given++;
+          env.snp_budget--;
+        end
+      end else begin
+        if (rsp_given < OUT_CREDIT_MAX && $urandom_range(0, 99) < env.rsp_credit_pct) begin
+          rsp_credit_o <= 1'b1;
+          rsp_given++;
+        end
+        if (dato_given < OUT_CREDIT_MAX && $urandom_range(0, 99) < env.dato_credit_pct) begin
+          dato_credit_o <= 1'b1;
+          dato_given++;
+        end
+        // SNP credits start with the first REQ credit, because pulses while the unit is still
+        // in reset are lost and a small cap would then run dry for good
+        if (snp_given < OUT_CREDIT_MAX && snp_given < env.snp_credit_cap &&
+            env.req_credits_total > 0 && $urandom_range(0, 99) < env.snp_credit_pct) begin
+          snp_credit_o <= 1'b1;
+          snp_given++;
+        end
       end
 
       // Request headers. The next request is chosen early, so its operand beats can go

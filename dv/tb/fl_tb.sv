@@ -10,6 +10,7 @@ module fl_tb;
   import fl_acc_review_tests_pkg::*;
   import fl_acc_recall_tests_pkg::*;
   import fl_recall_edge_tests_pkg::*;
+  import fl_port_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -263,6 +264,10 @@ module fl_tb;
       fl_recall_edge_tests edge_tests;
       edge_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = edge_tests;
+    end else if (test_name.substr(0, 4) == "port_") begin
+      fl_port_tests port_tests;
+      port_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = port_tests;
     end else if (test_name.substr(0, 10) == "acc_recall_") begin
       fl_acc_recall_tests recall_tests;
       recall_tests = new(tbif, HAS_FP, test_name, max_cycles);

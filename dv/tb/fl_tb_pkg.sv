@@ -125,6 +125,21 @@ package fl_tb_pkg;
     longint req_first_credit = 0;
     int unsigned dat_credits_total = 0;
 
+    // Output credits of the reset tests. With credit_noise_in_reset the fabric pulses every
+    // output credit while the unit is in reset and does not count those pulses. With
+    // out_credit_budget_on it gives exactly the budgets, one pulse per cycle from the first
+    // cycle after reset, instead of drawing credits by percentage.
+    bit credit_noise_in_reset = 0;
+    bit out_credit_budget_on = 0;
+    int unsigned rsp_budget = 0;
+    int unsigned dato_budget = 0;
+    int unsigned snp_budget = 0;
+
+    // Flits taken from each output channel since the last reset
+    int unsigned rsp_flits = 0;
+    int unsigned dato_flits = 0;
+    int unsigned snp_flits = 0;
+
     // Port rules of the first cycles after a reset, checked by fl_tb when a test asks
     bit check_reset_ports = 0;
     int unsigned reset_releases_checked = 0;
