@@ -607,20 +607,13 @@ package fl_port_tests_pkg;
     //
     // These requests carry no operand beat and use neither size, vec, mask, fmt, rm nor fetch.
     // Each is followed by a lane-wise add with two beats, so a beat taken by mistake shows in
-    // the replay of the add. The kinds of mask drawn are bits of mask_kinds: 0 empty, 1 all
-    // ones, 2 not uniform over elements, 3 random.
-    int unsigned mask_kinds = 4'hF;
-    // Parts of the test to run: bit 0 barriers, bit 1 monitors
-    int unsigned sync_parts = 2'b11;
-
+    // the replay of the add.
     function void scramble(fl_req r, bit keep_line);
       logic [63:0] masks[4];
-      int unsigned kind;
       masks = '{64'h0, '1, 64'h0000_0000_0000_0700, {$urandom(), $urandom()}};
-      do kind = $urandom_range(0, 3); while (!mask_kinds[kind]);
       r.flit.vec = 1'($urandom_range(0, 3) != 0);
       r.flit.size = size_e'($urandom_range(0, 7));
-      r.flit.mask = masks[kind];
+      r.flit.mask = masks[$urandom_range(0, 3)];
       r.flit.fmt = fp_fmt_e'($urandom_range(0, 3));
       r.flit.rm = round_mode_e'($urandom_range(0, 7));
       r.flit.fetch = 1'($urandom_range(0, 1));
@@ -635,93 +628,85 @@ package fl_port_tests_pkg;
                       '1, operand);
     endfunction
 
-    // A barrier of three whose requests carry fields it must ignore
-    task sync_fields_barrier(int unsigned barrier, line_addr_t data_line);
-      fl_req r;
-      fl_req arrivals[$];
-      bit seen[3] = '{default: 1'b0};
-      int found;
-      r = bar_init(1, barrier, 3, 0);
-      scramble(r, 1'b0);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      expect_info(r, ST_OK, 16'd0, 0, 0);
-      for (int rid = 1; rid <= 3; rid++) begin
-        fl_req a = bar_arrive(rid, barrier, 16'd0);
-        scramble(a, 1'b0);
-        arrivals.push_back(submit(a));
-        void'(submit(beat_add(data_line)));
-      end
-      foreach (arrivals[i]) wait_done(arrivals[i]);
-      foreach (arrivals[i]) begin
-        bar_info_t info = info_of(arrivals[i]);
-        expect_info(arrivals[i], ST_OK, 16'd0, -1, 0);
-        if (info.arrival < 3) seen[info.arrival[1:0]] = 1'b1;
-      end
-      if (!(seen[0] && seen[1] && seen[2]))
-        env.error($sformatf("barrier %0d: arrival indices are not 0, 1 and 2", barrier));
-      wait_bar_wake(barrier, 16'd0, 500, found);
-      if (found >= 0 && (env.snp_log[found].targets != 256'hE || env.snp_log[found].timed_out))
-        env.error($sformatf("barrier %0d wake targets %0h timed_out %0d", barrier,
-                            env.snp_log[found].targets, env.snp_log[found].timed_out));
-
-      // A stale arrival and a refused INIT
-      r = bar_arrive(4, barrier, 16'd0);
-      scramble(r, 1'b0);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      expect_info(r, ST_BAR_STALE, 16'd1, 0, 0);
-      r = bar_init(1, barrier, barrier % 2 == 0 ? 0 : 1025, 0);
-      scramble(r, 1'b0);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      expect_status(r, ST_ERR_UNSUPPORTED);
-    endtask
-
-    // Monitor requests name their line by addr[47:6] alone
-    task sync_fields_monitor(line_addr_t watched, line_addr_t data_line);
-      fl_req r;
-      int from;
-      int found;
-      r = mon_req(5, OP_MON_ARM, watched);
-      scramble(r, 1'b1);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      r = mon_req(6, OP_MON_DISARM, watched);
-      scramble(r, 1'b1);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      r = mon_req(6, OP_MON_ARM, watched);
-      scramble(r, 1'b1);
-      void'(submit(r));
-      void'(submit(beat_add(data_line)));
-      wait_done(r);
-      wait_idle();
-      from = env.snp_log.size();
-      run_and_wait(add_to(8, watched));
-      wait_mon_wake(watched, 5, from, 500, found);
-      if (found >= 0 && env.snp_log[found].kind == WAKE_MONITOR && !env.snp_log[found].targets[6])
-        env.error($sformatf("wake for line 0x%0h misses rid 6", watched));
-    endtask
-
     task test_port_sync_fields();
       line_addr_t data_line = line_at(12000);
       int unsigned n = 12100;
-      void'($value$plusargs("sync_masks=%d", mask_kinds));
-      void'($value$plusargs("sync_parts=%d", sync_parts));
-      if (mask_kinds[3:0] == 4'h0) mask_kinds = 4'hF;
-      $display("fl_tb: mask kinds 0x%0h, parts 0x%0h", mask_kinds[3:0], sync_parts[1:0]);
       sync_start(1'b1, 1'b1);
       env.dat_lag_pct = 30;
       env.hdr_lag_pct = 30;
+
       for (int round = 0; round < 4; round++) begin
-        if (sync_parts[0]) sync_fields_barrier(9 + round, data_line);
-        if (sync_parts[1]) sync_fields_monitor(fresh_line(n), data_line);
+        int unsigned barrier = 9 + round;
+        line_addr_t watched = fresh_line(n);
+        fl_req r;
+        fl_req arrivals[$];
+        bit seen[3];
+        int from;
+        int found;
+
+        // Barrier of three
+        r = bar_init(1, barrier, 3, 0);
+        scramble(r, 1'b0);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        expect_info(r, ST_OK, 16'd0, 0, 0);
+        for (int rid = 1; rid <= 3; rid++) begin
+          fl_req a = bar_arrive(rid, barrier, 16'd0);
+          scramble(a, 1'b0);
+          arrivals.push_back(submit(a));
+          void'(submit(beat_add(data_line)));
+        end
+        foreach (arrivals[i]) wait_done(arrivals[i]);
+        seen = '{default: 1'b0};
+        foreach (arrivals[i]) begin
+          bar_info_t info = info_of(arrivals[i]);
+          expect_info(arrivals[i], ST_OK, 16'd0, -1, 0);
+          if (info.arrival < 3) seen[info.arrival] = 1'b1;
+        end
+        if (!(seen[0] && seen[1] && seen[2]))
+          env.error($sformatf("barrier %0d: arrival indices are not 0, 1 and 2", barrier));
+        wait_bar_wake(barrier, 16'd0, 500, found);
+        if (found >= 0 && (env.snp_log[found].targets != 256'hE || env.snp_log[found].timed_out))
+          env.error($sformatf("barrier %0d wake targets %0h timed_out %0d", barrier,
+                              env.snp_log[found].targets, env.snp_log[found].timed_out));
+
+        // A stale arrival and a refused INIT
+        r = bar_arrive(4, barrier, 16'd0);
+        scramble(r, 1'b0);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        expect_info(r, ST_BAR_STALE, 16'd1, 0, 0);
+        r = bar_init(1, barrier, round % 2 == 0 ? 0 : 1025, 0);
+        scramble(r, 1'b0);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        expect_status(r, ST_ERR_UNSUPPORTED);
+
+        // Monitor requests name their line by addr[47:6] alone
+        r = mon_req(5, OP_MON_ARM, watched);
+        scramble(r, 1'b1);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        r = mon_req(6, OP_MON_DISARM, watched);
+        scramble(r, 1'b1);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        r = mon_req(6, OP_MON_ARM, watched);
+        scramble(r, 1'b1);
+        void'(submit(r));
+        void'(submit(beat_add(data_line)));
+        wait_done(r);
+        wait_idle();
+        from = env.snp_log.size();
+        run_and_wait(add_to(8, watched));
+        wait_mon_wake(watched, 5, from, 500, found);
+        if (found >= 0 && env.snp_log[found].kind == WAKE_MONITOR && !env.snp_log[found].targets[6])
+          env.error($sformatf("wake for line 0x%0h misses rid 6", watched));
       end
       env.dat_lag_pct = 0;
       env.hdr_lag_pct = 0;
