@@ -545,6 +545,15 @@ starts at least four cycles later, so the partial forwarding never
 stretches the schedule. This is a count of the worst case found, not a
 proof that no case is worse.
 
+The holds take an action of the manager one cycle late (see Holds). That
+moves a release only when the action itself ends the release hold, which
+happens when a slot that is not live is freed or a request is dropped. In
+the case above every release hold ends with the WB of the line's last outer
+pass, an event that the holds take in its own cycle, and the recalled lines
+are drained for their stops, not as victims. The count therefore stays at
+75 cycles, and 77 with the two opening passes, and ``unit.acc_manager``
+still sees line 1's release hold drop in cycle 71.
+
 An integer or direct FP line needs no drain, and its recall takes 2 cycles
 of lookup, 8 of first-op wait, 4 or 7 for the last operation to reach WB and
 4 for the release, 21 cycles at most. The testbench has seen at most 17.
@@ -894,25 +903,83 @@ frame starts. Actions that need no pass (freeing a slot that is not live,
 choosing a victim, dropping a request that is no longer needed) are decided
 in the same way but need no frame slot.
 
-The decision has to fit one cycle together with the state changes it causes
-and the holds, which come from the next state. So every line slot works out
-its own action from flops before the round-robin grant, and after the grant
-each record takes its new value through an AND-OR over the one-hot grant
-rather than through a mux on the granted index. A victim needs no request,
-registered stop or add in RD on its line. We test that on the decoded line
-of each accumulate slot. Whether there is a victim at all comes from the candidates
-directly, because the LRU age matrix is a total order and always has an
-oldest candidate. The holds use the line of each accumulate slot before the
-decision. Only an opening changes that line, and an opening accumulate slot
-holds its line slot through the mode bit and the open frame instead.
+The decision has to fit one cycle together with the state changes it
+causes. So every line slot works out its own action from flops before the
+round-robin grant, and after the grant each record takes its new value
+through an AND-OR over the one-hot grant rather than through a mux on the
+granted index. A victim needs no request, registered stop or add in RD on
+its line. We test that on the decoded line of each accumulate slot. Whether
+there is a victim at all comes from the candidates directly, because the LRU
+age matrix is a total order and always has an oldest candidate. The holds
+are kept out of the decision cycle, as the next section describes.
+
+Holds
+-----
+
+The manager holds a line slot towards the trackers
+(``acc_trk_slot_hold_o``) while a request of the trackers for it waits, an
+open frame on it has not yet reached the partial forwarding, or its
+accumulate slot is combining or is a victim. It holds the release
+(``acc_hif_slot_hold_o``) while the line is in accumulate mode, keeps a
+DRAIN's flags, has a request waiting or has an accumulate slot bound to it.
+Both holds are flops. They are loaded from the next state of the records
+as the events of the cycle leave it (adds and carriers in RD, frame ends at
+WB and new requests of the trackers), but before the action that the pick
+grants. The action reaches the holds one cycle later through the records.
+The holds use the line of each accumulate slot from before the cycle, which
+is right because only an opening changes it, and the opening is not in the
+holds yet.
+
+We keep the action out because the pick and the holds do not fit one cycle
+together. With the action in, paths from the registered stop and the other
+records ran through the pick, the next state and the holds, about 2.3 ns of
+logic, and the fourth ``make pnr-acc_slots`` missed setup by 17.2 ps on 34
+such endpoints after routing. Now no path crosses both.
+
+Leaving the action out changes a hold only in the cycle after an action.
+
+- An action that ends a hold lowers it one cycle later. That is the case
+  when a slot that is not live is freed without a pass, or a request that is
+  no longer needed is dropped.
+- An action that starts a hold finds it up already, because the request
+  behind it holds the line slot. An opening decided at *t* holds its line
+  slot at *t* + 1 through its request, which the holds still see, and from
+  *t* + 2 through the open frame. A combine for a request of the trackers
+  is held the same way, and a combine or commit for a stop needs no hold
+  because the trackers no longer see the slot as owned.
+- The choice of a victim is the exception. Its line slot has no request,
+  so the hold rises only two cycles after the choice.
+
+.. list-table:: A victim chosen in cycle *t*
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Manager and trackers
+   * - *t*
+     - The pick chooses the victim. An add may issue to its line.
+   * - *t* + 1
+     - The victim bit is set but the hold is still low, so another add may
+       issue. The pick does not drain the victim yet.
+   * - *t* + 2
+     - The hold is up. The pick drains the victim if no add is in RD.
+   * - *t* + 3
+     - The drain is decided if an add issued at *t* + 1
+
+The pick drains a victim only once its tracker hold is up, and the add of
+*t* + 1 is then in RD, which the settled rule already waits for. Without
+the rule the drain could be decided at *t* + 1 and miss the add issued in
+that cycle. A victim's drain is therefore decided one cycle later than
+before, or up to three cycles later when the frame spacing forbids *t* + 2
+and *t* + 3. The checker asserts that every drain decision finds its line
+slot held or stopped (``a_drain_held``).
 
 Stops in the manager
 --------------------
 
 The stop and recall bits of the home interface go into flops of the manager
 (``hif_acc_stop_q`` and ``hif_acc_recall_q``) before anything uses them.
-The pick, its grant and the holds behind it take most of the cycle, and a
-stop that came straight from the home interface missed 2.5 ns after layout
+The pick and its grant take most of the cycle, and a stop that came straight from the home interface missed 2.5 ns after layout
 with only 160 ps left to the home interface side. Every decision of the
 manager therefore acts on a stop one cycle after the slot enters
 SLOT_DRAIN. That covers the stop requests and their classes, the victim
@@ -939,7 +1006,7 @@ cycle *T* the cycles run as follows.
    * - *T* + 1
      - The release can be picked once hold and busy are low
      - Decides with the stop. The release hold is the registered one, made
-       at *T* from the next state, so it includes every decision of *T*.
+       at *T* from the next state before the action of *T* (see Holds).
    * - *T* + 3
      -
      - First pass at IS of a drain decided at *T* + 1
@@ -948,7 +1015,9 @@ The hold of *T* comes from a flop loaded at *T* - 1 and cannot know of the
 stop, but it is enough. A slot whose hold is low at *T* is clean (not in
 accumulate mode, no kept flags, no request of the trackers and no
 accumulate slot bound to it), and nothing can reach it from *T* on, so the
-manager has nothing to do for it in *T* whether it sees the stop or not. We
+manager has nothing to do for it in *T* whether it sees the stop or not.
+The action of *T* - 1 is not in that flop, but an action can only start
+work on a line slot that the flop already holds for the release. We
 do not force the hold high in *T* with the raw stop. That term would change
 nothing but the recall time of an idle line, and it would make a path from
 the home interface's stop flop through the manager back into the release
@@ -975,7 +1044,8 @@ stop then drains.
 - An opening, whose request the trackers sent at *T* - 1, runs its open
   frame. Its passes issue at *T* + 2 and *T* + 3 and the last one reaches
   WB at *T* + 9. The line then settles with no live add and is freed without
-  a pass at *T* + 10, so its release can be picked from *T* + 11.
+  a pass at *T* + 10. The release hold follows one cycle later, so the
+  release can be picked from *T* + 12.
 - The stopped line can be chosen as the victim of another line's opening.
   That opening then waits for a drain that the recall makes anyway, at
   recall priority.
@@ -1653,8 +1723,9 @@ endpoints started at that port. Splits of 200 ps and then 160 ps to the
 home interface side still missed after routing (see the results below). The
 manager now registers the stop and the recall bit (see Stops in the
 manager), so the stop port has the same 500 ps split as every other port,
-and only a flop is behind it. The registered stop still drives the pick and
-the holds in one cycle, and that path misses after routing (see below).
+and only a flop is behind it. The registered stop then still drove the pick
+and the holds in one cycle, and that path missed after routing (see below).
+The holds now leave out the action of the pick (see Holds).
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1981,6 +2052,36 @@ run, with the stop registered in the manager and the normal port split, had
 +103.3 ps after clock tree synthesis and ended at -17.2 ps on 34 endpoints,
 every one a path from the stop flops (``hif_acc_stop_q``) through the slot
 pick into the tracker holds. Hold is +19.7 ps at BC.
+
+The holds now leave out the pick's action (see Holds). The synthesis step of
+``make pnr-acc_slots`` (the ABC speed script), timed before placement with
+the script of ``make synth``, gave these figures at the WC corner before and
+after that change. No layout run has been made with it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``fl_acc_slots``
+     - Cells
+     - Worst slack
+     - From the stop flops
+     - Into the holds
+   * - Holds with the action
+     - 23,248
+     - +540.3 ps
+     - +540.3 ps, into the tracker holds
+     - +540.3 ps, from the stop flops
+   * - Holds without the action
+     - 22,434
+     - +566.1 ps
+     - +575.3 ps, into ``state_q``
+     - +1414.1 ps, from the input ``wb_pass_i``
+
+After the change no path runs from the stop flops into the holds, and the
+worst paths run from the accumulate slot lines (``line_q``) through the
+victim choice and the pick into the records (``state_q``, ``slot_valid_o``,
+``line_q``), as they did just behind the holds before.
 
 The ``acc_manager`` run was later resumed from floorplanning with the
 fourth ``acc_slots`` run as its block. After global routing and its repair

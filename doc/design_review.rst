@@ -9,8 +9,9 @@ A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. A directed test of grant errors found DR-27 in
 the specification. A review of the accumulate stop registered in the
 manager added DR-28 to DR-30, and a random run found DR-31 in the
-specification. Each row below is a fault shown with a failing case, the
-fix that is now part of the design, and the test or run that covers it.
+specification. The layout of the accumulate slot logic found DR-32. Each row
+below is a fault shown with a failing case, the fix that is now part of the
+design, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -417,6 +418,27 @@ fix that is now part of the design, and the test or run that covers it.
      - ``mon_arm_passes_disarm`` (an ordered DISARM held behind an atomic
        on a held line, an unordered ARM passing it, and the same pair in one
        stream), three histories of ``sync_model_selftest``
+   * - DR-32
+     - After layout of ``fl_acc_slots`` (``make pnr-acc_slots``), 34
+       endpoints miss 2.5 ns by up to 17.2 ps. Each path runs from the
+       registered stop through the slot pick, the next state of the
+       records and the hold logic into the tracker holds, about 2.3 ns of
+       logic in one cycle. Synthesis of the whole block had +324.6 ps
+       before placement.
+     - Medium
+     - The holds are loaded from the next state before the action of the
+       pick, which reaches them one cycle later through the records. A hold
+       that an action ends drops one cycle later. A hold that an action
+       starts is already up through the request behind it, except for a
+       victim, whose line slot is held only two cycles after the choice, so
+       the pick drains a victim only once its tracker hold is up. The worst
+       recall stays at 75 cycles (77 with the opening passes), because its
+       holds end at WB.
+     - ``unit.acc_manager`` (release hold of a line opened at the stop
+       drops in *T* + 12, line 1 of the eight stops in cycle 71, adds to a
+       victim in the cycle after its choice), ``a_drain_held`` in every
+       test with the manager, the pipeline model with
+       ``VICTIM_WAITS_HOLD``. The layout run has not been made again.
 
 Closure review
 ==============

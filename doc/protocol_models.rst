@@ -334,6 +334,10 @@ Release hold                      The manager holds the release while line 0 is 
                                   mode or a request of the trackers waits
                                   (``HOLD_COVERS_REQUEST``). In the first stopped cycle the hold
                                   was made before the manager saw the stop.
+Holds before the action           Both holds are registers, loaded from the state before the
+                                  manager's action of the cycle (``HOLD_BEFORE_ACTION``). A
+                                  victim is drained only once the trackers' hold on its line is
+                                  up (``VICTIM_WAITS_HOLD``).
 Opening and drain                 The trackers ask for an opening or a drain only while the slot
                                   is open and not held. An opening is decided only when the
                                   busy bit is clear, and a drain only when the line is running
@@ -612,7 +616,22 @@ the first inner pass again comes at cycle 3. With the stop registered in the
 manager, the stop is seen at cycle 2 at the earliest, so the rule is no
 longer needed for a stopped line, but it is still needed for a victim.
 
-Neither P11 nor P12 has a directed test in the top-level testbench yet.
+**P13. Victim drained before its hold is up** (``VICTIM_WAITS_HOLD``
+false, error "drain starts within four cycles of the last add").
+
+1. X is in accumulate mode. At cycle 0 an add A to X arrives, and the
+   manager chooses X as the victim of another line's opening. The holds
+   leave that action out, so X is not held at cycle 1.
+2. A issues at cycle 1. The manager sees the victim bit at cycle 1 with no
+   add in RD and decides the drain.
+3. The first inner pass issues at cycle 3, two cycles behind A, and the
+   drain loses A.
+
+With the rule, the drain waits for the hold, which is up at cycle 2, and A
+is then in RD, so the drain is decided at cycle 3.
+
+None of P11 to P13 has a directed test in the top-level testbench yet.
+``unit.acc_manager`` issues adds to a victim in the cycle after its choice.
 
 Results
 -------
@@ -626,9 +645,17 @@ times vary by up to a factor of four.
 ================= ============ ============== ============ ======== ========
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
-``messages.m``    771,625      3,590,914      58 to 78 s   47 MB    pass
-``pipeline.m``    324,103      1,897,913      73 to 135 s  24 MB    pass
+``messages.m``    771,625      3,590,914      58 to 288 s  47 MB    pass
+``pipeline.m``    335,114      1,961,836      237 s        --       pass
 ================= ============ ============== ============ ======== ========
+
+The pipeline figures are those of the model with its holds registered
+before the manager's action, which added 11,011 states to the 324,103 of
+the model before. ``make model`` passed both models at a load of about 28,
+``messages.m`` in 288 s and ``pipeline.m`` in 237 s, so on a machine that
+busy the five-minute limit has little margin. The verifier's memory was not
+measured in that run. With ``VICTIM_WAITS_HOLD`` false the pipeline model
+stops after 16 cycles and 295,804 states with counterexample P13.
 
 The message model had 4,156,150 states and took from 60 s to 301 s
 depending on the load of the eight cores, and ``make model`` stopped it at
@@ -857,3 +884,5 @@ one.
    read waits while the line is in accumulate mode or a request of the
    trackers waits (counterexample P11). A drain, including that of a victim,
    is decided only when no add of its line is in RD (counterexample P12).
+   The manager's holds are registered from the state before its action, and
+   a victim is drained only once its line is held (counterexample P13).

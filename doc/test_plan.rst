@@ -537,6 +537,17 @@ Design review cases
      - ``unit.acc_manager``: a snapshot frame is decided six cycles before
        the stop of another settled line, and that line's first drain pass
        must issue five cycles after its stop.
+   * - DR-32
+     - ``unit.acc_manager``: a line opened in the cycle its stop is raised
+       keeps its release hold through *T* + 11 and drops it in *T* + 12, and
+       line 1 of the eight stops still drops its release hold in cycle 71.
+       The random part issues adds to a victim in the cycle after its choice
+       (the manager checker's cover ``c_add_after_victim_choice``), and
+       ``a_drain_held`` runs in every test with the manager. With the hold
+       check of the victim drain removed in a copy of the pick,
+       ``a_drain_held`` fails in all three seeds, and with that assertion
+       also removed the data checks fail seeds 1 and 3. The pipeline model fails with ``VICTIM_WAITS_HOLD`` false
+       (see Protocol models).
 
 Protocol model counterexamples
 ==============================
@@ -923,6 +934,14 @@ failed the egress proof within 8 steps.
      - none
      - ``a_stop_seen_next_cycle``, ``a_recall_seen_next_cycle``,
        ``a_release_unseen_clean``, ``a_stale_stop_clean``
+   * - Every drain that the accumulate manager decides finds its line slot
+       held towards the trackers or stopped, because the holds take the
+       manager's action one cycle late
+     - ``fl_acc_manager``
+     - simulation only
+     - none
+     - none
+     - ``a_drain_held``
    * - The beat buffer's count matches a plain queue of the beats pushed,
        the first beat is the oldest beat held and the second beat the next
        one

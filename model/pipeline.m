@@ -34,9 +34,13 @@ const
   -- Accumulate manager rules under test. The manager takes the stop from a
   -- register of its own, its release hold covers a pending request of the
   -- trackers, and a drain is decided only with no add of its line in RD.
+  -- Its holds are registered from the state before the action of their
+  -- cycle, and a victim is drained only once its line is held.
   STOP_REGISTERED: true;
   HOLD_COVERS_REQUEST: true;
   DRAIN_AFTER_RD: true;
+  HOLD_BEFORE_ACTION: true;
+  VICTIM_WAITS_HOLD: true;
 
   -- Accumulate adds of one line go round this many partials. Below four,
   -- an add meets the last add of its partial before that one's F4.
@@ -153,6 +157,11 @@ var
   prep: prep_t;
   stop_q: boolean;
 
+  -- The manager's holds on line 0 towards the trackers and the release
+  -- read, as their registers hold them
+  trk_hold_q: boolean;
+  release_hold_q: boolean;
+
   -- Accumulate result written by last cycle's WB, for the add that read its
   -- row in the same cycle
   landed_valid: boolean;
@@ -221,8 +230,8 @@ begin
   return slot_state[0] = SLOT_STOPPED;
 end;
 
--- Nothing may issue to line 0
-function trackers_held(): boolean;
+-- Holds on line 0 as the present state gives them
+function trackers_held_now(): boolean;
 begin
   if prep != PREP_NONE then
     return true;
@@ -238,15 +247,33 @@ begin
   return true;
 end;
 
--- The manager's hold on the release read. The registered hold is made from
--- the next state, so in the model it is a function of the present one. In
--- the first stopped cycle it was made before the manager saw the stop.
+function release_hold_now(): boolean;
+begin
+  return acc_state != ACC_FREE | HOLD_COVERS_REQUEST & prep != PREP_NONE;
+end;
+
+-- Nothing may issue to line 0. A hold made from the whole next state is a
+-- function of the present one. A hold made before the action of its cycle
+-- is a register, and it misses the action of the last cycle.
+function trackers_held(): boolean;
+begin
+  if HOLD_BEFORE_ACTION then
+    return trk_hold_q;
+  end;
+  return trackers_held_now();
+end;
+
+-- The manager's hold on the release read. In the first stopped cycle it was
+-- made before the manager saw the stop.
 function release_hold(l: line_t): boolean;
 begin
   if l != 0 then
     return false;
   end;
-  return acc_state != ACC_FREE | HOLD_COVERS_REQUEST & prep != PREP_NONE;
+  if HOLD_BEFORE_ACTION then
+    return release_hold_q;
+  end;
+  return release_hold_now();
 end;
 
 procedure clear_partials();
@@ -555,6 +582,8 @@ begin
   acc_state := ACC_FREE;
   prep := PREP_NONE;
   stop_q := false;
+  trk_hold_q := false;
+  release_hold_q := false;
   for l: line_t do
     slot_state[l] := SLOT_OPEN;
     busy[l] := false;
@@ -637,7 +666,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
         action := ACT_CLEAR;
       end;
     elsif acc_state = ACC_RUN & acc_victim then
-      if settled then
+      if settled & (!VICTIM_WAITS_HOLD | trackers_held()) then
         action := acc_live ? ACT_COMBINE : ACT_DISCARD;
       end;
     elsif prep = PREP_OPEN then
@@ -1066,6 +1095,10 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     end;
     if request != PREP_NONE then
       prep := request;
+    end;
+    if HOLD_BEFORE_ACTION then
+      trk_hold_q := trackers_held_now();
+      release_hold_q := release_hold_now();
     end;
     switch action
       case ACT_CLEAR:

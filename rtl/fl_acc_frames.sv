@@ -120,15 +120,15 @@ module fl_acc_frames
   end
 
   // Open frames still ahead of the partial forwarding, counted for the next
-  // cycle so that the hold starts in the cycle after the decision. A new
-  // frame takes the place of the older one. The new frame itself is added by
-  // the caller, which knows its line slot before we do.
+  // cycle. A frame decided now is not in the list before the next cycle,
+  // and its line slot is held by the opening request until then. A new
+  // frame only ever replaces a frame past the opening window, so the list
+  // does not look at the decision.
   always_comb begin
     opening_slots_o = '0;
     for (int unsigned f = 0; f < 2; f++) begin
       if (frame_q[f].valid && (frame_q[f].kind == FRAME_OPEN) &&
-          (frame_q[f].count < FRAME_CNT_W'(FRAME_OPEN_READY - 1)) &&
-          !(frame_start_i && (f[0] != latest_q))) begin
+          (frame_q[f].count < FRAME_CNT_W'(FRAME_OPEN_READY - 1))) begin
         opening_slots_o[frame_q[f].slot] = 1'b1;
       end
     end

@@ -37,6 +37,9 @@ module fl_acc_pick
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
     input logic                frame_legal_i,
 
+    // Registered holds towards the trackers
+    input logic [NUM_SLOT-1:0] hold_i,
+
     // Decision, by line slot and as one action
     output logic        [NUM_SLOT-1:0] pick_grant_o,
     output acc_action_e [NUM_SLOT-1:0] want_o,
@@ -124,7 +127,10 @@ module fl_acc_pick
           want[s] = ACT_CLEAR;
         end
       end else if (mode_i[s] && victim_i[a]) begin
-        if (settled) begin
+        // The hold of a victim's line slot comes up two cycles after the
+        // choice, so an add can still issue to it in the cycle between. We
+        // drain the victim only once the hold is up and that add has left RD.
+        if (settled && hold_i[s]) begin
           want[s] = live_i[a] ? ACT_COMBINE : ACT_DISCARD;
         end
       end else if (prep_valid_i[s]) begin

@@ -150,10 +150,10 @@ module fl_acc_slots
   logic [NUM_SLOT-1:0] opening_slots;
 
   // Stops of the home interface, registered
-  // The pick and the holds after it take most of the cycle, so every decision
-  // acts on the stop one cycle after the home interface raises it. The hold
-  // towards the home interface needs no term for that first cycle, because a
-  // line slot whose hold is low then has nothing left for us to do.
+  // The pick takes most of the cycle, so every decision acts on the stop one
+  // cycle after the home interface raises it. The hold towards the home
+  // interface needs no term for that first cycle, because a line slot whose
+  // hold is low then has nothing left for us to do.
   logic [NUM_SLOT-1:0] hif_acc_stop_q;
   logic [NUM_SLOT-1:0] hif_acc_recall_q;
 
@@ -220,6 +220,7 @@ module fl_acc_slots
       .recall_i          (hif_acc_recall_q),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
       .frame_legal_i     (frame_legal),
+      .hold_i            (acc_trk_slot_hold_o),
       .pick_grant_o      (pick_grant),
       .want_o            (want),
       .pick_slot_o       (pick_slot),
@@ -293,6 +294,12 @@ module fl_acc_slots
   end
 
   // Next state
+  logic [NUM_SLOT-1:0] mode_base;
+  logic [NUM_SLOT-1:0] carry_base;
+  logic [NUM_SLOT-1:0] prep_valid_base;
+  acc_state_e [NUM_ACC-1:0] state_base;
+  logic [NUM_ACC-1:0] victim_base;
+
   always_comb begin
     mode_d = mode_q;
     carry_d = carry_q;
@@ -379,6 +386,13 @@ module fl_acc_slots
       prep_key_d[trk_acc_prep_i.slot]   = trk_acc_prep_i.key;
     end
 
+    // Records for the holds, before the action
+    mode_base = mode_d;
+    carry_base = carry_d;
+    prep_valid_base = prep_valid_d;
+    state_base = state_d;
+    victim_base = victim_d;
+
     // The action of this cycle goes last and wins
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       if ((grant_combine[s] || grant_discard[s]) && !prep_keep[s]) begin
@@ -426,27 +440,26 @@ module fl_acc_slots
   end
 
   // Holds
-  logic [NUM_ACC-1:0] acc_hold_d;
-  logic [NUM_ACC-1:0] acc_busy_d;
+  logic [NUM_ACC-1:0] acc_hold;
+  logic [NUM_ACC-1:0] acc_busy;
 
   always_comb begin
     for (int unsigned a = 0; a < NUM_ACC; a++) begin
-      acc_hold_d[a] = (state_d[a] == ACC_COMBINE) || victim_d[a];
-      acc_busy_d[a] = (state_d[a] != ACC_FREE) && !open_acc[a];
+      acc_hold[a] = (state_base[a] == ACC_COMBINE) || victim_base[a];
+      acc_busy[a] = (state_base[a] != ACC_FREE);
     end
   end
 
   fl_acc_holds u_holds (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .mode_d_i           (mode_d),
-      .carry_d_i          (carry_d),
-      .prep_valid_d_i     (prep_valid_d),
+      .mode_i             (mode_base),
+      .carry_i            (carry_base),
+      .prep_valid_i       (prep_valid_base),
       .opening_slots_i    (opening_slots),
-      .open_slots_i       (grant_open),
       .line_i             (line_q),
-      .acc_hold_d_i       (acc_hold_d),
-      .acc_busy_d_i       (acc_busy_d),
+      .acc_hold_i         (acc_hold),
+      .acc_busy_i         (acc_busy),
       .acc_trk_slot_hold_o(acc_trk_slot_hold_o),
       .acc_hif_slot_hold_o(acc_hif_slot_hold_o)
   );

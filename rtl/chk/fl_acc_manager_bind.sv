@@ -32,6 +32,7 @@ bind fl_acc_manager fl_acc_manager_chk u_acc_manager_chk (
     .hif_acc_recall_q           (u_slots.hif_acc_recall_q),
     .prep_valid_q               (u_slots.prep_valid_q),
     .pick_grant                 (u_slots.pick_grant),
+    .want                       (u_slots.want),
     .grant_open                 (u_slots.grant_open),
     .grant_victim               (u_slots.grant_victim),
     .victim_idx                 (u_slots.victim_idx),

@@ -40,6 +40,7 @@ module fl_acc_manager_chk
     input logic       [NUM_SLOT-1:0] hif_acc_recall_q,
     input logic       [NUM_SLOT-1:0] prep_valid_q,
     input logic       [NUM_SLOT-1:0] pick_grant,
+    input acc_action_e [NUM_SLOT-1:0] want,
     input logic       [NUM_SLOT-1:0] grant_open,
     input logic       [NUM_SLOT-1:0] grant_victim,
     input acc_idx_t                  victim_idx,
@@ -233,6 +234,32 @@ module fl_acc_manager_chk
   a_prep_not_held :
   assert property (trk_acc_prep_valid_i |-> !acc_trk_slot_hold_o[trk_acc_prep_i.slot]);
 
+  // The holds leave out the action of their own cycle, so a drain decision
+  // must find its line slot already held, or stopped, where nothing issues.
+  // The cover shows an add issued to a victim in the cycle after its choice.
+  logic [NUM_SLOT-1:0] drain_granted;
+  logic victim_chosen_q;
+  slot_idx_t victim_line_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      drain_granted[s] = pick_grant[s] && (want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_DISCARD});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_chosen_q <= 1'b0;
+      victim_line_q   <= '0;
+    end else begin
+      victim_chosen_q <= (grant_victim != '0);
+      victim_line_q   <= line_q[victim_idx];
+    end
+  end
+
+  a_drain_held :
+  assert property ((drain_granted & ~acc_trk_slot_hold_o & ~hif_acc_stop_q) == '0);
+
   // Passes
   a_inject_known :
   assert property (acc_lb_inject_valid_o |-> !$isunknown(acc_lb_inject_o));
@@ -337,6 +364,9 @@ module fl_acc_manager_chk
 
   c_open_in_first_stop_cycle :
   cover property ((grant_open & hif_acc_stop_i) != '0);
+
+  c_add_after_victim_choice :
+  cover property (victim_chosen_q && issue_add && (issue_slot == victim_line_q));
 
   c_victim_in_first_stop_cycle :
   cover property ((grant_victim != '0) && hif_acc_stop_i[line_q[victim_idx]]);

@@ -670,10 +670,11 @@ module fl_acc_manager_tb;
   // A stop raised in cycle T reaches the pick in T + 1. A drain decided then
   // injects its first pass in T + 3, or later when the frame spacing of six or
   // nine cycles forbids T + 1. An opening asked for in T - 1 and granted in T
-  // runs its passes in T + 2 and T + 3 and is freed in T + 10, so its release
-  // hold drops in T + 11. Eight stops in a row are drained in round-robin
-  // order, which can leave the first line stopped for last. Each step waits
-  // for a negative edge and samples the ports of that cycle a moment later.
+  // runs its passes in T + 2 and T + 3 and is freed in T + 10. The holds see
+  // that action one cycle later, so its release hold drops in T + 12. Eight
+  // stops in a row are drained in round-robin order, which can leave the
+  // first line stopped for last. Each step waits for a negative edge and
+  // samples the ports of that cycle a moment later.
   // The tracker ports are driven with blocking assignments here, because two
   // nonblocking ones from two tasks in one time step did not keep their order.
   task automatic next_cycle();
@@ -810,7 +811,7 @@ module fl_acc_manager_tb;
       end
       if (wb.drain_commit || wb.line_write) error("directed: the opened line was drained");
       checks++;
-      if (release_hold[5] != (c <= 10)) begin
+      if (release_hold[5] != (c <= 11)) begin
         error($sformatf("directed: release hold %b in T + %0d", release_hold[5], c));
       end
       next_cycle();
