@@ -39,6 +39,18 @@ endif
 ifeq ($(DESIGN_NAME),fl_fp_datapath)
 export SLEW_MARGIN = 20
 endif
+# CTS puts every macro clock pin in a tree of its own, apart from the flops,
+# and matches that tree to the flop tree only by its mean latency at the slow
+# corner. In the accumulate manager the 64 clock pins of the partial RAMs
+# share it with the slot block. Its few, long wires do not speed up at the
+# fast corner as the buffered flop tree does, so there the RAM clock comes
+# late and the hold at the RAM write data, fed straight from the WB flops,
+# was beyond repair. We turn the macro tree off, so that the RAM pins are
+# clustered with the flops. The slot block's own clock latency was offset
+# only by its 1/65 share of the mean before and is not offset now.
+ifeq ($(DESIGN_NAME),fl_acc_manager)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+endif
 
 # Blocks
 # A run may place the abstracts of other runs as macros. It names them in a
