@@ -39,17 +39,15 @@ endif
 ifeq ($(DESIGN_NAME),fl_fp_datapath)
 export SLEW_MARGIN = 20
 endif
-# CTS puts every macro clock pin in a tree of its own, apart from the flops,
-# and matches that tree to the flop tree only by its mean latency at the slow
-# corner. In the accumulate manager the 64 clock pins of the partial RAMs
-# share it with the slot block. Its few, long wires do not speed up at the
-# fast corner as the buffered flop tree does, so there the RAM clock comes
-# late and the hold at the RAM write data, fed straight from the WB flops,
-# was beyond repair. We turn the macro tree off, so that the RAM pins are
-# clustered with the flops. The slot block's own clock latency was offset
-# only by its 1/65 share of the mean before and is not offset now.
-ifeq ($(DESIGN_NAME),fl_acc_manager)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# The accumulate manager and the line buffer place blocks and RAM macros
+# together. CTS would put both kinds in one macro tree and match only its
+# mean latency to the flop tree, so the blocks' own clock latency stays
+# nearly unoffset and the RAM clocks, on the long wires of that tree, come
+# late at the fast corner. That matches the manager's one run to global
+# routing, which missed setup from the slot block and hold at the partial
+# RAMs. pnr_cts.tcl puts the RAMs among the flops while CTS runs.
+ifneq ($(filter fl_acc_manager fl_line_buffer,$(DESIGN_NAME)),)
+export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl
 endif
 
 # Blocks
