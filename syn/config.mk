@@ -39,6 +39,16 @@ endif
 ifeq ($(DESIGN_NAME),fl_fp_datapath)
 export SLEW_MARGIN = 20
 endif
+# The accumulate manager and the line buffer place blocks and RAM macros
+# together. CTS would put both kinds in one macro tree and match only its
+# mean latency to the flop tree, so the blocks' own clock latency stays
+# nearly unoffset and the RAM clocks, on the long wires of that tree, come
+# late at the fast corner. That matches the manager's one run to global
+# routing, which missed setup from the slot block and hold at the partial
+# RAMs. pnr_cts.tcl puts the RAMs among the flops while CTS runs.
+ifneq ($(filter fl_acc_manager fl_line_buffer,$(DESIGN_NAME)),)
+export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl
+endif
 
 # Blocks
 # A run may place the abstracts of other runs as macros. It names them in a
