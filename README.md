@@ -241,7 +241,7 @@ accuracy figure comes from `make accuracy`.
 
 `make coverage` counts 99.1% of the RTL's lines and 99.6% of its branches
 over both variants, with every unit above 90% and every cover point of the
-test plan at its minimum. `make formal` passes seven proofs, three of them
+test plan at its minimum. `make formal` passes eight proofs, four of them
 unbounded and four bounded at the depths the test plan gives, and a cover
 run beside each bounded proof and the beat buffer proof that shows which of
 its events the depth reaches.
@@ -502,8 +502,8 @@ pnr-check`.
 | Mutant M32 (reset value of a queue bypass flop) is proved equivalent by eqy at the reduced table sizes only, from an all-zero start state | At full size eqy took 16.5 minutes to partition the retry bookkeeping and proved 318 of 840 partitions in 14 more before it was stopped. The nets around each proved fault are named by hand in `dv/mutants/proofs.txt`, so a rename makes the proof fail |
 | The mutant table has 34 rows against the requirements' 30, 17 in control logic and 17 in the datapath | The first draws gave 17 control and 13 datapath rows (the home interface had no datapath line when it was drawn, and M35 replaced a control row from the datapath pool), and rows can only be added, so four datapath rows (M37 to M40) were drawn. M37 to M39 are killed by bound checker assertions only. The test plan's mutant section has the history |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and its last 2-core run took 100.9 minutes, past the 90 minutes the test plan aims at | That run, on a clean clone of a306485 under `taskset -c 0,1` with layout runs on the other six cores and memory full, passed every step: bins 1,351 s, test 1,123 s and mutants 3,202 s for 34 rows (the test plan's What was run). The previous landing's CI run on 8 cores passed in 1,016 s |
-| `make model` run times vary about twofold with machine load: at a load near 24 the message model took 72 s and the pipeline model 73 s, and on their own at a load of 20 to 25 the pipeline model took 101 s to 135 s, against the five-minute limit | The message model has 771,625 states and the pipeline model 324,103 (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`) |
-| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning, not by a planted fault. Larger value ranges ran past five minutes. The top-level tests `acc_rows_pow2`, `acc_rows_slots` and `acc_rows_interleave` use operands whose sums change with the partial each add took (the test plan's Partial rows of accumulate lines), but they have not been run against a fault planted in the RTL |
+| `make model` run times vary about twofold with machine load and come close to the five-minute limit under heavy load: at a load near 28 the message model took 288 s and the pipeline model 237 s, while at a load near 24 they took 72 s and 73 s | The message model has 771,625 states and the pipeline model 335,114 since it registers the accumulate holds before the pick's action (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`). The current models were not timed on a quiet machine |
+| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning. Six such faults planted by hand in copies of the accumulate RTL (wrong partial row on a read, a forwarded value from the wrong add, a forwarding tag without the half, a dropped landed bypass, a combine without P3, a half-1-only line combined from half 0) were each caught by the existing accumulate tests and `unit.acc_manager`, the last by only 14 of 39 runs (the test plan's Planted accumulate faults). The newer tests `acc_rows_pow2`, `acc_rows_slots` and `acc_rows_interleave` were not run against these faults. Larger model value ranges ran past five minutes |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
@@ -511,7 +511,7 @@ pnr-check`.
 | The accumulate stop path misses 2.5 ns after layout by 17.2 ps: the fourth `acc_slots` run fails setup on 34 endpoints from the manager's own stop flops (`hif_acc_stop_q`) through the slot pick into the tracker holds, and `acc_manager` has never been laid out. The third run, with the stop taken straight from the port, missed by 46.2 ps | Registering the stop removed the budget split between the two units, but the registered stop still crosses the pick and the holds in one cycle, about 2.3 ns of logic. The whole-block synthesis gives +324.6 ps before placement. Taking the holds from registered decisions, or the pick from a stop decoded a cycle ahead, would remove the path and has not been tried. The third `home_if` run, with the C queue, passes (+27.3 ps setup, +18.5 ps hold) |
 | The top level has no layout run. Its own logic is 14 cells in the variant I synthesis: the two reset synchronizer flops and two inverters, a tie-high and a tie-low cell, and eight buffers that drive constant or repeated bits of `fab_rsp_flit_o` | The reduced top of variant I is 187,000 cells. A parent run that places every unit as a block needs every unit run first |
 | Six runs of top-level and register tests fail on the reduced top of variant I, on gates and on RTL alike (`make gls-top-test-all`) | They assume the full sizes: 64 trackers for their rate targets, a 256-cycle barrier clear and an 8-bit barrier field in the argument. The product is built at full size only |
-| A stop flop of the home interface loaded from the current drain state instead of the next one, or left without reset, is caught only by the assertion `a_stop_is_drain` | Such a stop reaches the manager a cycle late, which only delays a drain by a cycle, inside RECALL_BOUND, and the specification fixes no exact recall time, so no port shows it. Planted by hand before the manager registered the stop, faults of both kinds passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`. The manager's own stop flop is checked by the directed stop cases of `unit.acc_manager`, which fail when the manager acts on a stop a cycle early or late |
+| A stop flop of the home interface loaded from the current drain state instead of the next one is caught at the ports by no test, only by the assertion `a_stop_is_drain` and its unbounded proof (`home_stop`) | Such a stop reaches the manager a cycle late, which only delays a drain by a cycle, inside RECALL_BOUND, and the specification fixes no exact recall time. Planted by hand before the manager registered the stop, faults of this kind passed `acc_recall_sweep`, `acc_recall_eight`, `dr22_first_add_recall` and `acc_rand_mix`, and a copy loading the current state fails the proof. A stop flop left without reset was not tried against the proof. The manager's own stop flop is checked by the directed stop cases of `unit.acc_manager`, which fail when the manager acts on a stop a cycle early or late |
 | A recall waits at most 8 cycles for the first operation after a grant, so while the fabric withholds RSP credits that operation can lose the line and acquire it again | The cap keeps the recall bound independent of the fabric |
 | A header waiting out the retry hold window blocks the ingress queue, including resends that hold a granted credit | The queue is in order |
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
@@ -523,7 +523,7 @@ pnr-check`.
 | The rule that B is held only while the queue of not-held acknowledges is full is checked only in part: every test checks that in each cycle a recall waits on B at least one recall answered RACK_NOTHELD is outstanding (`recall_edge_b_hold` saw exactly 4 outstanding in every held cycle) | The specification gives no depth for that queue, so a hold while it is only partly full cannot be seen at the ports |
 | Some rules of the Interface Specification have no test: the saturation of ERR_COUNT and the wrap of the event counters, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and the epoch skipping 0 when it wraps | The counters and the epoch need 2^32 events or 2^24 grants, out of reach in simulation, and the other two cannot be seen at the ports. The test plan's Limits of the current tests lists them |
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
-| Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
+| Four accumulate manager properties are checked in simulation only, with no formal proof: `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness. The home interface's `a_stop_is_drain` is proved unbounded (`make formal`, run `home_stop`) |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
 | After a barrier request with `vec` 1 and an empty mask, or with `size` 7, no later request is answered, and the ingress checker's `a_alloc_touches_bytes` stops the run 340 to 2,700 cycles after its header (`port_sync_fields`, listed in `dv/tests/known_failures.txt`). Seven seeds in variant F all stopped this way | The Interface Specification says that barrier and monitor requests ignore `size`, `vec` and `mask`. Earlier tests sent barrier requests with `vec` 0 and `size` SZ_1 only, and monitor requests with `vec` 0 and `size` SZ_1 to SZ_64, so the case was never reached. Whether monitor requests are affected was not reached, because each run stops in its barrier part |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
