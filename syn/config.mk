@@ -38,6 +38,8 @@ endif
 # limit after routing, so its repairs aim 20% below the limit.
 ifeq ($(DESIGN_NAME),fl_fp_datapath)
 export SLEW_MARGIN = 20
+export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(FL_SYN_DIR)/pnr_hold_buffers.tcl
 endif
 # The accumulate manager and the line buffer place blocks and RAM macros
 # together. CTS would put both kinds in one macro tree and match only its
