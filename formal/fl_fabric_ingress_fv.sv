@@ -100,6 +100,8 @@ module fl_fabric_ingress_fv
       ingress_dat_credits : assert (dat_total == MODEL_W'(DAT_CREDITS));
       ingress_headers : assert (headers_q == headers_inside);
       ingress_one_outcome : assert (!(alloc_valid && u_dut.rsp_fire));
+      ingress_head_bytes :
+      assert (u_dut.hdr_empty || u_dut.dec_unsupported || (u_dut.dec_alloc.operand.mask != '0));
     end
   end
 

@@ -83,6 +83,7 @@ module fl_ingress_decode
   logic int_op;
   logic fp_op;
   logic read_op;
+  logic no_operand;
   logic scalar_size_ok;
   logic mask_uniform;
   logic shape_ok;
@@ -105,6 +106,7 @@ module fl_ingress_decode
   assign int_op = is_int_op(req_i.opcode);
   assign fp_op = is_fp_op(req_i.opcode);
   assign read_op = (req_i.opcode == OP_READ);
+  assign no_operand = (req_i.opcode == OP_DRAIN) || is_sync_op(req_i.opcode);
   assign scalar_size_ok = (req_i.size <= SZ_16);
 
   // Element mask uniformity
@@ -175,14 +177,25 @@ module fl_ingress_decode
     alloc_o.desc.txn = req_i.txn;
     alloc_o.desc.line = req_i.addr[PADDR_W-1:OFFSET_W];
     alloc_o.desc.offset = offset;
-    alloc_o.arg = req_i.arg;
+    alloc_o.arg = is_barrier_op(req_i.opcode) ? req_i.arg : '0;
 
     // Barrier requests have no line, and their errors are logged with line 0
     if (is_barrier_op(req_i.opcode)) begin
       alloc_o.desc.line = '0;
     end
 
-    if (read_op) begin
+    // DRAIN, barrier and monitor requests ignore these fields. We clear them
+    // and give the request byte 0 as a nominal target, because a size of 7 or
+    // an empty lane mask would otherwise leave it with no bytes at all.
+    if (no_operand) begin
+      alloc_o.desc.fetch = 1'b0;
+      alloc_o.desc.vec = 1'b0;
+      alloc_o.desc.size = SZ_1;
+      alloc_o.desc.fmt = FMT_FP64;
+      alloc_o.desc.rm = RM_RNE;
+      alloc_o.desc.offset = '0;
+      alloc_o.operand.mask = byte_mask_t'(1);
+    end else if (read_op) begin
       alloc_o.operand.mask = rotate_mask(scalar_bytes, offset);
     end else if (req_i.vec) begin
       alloc_o.operand.data = {second_beat_i.data, first_beat_i.data};

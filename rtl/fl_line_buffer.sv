@@ -341,7 +341,7 @@ module fl_line_buffer
     end
   end
 
-  // DRAIN has no target bytes, whatever mask its size and offset give. It
+  // DRAIN has no target bytes, whatever its nominal mask says. It
   // writes only touched elements, and those never lie in a poisoned chunk.
   assign poisoned_rd = rd_q.second ? held_poisoned_q :
       (rd_q.on_line && (rd_q.desc.opcode != OP_DRAIN) && |(chunk_touched_rd & poison_rd));

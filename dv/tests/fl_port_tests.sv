@@ -1,6 +1,6 @@
 // Top-level tests of single port rules: output credits across reset, full-width line
 // addresses, monitor sets, per-line response order, the hold window, requester ids and
-// fields that barrier and monitor requests ignore
+// fields that DRAIN, barrier and monitor requests ignore
 package fl_port_tests_pkg;
   import fl_pkg::*;
   import fl_ref_pkg::*;
@@ -713,6 +713,32 @@ package fl_port_tests_pkg;
       sync_finish();
     endtask
 
+    // DRAIN names its line by addr[47:6] alone. The first two DRAINs carry size 7 and an
+    // empty lane mask, the rest random fields. Variant I refuses every DRAIN.
+    task test_port_drain_fields();
+      line_addr_t line = line_at(12400);
+      start_test();
+      for (int round = 0; round < 8; round++) begin
+        fl_req add = make_fp(1 + round % 4, OP_FADD, 1'b0, FMT_FP32, RM_RNE, line, round,
+                             64'h3F80_0000);
+        fl_req r = make_req(5, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0});
+        add.flit.acc = 1'b1;
+        scramble(r, 1'b1);
+        if (round == 0) r.flit.size = size_e'(7);
+        if (round == 1) begin
+          r.flit.vec = 1'b1;
+          r.flit.mask = '0;
+        end
+        void'(submit(add));
+        void'(submit(r));
+        void'(submit(beat_add(line_at(12401))));
+        wait_done(r);
+        expect_status(r, acc_built() ? ST_OK : ST_ERR_UNSUPPORTED);
+      end
+      wait_idle();
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "port_reset_credits": test_port_reset_credits();
@@ -722,6 +748,7 @@ package fl_port_tests_pkg;
         "port_hold_window": test_port_hold_window();
         "port_requester_ids": test_port_requester_ids();
         "port_sync_fields": test_port_sync_fields();
+        "port_drain_fields": test_port_drain_fields();
         default: super.run_test(name);
       endcase
     endtask
