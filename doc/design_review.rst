@@ -9,7 +9,8 @@ A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. A directed test of grant errors found DR-27 in
 the specification. A review of the accumulate stop registered in the
 manager added DR-28 to DR-30, and a random run found DR-31 in the
-specification. The layout of the accumulate slot logic found DR-32. Each row
+specification. The layout of the accumulate slot logic found DR-32, and a
+port test of the fields that requests ignore found DR-33. Each row
 below is a fault shown with a failing case, the fix that is now part of the
 design, and the test or run that covers it.
 
@@ -439,6 +440,27 @@ design, and the test or run that covers it.
        victim in the cycle after its choice), ``a_drain_held`` in every
        test with the manager, the pipeline model with
        ``VICTIM_WAITS_HOLD``. The layout run has not been made again.
+   * - DR-33
+     - A BAR_INIT of barrier 9 for three participants is sent with ``vec``
+       1, mask 0 and ``size`` 6, fields that a barrier request ignores.
+       Ingress gives it a tracker with an empty byte mask, and the ingress
+       checker's ``a_alloc_touches_bytes`` stops the run at cycle 375
+       (``port_sync_fields`` seed 1, both variants). A BAR_ARRIVE with
+       ``size`` 7 does the same (seed 7). Decode took the byte mask of every
+       request from ``vec``, ``mask``, ``size`` and the offset, so any DRAIN,
+       barrier or monitor request with ``size`` 7, or with ``vec`` 1 and an
+       empty mask, had no bytes, and the unused fields of all three went on
+       to the tracker as sent.
+     - Medium
+     - Decode clears ``fetch``, ``vec``, ``size``, ``fmt``, ``rm`` and the
+       offset of DRAIN, barrier and monitor requests and gives them byte 0
+       as a nominal target. It passes ``arg`` on for barrier requests only.
+       The checker is unchanged. The layout of ``ingress_decode`` has not
+       been made again.
+     - ``port_sync_fields`` and ``port_drain_fields`` in both variants. The
+       ``ingress_fields`` proof (two DRAIN, barrier, monitor or READ
+       requests that differ only in ignored fields decode alike, in both
+       variants) and ``ingress_head_bytes`` in the ``fabric_ingress`` proof.
 
 Closure review
 ==============

@@ -110,6 +110,10 @@ as well and are not repeated there.
    * - Format errors
      - ``err_cases``, ``fp_unsupported``
      - ``fl_fabric_ingress_chk.sv``
+   * - Fields that an opcode ignores
+     - ``port_sync_fields``, ``port_drain_fields``, the ``ingress_fields``
+       proof (see Formal proofs)
+     - ``fl_fabric_ingress_chk.sv``
    * - Poison on operands and lines
      - ``poison_operand``, ``poison_grant``, ``acc_poison``,
        ``unit.line_buffer``: poison (DRAIN on poisoned lines included)
@@ -873,6 +877,21 @@ checker. It took 24 s (11 s of CPU time) in one ``make formal-home_stop`` run
 at a load average of about 14. A copy of ``fl_home_if.sv`` whose stop flop
 was loaded from the current slot state instead of the next one failed it.
 
+The fields proof (``ingress_fields``) puts two decoders of each variant side
+by side. The two requests share their opcode, ``acc``, ``ordered``, ``rid``
+and ``txn``, and the fields their opcode uses: the line for DRAIN and
+monitor requests, ``arg`` for barrier requests, and ``addr``, ``vec`` and
+``size`` for READ. Every other field and the operand beats are free. A READ
+keeps ``fetch``, ``fmt`` and ``rm`` in its allocation, where only the FP
+lanes and the fetch data select read them, so its allocations are compared
+without these three. The proof has no twin, because it compares two
+requests. It took 12 s in one ``make formal-ingress_fields`` run at a load
+average of about 12. Four faults planted by hand in copies of
+``fl_ingress_decode.sv`` each failed it: the decode before DR-33, ``arg``
+passed on for every opcode, monitor requests refused with ``size`` 7, and a
+READ whose byte mask also took ``mask``. The decode before DR-33 also failed
+``ingress_head_bytes`` in the ``fabric_ingress`` proof.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 12 10 20
@@ -930,6 +949,21 @@ was loaded from the current slot state instead of the next one failed it.
      - unbounded (k-induction, k = 4)
      - (same run)
      - ``a_ingress_headers``, ``a_ingress_one_outcome``
+   * - A header that ingress does not refuse has at least one target byte
+     - ``fl_fabric_ingress``
+     - smtbmc yices
+     - unbounded (k-induction, k = 4)
+     - (same run)
+     - ``a_alloc_touches_bytes`` (in ``fl_fabric_ingress_chk.sv``), which
+       checks the allocation a cycle later
+   * - Two DRAIN, barrier, monitor or READ requests that differ only in
+       fields their opcode ignores get the same verdict and allocation and
+       have no operand beats, in both variants
+     - ``fl_ingress_decode``
+     - smtbmc yices
+     - unbounded (k-induction, k = 1)
+     - 12 s
+     - none
    * - A tracker issues once per allocation
      - ``fl_tracker``
      - abc bmc3
@@ -2932,7 +2966,7 @@ test`` was not run.
 Single rules at the ports
 =========================
 
-Seven tests in ``dv/tests/fl_port_tests.sv`` each take one rule of the
+Eight tests in ``dv/tests/fl_port_tests.sv`` each take one rule of the
 Interface Specification that the tests above reach only in passing, in one
 variant or not at all. Each runs in both variants and ends with the usual
 recall sweep and replay.
@@ -3019,25 +3053,38 @@ recall sweep and replay.
        monitor request took. Earlier tests vary only ``fetch``, ``size`` up
        to 6 and the offset of monitor requests, and ``fetch`` and the address
        of barrier requests.
+   * - ``port_drain_fields``
+     - Eight rounds of an FP32 accumulate add to one line followed by a
+       DRAIN of that line. The first DRAIN has ``size`` 7, the second
+       ``vec`` 1 and mask 0, and the rest the random fields and offset of
+       ``port_sync_fields``. Every DRAIN must be answered ST_OK in variant F
+       and ST_ERR_UNSUPPORTED in variant I, and the replay checks the
+       drained line. The random mixes vary ``size`` only up to 6 and send
+       random nonzero masks.
 
 To give exact budgets and pulses in reset, the fabric model has two knobs
 (``credit_noise_in_reset`` and ``out_credit_budget_on`` in ``fl_env``),
 which no other test sets. Each RSP flit's cycle is kept in ``fl_req`` for
 the order check.
 
-The seven tests were run on the RTL of commit 45bd7f2. We built both
+The first seven tests were run on the RTL of commit 45bd7f2. We built both
 top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
 --jobs 2 --only port_`` (18 runs and the two seeds of ``reset_port_rules``
-in each variant). All passed except ``port_sync_fields``, which fails in both
-variants and is listed in ``dv/tests/known_failures.txt`` and the README's
-Known issues. After a barrier request with ``vec`` 1 and an empty mask, or
-with ``size`` 7, no later request is answered and the ingress checker's
-``a_alloc_touches_bytes`` stops the run. We ran seeds 2 to 7 in variant F by
-hand with ``+trace``, and each stopped in the same way, 340 to 2,700 cycles
-after such a header. With seed 1 it is a BAR_INIT with ``vec`` 1, ``size`` 6
-and mask 0, and with seed 7 a BAR_ARRIVE with ``vec`` 0 and ``size`` 7,
-while barrier requests with ``vec`` 1 and nonzero masks were answered as
-usual. The monitor part of the test is never reached.
+in each variant). All passed except ``port_sync_fields``, which failed in
+both variants. With seed 1 a BAR_INIT with ``vec`` 1, ``size`` 6 and mask 0,
+and with seed 7 a BAR_ARRIVE with ``vec`` 0 and ``size`` 7, got a tracker
+with an empty byte mask, and the ingress checker's ``a_alloc_touches_bytes``
+stopped the run. Seeds 2 to 7 in variant F stopped in the same way, and the
+monitor part of the test was never reached. This is DR-33 of the Design
+Review.
+
+After the fix of DR-33 we built both binaries again and ran ``--only
+port_`` (24 runs, ``port_drain_fields`` included), which all passed.
+``port_sync_fields`` and ``port_drain_fields`` also passed seeds 2 to 7 in
+variant F, run by hand. The port, barrier, monitor, sync, ingress and error
+rows and ``mix_random_all`` seeds 1 and 2 passed in both variants (43 runs
+each), and ``unit.line_buffer`` passed its three seeds. The other rows,
+``make test`` and the check of the FP logs were not run.
 
 In the passing runs, ``port_reset_credits`` saw exactly 5 RSP flits, 3 DAT
 out beats and 2 wakes after each of its four resets, and 12, 5 and 3 once

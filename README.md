@@ -241,7 +241,7 @@ accuracy figure comes from `make accuracy`.
 
 `make coverage` counts 99.1% of the RTL's lines and 99.6% of its branches
 over both variants, with every unit above 90% and every cover point of the
-test plan at its minimum. `make formal` passes seven proofs, three of them
+test plan at its minimum. `make formal` passes eight proofs, four of them
 unbounded and four bounded at the depths the test plan gives, and a cover
 run beside each bounded proof and the beat buffer proof that shows which of
 its events the depth reaches.
@@ -525,5 +525,4 @@ pnr-check`.
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
-| After a barrier request with `vec` 1 and an empty mask, or with `size` 7, no later request is answered, and the ingress checker's `a_alloc_touches_bytes` stops the run 340 to 2,700 cycles after its header (`port_sync_fields`, listed in `dv/tests/known_failures.txt`). Seven seeds in variant F all stopped this way | The Interface Specification says that barrier and monitor requests ignore `size`, `vec` and `mask`. Earlier tests sent barrier requests with `vec` 0 and `size` SZ_1 only, and monitor requests with `vec` 0 and `size` SZ_1 to SZ_64, so the case was never reached. Whether monitor requests are affected was not reached, because each run stops in its barrier part |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
