@@ -890,7 +890,8 @@ average of about 12. Four faults planted by hand in copies of
 ``fl_ingress_decode.sv`` each failed it: the decode before DR-33, ``arg``
 passed on for every opcode, monitor requests refused with ``size`` 7, and a
 READ whose byte mask also took ``mask``. The decode before DR-33 also failed
-``ingress_head_bytes`` in the ``fabric_ingress`` proof.
+``ingress_head_bytes`` in the ``fabric_ingress`` proof. With both added, a
+``make formal FORMAL_JOBS=2`` run passed all 14 runs.
 
 .. list-table::
    :header-rows: 1

@@ -241,7 +241,7 @@ accuracy figure comes from `make accuracy`.
 
 `make coverage` counts 99.1% of the RTL's lines and 99.6% of its branches
 over both variants, with every unit above 90% and every cover point of the
-test plan at its minimum. `make formal` passes eight proofs, four of them
+test plan at its minimum. `make formal` passes nine proofs, five of them
 unbounded and four bounded at the depths the test plan gives, and a cover
 run beside each bounded proof and the beat buffer proof that shows which of
 its events the depth reaches.
