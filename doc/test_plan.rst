@@ -1739,6 +1739,12 @@ the recall tests did. ``acc_target_hot_line`` passed against all six
 faults, and ``acc_example``, ``acc_dr04_signed_zero``, ``acc_ftz``,
 ``acc_recall_lru_victim`` and ``acc_recall_slot_taken`` against five.
 
+The partial-row tests (``acc_rows_pow2``, ``acc_rows_slots`` and
+``acc_rows_interleave``, five runs) came later. They were run against the
+first and the last fault of the table, the two that the earlier tests see
+least, on copies of main at 285377c, and all five runs failed on each. They
+were not run against the other four faults.
+
 Coverage
 ========
 

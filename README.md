@@ -503,7 +503,7 @@ pnr-check`.
 | The mutant table has 34 rows against the requirements' 30, 17 in control logic and 17 in the datapath | The first draws gave 17 control and 13 datapath rows (the home interface had no datapath line when it was drawn, and M35 replaced a control row from the datapath pool), and rows can only be added, so four datapath rows (M37 to M40) were drawn. M37 to M39 are killed by bound checker assertions only. The test plan's mutant section has the history |
 | `.ci/run` has not been timed on an 8-core machine of its own against the aim of 30 minutes, and its last 2-core run took 100.9 minutes, past the 90 minutes the test plan aims at | That run, on a clean clone of a306485 under `taskset -c 0,1` with layout runs on the other six cores and memory full, passed every step: bins 1,351 s, test 1,123 s and mutants 3,202 s for 34 rows (the test plan's What was run). The previous landing's CI run on 8 cores passed in 1,016 s |
 | `make model` run times vary about twofold with machine load and come close to the five-minute limit under heavy load: at a load near 28 the message model took 288 s and the pipeline model 237 s, while at a load near 24 they took 72 s and 73 s | The message model has 771,625 states and the pipeline model 335,114 since it registers the accumulate holds before the pick's action (both cut down with the same bounds, rules and invariants, `doc/protocol_models.rst`). The current models were not timed on a quiet machine |
-| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning. Six such faults planted by hand in copies of the accumulate RTL (wrong partial row on a read, a forwarded value from the wrong add, a forwarding tag without the half, a dropped landed bypass, a combine without P3, a half-1-only line combined from half 0) were each caught by the existing accumulate tests and `unit.acc_manager`, the last by only 14 of 39 runs (the test plan's Planted accumulate faults). The newer tests `acc_rows_pow2`, `acc_rows_slots` and `acc_rows_interleave` were not run against these faults. Larger model value ranges ran past five minutes |
+| In the pipeline model every partial row of the accumulate line holds 0 at rest, because values are kept modulo 2 and relative to the latest, so an add that reads the wrong partial row or another partial's landed value is not caught by the model | Found by reasoning. Six such faults planted by hand in copies of the accumulate RTL (wrong partial row on a read, a forwarded value from the wrong add, a forwarding tag without the half, a dropped landed bypass, a combine without P3, a half-1-only line combined from half 0) were each caught by the existing accumulate tests and `unit.acc_manager`, the last by only 14 of 39 runs (the test plan's Planted accumulate faults). The newer tests `acc_rows_pow2`, `acc_rows_slots` and `acc_rows_interleave` failed in all five of their runs on each of the two faults the older tests see least (the first and the last), and were not run against the other four. Larger model value ranges ran past five minutes |
 | The tracker order, home ownership, recall bound and egress proofs are bounded (depths 9, 12, 32 and 12), and the recall acknowledge rule is checked in simulation only | abc pdr ran 10 to 15 minutes on the tracker and home interface proofs and 10 minutes on egress without an answer. k-induction of the tracker proof, with invariants on its chains, WB frees and slots, still fails on the stream links and the issue history |
 | The home ownership proof does not reach a second acquire of a line after its release, which comes at step 13 at the earliest | Depth 14 took 282 s of CPU time against 52 s at depth 12 |
 | The egress proof runs at 4 entries and depth 12, which does not reach a response waiting its full 3 cycles or fetch data waiting its full EGR_ENTRIES + 3 cycles | Each further step costs two to three times the one before (75 s for step 14) |
