@@ -892,6 +892,179 @@ module fl_acc_manager_tb;
     $display("acc_manager: directed stops, drain order %p", order);
   endtask
 
+  // Victim cases
+  // Lines 1 to 8 fill the accumulate slots with line 1 least recently used,
+  // and an opening of line 9 chooses line 1 as its victim in cycle t. The
+  // variant adds to line 1 in t, in t + 1 (one or two passes) or both, or
+  // sends a snapshot request in t instead, which raises the tracker hold in
+  // t + 1. A snapshot frame of line 8 comes 0 to 10 cycles ahead, so the
+  // frame spacing moves the drain. Every add must be in the drain, and its
+  // last pass four or more cycles ahead of the first drain pass.
+  localparam int unsigned VICTIM_VARIANTS = 77;
+  int victim_first[3] = '{99, 99, 99};
+  int victim_last[3] = '{-1, -1, -1};
+
+  task automatic directed_victim(int variant);
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic bit prep_at_t = (variant >= 66);
+    automatic bit add_at_t = !prep_at_t && variant[0];
+    automatic int add_next = prep_at_t ? 0 : (variant >> 1) % 3;
+    automatic int lead = prep_at_t ? variant - 66 : variant / 6;
+    automatic int group = prep_at_t ? 0 : 1;
+    automatic int t = -1;
+    automatic int v = -1;
+    automatic int decided = -1;
+    automatic int first = -1;
+    automatic int last_add = -1;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+    for (int l = 1; l <= 8; l++) directed_open(l, k, 1'b1);
+    wait_quiet();
+    if (lead > 0) begin
+      directed_prep(8, PREP_SNAP, k);
+      next_cycle();
+      directed_idle();
+      repeat (lead - 1) next_cycle();
+    end
+    directed_prep(9, PREP_OPEN, k);
+    next_cycle();
+    directed_idle();
+
+    for (int c = 0; c < 60; c++) begin
+      if (t < 0 && u_dut.u_slots.grant_victim != '0) begin
+        t = c;
+        v = int'(u_dut.u_slots.line_q[u_dut.u_slots.victim_idx]);
+        checks++;
+        if (hold[v]) error($sformatf("victim: line %0d held in t", v));
+        if (add_at_t && !is_busy) begin
+          directed_add(v, k, 1'b0);
+          last_add = c;
+        end
+        if (prep_at_t) directed_prep(v, PREP_SNAP, k);
+      end else if (t >= 0 && c == t + 1) begin
+        checks++;
+        if (hold[v] && !prep_at_t) error($sformatf("victim: line %0d held in t + 1", v));
+        if (!hold[v] && !is_busy && (add_next == 1 || (add_next == 2 && !next_busy))) begin
+          directed_add(v, k, add_next == 2);
+          last_add = c;
+          if (add_next == 2) group = 2;
+        end
+      end
+      if (t >= 0 && decided < 0 && u_dut.u_slots.pick_grant[v] &&
+          (u_dut.u_slots.want[v] inside {ACT_COMBINE, ACT_DISCARD})) begin
+        decided = c;
+      end
+      if (t >= 0 && first < 0 && inject_valid && !inject.second_half && inject.slot == SLOT_W'(v))
+        first = c;
+      next_cycle();
+      directed_idle();
+    end
+
+    checks++;
+    if (t < 0 || decided < 0) begin
+      error($sformatf("victim: variant %0d chose or drained no victim (t %0d)", variant, t));
+    end else begin
+      if (decided - t < victim_first[group]) victim_first[group] = decided - t;
+      if (decided - t > victim_last[group]) victim_last[group] = decided - t;
+      if (last_add >= 0 && first >= 0 && first - last_add < 4) begin
+        error($sformatf("victim: variant %0d, first drain pass %0d cycles after the last add",
+                        variant, first - last_add));
+      end
+    end
+    for (int l = 1; l <= 9; l++) stop[l] = 1'b1;
+    for (int l = 1; l <= 9; l++) lower_stop(l);
+    wait_quiet();
+    directed = 0;
+  endtask
+
+  // Recall bound with a late opening
+  // Cycles count from the recall of line 1, whose stop comes ten cycles
+  // later as in the Recall bound table. Lines 1 and 3 to 8 are accumulating
+  // with both halves touched. Line 9 asks for an opening in 10 and gets the
+  // last free accumulate slot in 11, while line 1's two-pass add is still in
+  // RD, and its open frame keeps every drain out until 17. Line 2 then finds
+  // no free slot and chooses a victim in 13. Lines 3 to 8 are stopped in 11
+  // to 16, and line 9 takes an add in 18 and is stopped in 19. For each line
+  // we take its recall as ten cycles before its stop and its acknowledge as
+  // six cycles after its release hold drops (release pick, read and C
+  // register, and two opening passes in the bank of the release read).
+  task automatic directed_late_open();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic int order[$];
+    automatic int stopped_at[LINES];
+    automatic int hold_drop[LINES];
+    automatic bit started[LINES];
+    automatic int worst = 0;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+    for (int l = 3; l <= 8; l++) directed_open(l, k, 1'b1);
+    directed_open(1, k, 1'b1);
+    wait_quiet();
+    for (int l = 0; l < LINES; l++) begin
+      stopped_at[l] = -1;
+      hold_drop[l]  = -1;
+    end
+
+    for (int c = 0; c <= 100; c++) begin
+      if (c >= 2 && c <= 7) directed_add(c + 1, k, 1'b0);
+      if (c == 9) directed_add(1, k, 1'b1);
+      if (c == 10) begin
+        stop[1] = 1'b1;
+        stopped_at[1] = c;
+        directed_prep(9, PREP_OPEN, k);
+      end
+      if (c >= 11 && c <= 16) begin
+        stop[c-8] = 1'b1;
+        stopped_at[c-8] = c;
+      end
+      if (c == 12) directed_prep(2, PREP_OPEN, k);
+      if (c == 18) begin
+        if (hold[9] || is_busy) error("late open: line 9 cannot take its add in 18");
+        else directed_add(9, k, 1'b0);
+      end
+      if (c == 19) begin
+        stop[9] = 1'b1;
+        stopped_at[9] = c;
+      end
+      #1;
+      if (inject_valid && !inject.second_half && !inject.read_line) begin
+        automatic int l = int'(inject.slot);
+        if (!started[l]) begin
+          started[l] = 1'b1;
+          order.push_back(l);
+        end
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if (stopped_at[l] >= 0 && c > stopped_at[l] && hold_drop[l] < 0 && !release_hold[l])
+          hold_drop[l] = c;
+      end
+      next_cycle();
+      directed_idle();
+    end
+
+    for (int l = 0; l < LINES; l++) begin
+      if (stopped_at[l] >= 0) begin
+        automatic int span = hold_drop[l] + 6 - (stopped_at[l] - 10);
+        checks++;
+        if (hold_drop[l] < 0 || span > RECALL_BOUND) begin
+          error($sformatf("late open: line %0d release hold drops in %0d, acknowledge %0d cycles after its recall, bound %0d",
+                          l, hold_drop[l], span, RECALL_BOUND));
+        end
+        if (span > worst) worst = span;
+      end
+    end
+    $display("acc_manager: late open, drain order %p, line 1 release hold drops in %0d, worst acknowledge %0d cycles after its recall",
+             order, hold_drop[1], worst);
+    for (int l = 1; l <= 9; l++) stop[l] = 1'b1;
+    for (int l = 1; l <= 9; l++) lower_stop(l);
+    wait_quiet();
+    directed = 0;
+  endtask
+
   // A stuck request fails the test rather than hanging it
   always @(posedge clk) begin
     if (cycle > 400000) begin
@@ -958,6 +1131,11 @@ module fl_acc_manager_tb;
     end
     repeat (2000) @(posedge clk);
     directed_stops();
+    directed_late_open();
+    for (int variant = 0; variant < VICTIM_VARIANTS; variant++) directed_victim(variant);
+    $display("acc_manager: victim drain decided in t + %0d to %0d after a request, %0d to %0d after a two-pass add in t + 1, %0d to %0d otherwise",
+             victim_first[0], victim_last[0], victim_first[2], victim_last[2], victim_first[1],
+             victim_last[1]);
     for (int l = 0; l < LINES; l++) begin
       if (queue[l].size() != 0)
         error($sformatf("line %0d has %0d requests left", l, queue[l].size()));

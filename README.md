@@ -525,5 +525,6 @@ pnr-check`.
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
+| `unit.acc_manager` fails its recall bound case with a late opening in every seed (listed in `dv/tests/known_failures.txt`). Lines 1 and 3 to 8 are accumulating, line 9 opens in the cycle after line 1's stop and keeps every drain out for six cycles, and line 2 then chooses a victim, which moves the round-robin pointer past it. The drains go in line order 3 to 9 and then 1, and line 1's release hold drops 76 cycles after its recall, so its acknowledge comes 80 cycles after the recall, or 82 with two opening passes in the bank of its release read, against RECALL_BOUND = 80 | Recall drains are granted round robin, not in stop order, and the Recall bound table of the architecture assumed that no frame of another line comes ahead of the drains |
 | After a barrier request with `vec` 1 and an empty mask, or with `size` 7, no later request is answered, and the ingress checker's `a_alloc_touches_bytes` stops the run 340 to 2,700 cycles after its header (`port_sync_fields`, listed in `dv/tests/known_failures.txt`). Seven seeds in variant F all stopped this way | The Interface Specification says that barrier and monitor requests ignore `size`, `vec` and `mask`. Earlier tests sent barrier requests with `vec` 0 and `size` SZ_1 only, and monitor requests with `vec` 0 and `size` SZ_1 to SZ_64, so the case was never reached. Whether monitor requests are affected was not reached, because each run stops in its barrier part |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
