@@ -487,73 +487,115 @@ and 7 fewer (FIFO pointers and count).
 Recall bound
 ------------
 
-RECALL_BOUND is 80 cycles. The worst case we know is eight accumulate lines
-recalled in cycles 0 to 7, each just granted with its first add held (by
-egress, for example) until its first-op wait ends, so that the stops are
-raised one per cycle in cycles 10 to 17. Line 1, recalled first, gets a
-two-pass add in its stop cycle, and every line has both halves touched, so
-each drain needs six passes. The manager runs drains in frames that start
-six cycles apart (see FP datapath and accumulate manager) and picks among
-the stopped lines round robin, not in the order of their stops, so line 1
-can be drained last. Recall acknowledges leave in the order of the stops,
-so no other acknowledge waits ahead of line 1's. The table follows line 1
-with C ready.
+RECALL_BOUND is 80 cycles. An accumulate line must be drained before its
+release, and the drains share one FP pipeline in frames that start six cycles
+apart (see FP datapath and accumulate manager). The manager grants recall
+drains in recall order, so a drain waits for the drains of lines recalled
+before it, at most seven because each of them holds one of the eight
+accumulate slots. It can also wait for one frame of another kind, decided
+while none of those lines was settled yet.
+
+The worst cases we know have both. In the first, lines 1 to 8 are
+accumulating with both halves touched and are recalled in cycles 0 to 7,
+each with its first add held (by egress, for example) until its first-op
+wait ends, so they are stopped in cycles 10 to 17. Line 1 gets a two-pass
+add in cycle 9 and is settled only in 12. Line 8's first operation is a
+read, which asks for a snapshot in 10. No stopped line is settled in 11,
+so the snapshot frame is decided then and keeps every other frame out
+until 17. The drains are
+decided every six cycles from 17 in recall order, line 8's last.
+
+The second is the case that showed the round-robin order to be wrong.
+Lines 1 and 3 to 8 are accumulating and are recalled in cycles 0 to 6, and
+line 9, just granted, in 9. Line 1 has a two-pass add in 9 and is stopped
+in 10. Line 9's first add needs an opening, which it asks for in 10 and
+gets in 11 with the last free accumulate slot. Its open frame keeps every
+other frame out until 17, and its add can issue only from 18, so it is
+stopped in 19 with one half touched. Lines 3 to 8 are stopped in 11 to 16.
+
+The table follows the line drained last, with C ready.
 
 .. list-table::
    :header-rows: 1
-   :widths: 64 12 12
+   :widths: 56 22 22
 
    * - Step
-     - Cycles
-     - Cycle reached
-   * - First recall registered, looked up, stop raised after the
-       grant-first-op wait of 8 cycles
-     - 10
-     - 10
-   * - Stop registered in the manager, and the half 1 pass of the two-pass
-       add still in RD, so the line is settled
-     - 2
-     - 12
-   * - Drain frames of the other seven lines, decided six cycles apart from
-       this cycle on
-     - 42
-     - 54
-   * - Line 1's frame decided, its first pass at IS
-     - 2
-     - 56
-   * - Its second outer pass at IS
-     - 8
-     - 64
-   * - Outer pass from IS to WB, slot no longer busy
+     - Snapshot ahead, line 8
+     - Late opening, line 9
+   * - Recall valid on B
      - 7
-     - 71
-   * - Release pick, read and C register
-     - 4
-     - 75
-   * - Two opening passes in the bank of the release read
-     - 2
+     - 9
+   * - Registered, looked up, stop raised after the grant-first-op wait of
+       8 cycles
+     - 17
+     - 19
+   * - Frame of another kind decided, other frames wait six cycles
+     - 11
+     - 11
+   * - Drains of the seven lines recalled before, decided from 17 on, six
+       cycles apart
+     - 17 to 53
+     - 17 to 53
+   * - Own drain decided
+     - 59
+     - 59
+   * - First pass at IS
+     - 61
+     - 61
+   * - Last outer pass at IS (half 1, or half 0 when only that half is
+       touched)
+     - 69
+     - 66
+   * - Outer pass from IS to WB, slot no longer busy, release hold down
+     - 76
+     - 73
+   * - Release pick, read and C register, acknowledge valid on C
+     - 80
      - 77
+   * - Two opening passes in the bank of the release read
+     - 82
+     - 79
+   * - Cycles from the recall
+     - 75
+     - 70
 
-That leaves three cycles of margin. No frame of another kind comes before
-cycle 12 here, because the eight accumulate slots belong to the recalled
-lines and each of them waits for its first add, so none has a request for a
-snapshot or a drain. From cycle 12 until line 1's drain is decided, stopped
-lines ask for frames, and no frame of a lower class starts. Openings that
-wait for the freed slots start only after that, and two of their passes can
-take the bank of line 1's release read, which the last row counts. The last
-add to a line is issued in its stop cycle at the latest, and its frame
-starts at least four cycles later, so the partial forwarding never
-stretches the schedule. This is a count of the worst case found, not a
-proof that no case is worse.
+That leaves five cycles of margin. Line 8's drain is decided 42 cycles after
+its stop, line 9's only 40, because an opening line can take its first add
+only seven cycles after its open frame is decided. Openings that wait for
+the freed slots start only after the drains, and two of their passes can
+take the bank of the release read, which the last row counts. No frame of a
+lower class starts while a stopped line asks for one. The last add to a
+line is issued in its stop cycle at the latest, and its frame starts at
+least four cycles later, so the partial forwarding never stretches the
+schedule. Eight lines stopped in 10 to 17 with no frame ahead are drained
+from 12 on, and the last of them has its acknowledge 70 cycles after its
+recall.
+
+This is a count of the worst cases found, not a proof that no case is
+worse. It assumes that every stop comes up when its recall's first-op wait
+ends. The home interface picks among ready stops round robin, so with
+several recalls ready in one cycle a stop can come later than that, which
+the count leaves out.
+
+We order by recall and not by stop for that reason, because the stop
+arbiter can stop a line recalled first after the others. The order was
+round robin before. With it, line 1 of the late opening case was drained
+last, in 59, and its acknowledge came 82 cycles after its recall.
 
 The holds take an action of the manager one cycle late (see Holds). That
 moves a release only when the action itself ends the release hold, which
 happens when a slot that is not live is freed or a request is dropped. In
-the case above every release hold ends with the WB of the line's last outer
-pass, an event that the holds take in its own cycle, and the recalled lines
-are drained for their stops, not as victims. The count therefore stays at
-75 cycles, and 77 with the two opening passes, and ``unit.acc_manager``
-still sees line 1's release hold drop in cycle 71.
+the cases above every release hold ends with the WB of the line's last
+outer pass, an event that the holds take in its own cycle, and the recalled
+lines are drained for their stops, not as victims, so the count is not
+affected.
+
+``unit.acc_manager`` runs both cases of the table at the manager's ports,
+with the recall taken as ten cycles before the stop, and checks every
+line's acknowledge against RECALL_BOUND. It also runs the eight stops with
+no frame ahead (line 8's release hold dropping in 71) and a case where
+line 1 is recalled first and stopped last, whose drains go in the order 2,
+3, 1 and then 4 to 8.
 
 An integer or direct FP line needs no drain, and its recall takes 2 cycles
 of lookup, 8 of first-op wait, 4 or 7 for the last operation to reach WB and
@@ -898,9 +940,10 @@ passes read the line RAM at IS, so every earlier write has landed.
 
 The manager decides at most one action per cycle. Requests come from stopped
 line slots (recall or eviction), from the trackers, and from the victim of
-an opening. Recalls go first, evictions next and everything else last, round
-robin within a class. While a frame of a higher class waits, no lower class
-frame starts. Actions that need no pass (freeing a slot that is not live,
+an opening. Recalls go first, evictions next and everything else last.
+Among recalls and among evictions the line recalled or stopped first wins,
+and everything else is round robin. While a frame of a higher class waits,
+no lower class frame starts. Actions that need no pass (freeing a slot that is not live,
 choosing a victim, dropping a request that is no longer needed) are decided
 in the same way but need no frame slot.
 
@@ -913,6 +956,17 @@ its line. We test that on the decoded line of each accumulate slot. Whether
 there is a victim at all comes from the candidates directly, because the LRU
 age matrix is a total order and always has an oldest candidate. The holds
 are kept out of the decision cycle, as the next section describes.
+
+The order of recalls and evictions comes from an age matrix over the 32
+line slots, with one flop for each pair (496 flops). A slot enters it as
+the youngest when the home interface raises its recall or its stop,
+whichever comes first. The matrix is loaded from those port bits and
+their registered copies, all flops, so its own update path is short. In the pick, each stop class keeps only its requests that
+have no older request beside them, an AND with the matrix and a 31-input
+OR per line slot. That runs beside the test of whether the class has any
+request at all, so it adds a few gate levels between the wanted actions
+and the round-robin grant, which then sees exactly one request in class 0
+or 1.
 
 Holds
 -----
@@ -958,22 +1012,29 @@ Leaving the action out changes a hold only in the cycle after an action.
    * - Cycle
      - Manager and trackers
    * - *t*
-     - The pick chooses the victim. An add may issue to its line.
+     - The pick chooses the victim. An add or a request of the trackers may
+       reach its line.
    * - *t* + 1
-     - The victim bit is set but the hold is still low, so another add may
-       issue. The pick does not drain the victim yet.
+     - The victim bit is set. After a request at *t* the hold is up, no add
+       can issue, and the pick can drain the victim now. Otherwise the hold
+       is still low, another add (one or two passes) may issue, and the
+       pick waits.
    * - *t* + 2
      - The hold is up. The pick drains the victim if no add is in RD.
    * - *t* + 3
-     - The drain is decided if an add issued at *t* + 1
+     - The drain is decided if a single-pass add issued at *t* + 1
+   * - *t* + 4
+     - The drain is decided if a two-pass add issued at *t* + 1
 
-The pick drains a victim only once its tracker hold is up, and the add of
+The pick drains a victim only once its tracker hold is up, and an add of
 *t* + 1 is then in RD, which the settled rule already waits for. Without
 the rule the drain could be decided at *t* + 1 and miss the add issued in
-that cycle. A victim's drain is therefore decided one cycle later than
-before, or up to three cycles later when the frame spacing forbids *t* + 2
-and *t* + 3. The checker asserts that every drain decision finds its line
-slot held or stopped (``a_drain_held``).
+that cycle. When the frame spacing forbids these cycles, the drain comes
+later. ``unit.acc_manager`` runs 77 victim cases and sees the drain decided
+at *t* + 1 to *t* + 5 after a request at *t*, at *t* + 4 after a two-pass
+add at *t* + 1, and at *t* + 2 to *t* + 5 otherwise. The checker asserts
+that every drain decision finds its line slot held or stopped
+(``a_drain_held``).
 
 Stops in the manager
 --------------------
@@ -1055,8 +1116,8 @@ stop then drains.
   the flags are kept, and the stop gets a commit frame. A combine for a
   change of key keeps the opening request, which the stop then clears.
 - A frame of another line takes the frame slot, so the drain is decided up
-  to six cycles later. In the case of the Recall bound no such frame can
-  come first.
+  to six cycles later. The Recall bound counts one such frame ahead of the
+  drains.
 
 The registered stop is still high in the first cycle of SLOT_SEND, after
 the home interface has picked the release. The slot is clean then, and no
@@ -1625,7 +1686,8 @@ That run gave every input 500 ps of the partner's cycle, which is
 pessimistic for ``hif_acc_stop_i``. In the whole-block run above that
 signal comes from the home interface's stop flops, and no path from it is
 among the ten worst of variant F. The manager now registers it, so it
-reaches only a flop.
+reaches only flops, its own and, through one gate, the age matrix of the
+recall and eviction drains.
 
 In variant I the worst paths start at the tracker valids, its ordered
 predecessor pointers and slot index and at the barrier unit's ready. They

@@ -9,7 +9,9 @@ A review of the registered accumulate issue added DR-21 to DR-25, and a test
 of that change found DR-26. A directed test of grant errors found DR-27 in
 the specification. A review of the accumulate stop registered in the
 manager added DR-28 to DR-30, and a random run found DR-31 in the
-specification. The layout of the accumulate slot logic found DR-32. Each row
+specification. The layout of the accumulate slot logic found DR-32, and a
+review of the accumulate manager found DR-33 with a probe of its unit
+testbench. Each row
 below is a fault shown with a failing case, the fix that is now part of the
 design, and the test or run that covers it.
 
@@ -364,8 +366,9 @@ design, and the test or run that covers it.
      - The table counts this case from the first recall. RECALL_BOUND = 80
        holds with three cycles of margin, and the drain order is unchanged.
      - ``unit.acc_manager`` replays the manager's part: stops in cycles 10
-       to 17, drains starting every six cycles from 14 in the order 2 to 8
-       and then 1, and line 1's release hold dropping in cycle 71.
+       to 17 and drains starting every six cycles from 14. Since DR-33 they
+       go in the order 1 to 8 and line 8's release hold drops in cycle 71
+       (before, 2 to 8 and then 1, with line 1's dropping in 71).
        ``acc_recall_eight`` checks the bound at the ports but does not
        build this case. ``acc_recall_after_add``, ``acc_recall_at_open``,
        ``acc_recall_lru_victim``, ``acc_recall_slot_taken``,
@@ -384,8 +387,9 @@ design, and the test or run that covers it.
        (``a_release_unseen_clean``, ``a_stale_stop_clean``).
      - ``unit.acc_manager`` (a clean line is not held in its first stop
        cycle) and the assertions in every run with the manager. A Yosys
-       cone of ``fl_acc_slots`` shows that ``hif_acc_stop_i`` reaches only
-       its own flop.
+       cone of ``fl_acc_slots`` showed that ``hif_acc_stop_i`` reached only
+       its own flop. Since DR-33 it also reaches the drain age matrix
+       through one gate, still only flops.
    * - DR-30
      - A snapshot frame is decided at *T* - 6, and the stop of another
        settled line is raised at *T*. The manager sees it at *T* + 1 and
@@ -435,10 +439,34 @@ design, and the test or run that covers it.
        recall stays at 75 cycles (77 with the opening passes), because its
        holds end at WB.
      - ``unit.acc_manager`` (release hold of a line opened at the stop
-       drops in *T* + 12, line 1 of the eight stops in cycle 71, adds to a
+       drops in *T* + 12, the last of the eight stops in cycle 71, adds to a
        victim in the cycle after its choice), ``a_drain_held`` in every
        test with the manager, the pipeline model with
        ``VICTIM_WAITS_HOLD``. The layout run has not been made again.
+   * - DR-33
+     - Lines 1 and 3 to 8 are accumulating and are recalled in cycles 0 to
+       6. Line 1 has a two-pass add in 9 and is stopped in 10. Line 9, just
+       granted, asks for an opening in 10 and gets the last accumulate slot
+       in 11, when no stopped line is settled, and its open frame keeps the
+       drains out until 17. Line 2 chooses a victim in 13, which moves the
+       round-robin pointer past it. Lines 3 to 8 are stopped in 11 to 16 and
+       line 9 in 19. The drains go in line order 3 to 9 and then 1, and
+       line 1's acknowledge comes 80 cycles after its recall, 82 with two
+       opening passes in the bank of its release read. The Recall bound
+       table had assumed that no frame of another kind comes ahead of the
+       drains.
+     - Medium
+     - Recall drains, and eviction drains among themselves, are granted in
+       the order of the lines' recalls or stops, from an age matrix over the
+       line slots, instead of round robin. The worst case found is 75
+       cycles with the opening passes, a snapshot frame ahead of eight
+       drains.
+     - ``unit.acc_manager``: the case above (worst 70 cycles), the snapshot
+       case (75), eight stops with no frame ahead (line 8's release hold
+       dropping in 71) and a line recalled first and stopped last (drains
+       2, 3, 1, 4 to 8), each checked against RECALL_BOUND. 77 victim cases
+       check the tracker hold in the two cycles after the choice. No
+       top-level test builds these cases.
 
 Closure review
 ==============

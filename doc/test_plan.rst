@@ -602,9 +602,9 @@ Design review cases
        manager's ports. One of them raises eight stops in cycles 10 to 17
        on lines in accumulate mode with both halves touched, line 1 first
        with a two-pass add in cycle 9. The drains must start every six
-       cycles from cycle 14 in the order 2 to 8 and then 1, and line 1's
-       release hold must drop in cycle 71, as the Recall bound table of the
-       architecture counts. No top-level test builds this case.
+       cycles from cycle 14 in the order 1 to 8, line 1's release hold must
+       drop in cycle 29 and line 8's in cycle 71. No top-level test builds
+       this case.
    * - DR-29
      - ``unit.acc_manager``: a stop on a clean line leaves its release hold
        low from the first cycle. The manager checker's
@@ -617,7 +617,7 @@ Design review cases
    * - DR-32
      - ``unit.acc_manager``: a line opened in the cycle its stop is raised
        keeps its release hold through *T* + 11 and drops it in *T* + 12, and
-       line 1 of the eight stops still drops its release hold in cycle 71.
+       the last of the eight stops drops its release hold in cycle 71.
        The random part issues adds to a victim in the cycle after its choice
        (the manager checker's cover ``c_add_after_victim_choice``), and
        ``a_drain_held`` runs in every test with the manager. With the hold
@@ -625,6 +625,20 @@ Design review cases
        ``a_drain_held`` fails in all three seeds, and with that assertion
        also removed the data checks fail seeds 1 and 3. The pipeline model fails with ``VICTIM_WAITS_HOLD`` false
        (see Protocol models).
+   * - DR-33
+     - ``unit.acc_manager`` runs the two cases of the Recall bound table of
+       the architecture at the manager's ports, a late opening ahead of
+       seven drains and a snapshot frame ahead of eight, and a case where
+       line 1 is recalled first and stopped last. Each recall is taken as
+       ten cycles before its stop (or two before its recall bit), each
+       acknowledge as six cycles after the release hold drops, and every
+       line must stay within RECALL_BOUND. The last case must drain in the
+       order 2, 3, 1 and then 4 to 8. On the round-robin pick the late
+       opening case failed in all three seeds (82 cycles). 77 victim cases
+       add to a victim in the two cycles after its choice or ask for a
+       snapshot, behind a snapshot frame 0 to 10 cycles earlier, and check
+       the tracker hold and that the first drain pass comes four or more
+       cycles after the last add.
 
 Protocol model counterexamples
 ==============================

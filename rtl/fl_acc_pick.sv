@@ -1,7 +1,9 @@
 // Action picker of the accumulate manager. Every line slot works out what it
 // wants from its stop, victim and tracker request, and we grant one action a
-// cycle, recalls first, evictions next and the rest last. A lower class frame
-// waits while a higher class one is blocked, so recall drains keep their bound.
+// cycle, recalls first, evictions next and the rest last. Within a stop class
+// the line recalled or stopped first goes first, and the rest is round robin.
+// A lower class frame waits while a higher class one is blocked, so recall
+// drains keep their bound.
 module fl_acc_pick
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -31,7 +33,10 @@ module fl_acc_pick
     input logic     touch_valid_i,
     input acc_idx_t touch_acc_i,
 
-    // Stops and recalls one cycle after the home interface raised them
+    // Stops and recalls as the home interface raises them, for their age
+    // order, and one cycle later for everything else
+    input logic [NUM_SLOT-1:0] stop_next_i,
+    input logic [NUM_SLOT-1:0] recall_next_i,
     input logic [NUM_SLOT-1:0] stop_i,
     input logic [NUM_SLOT-1:0] recall_i,
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
@@ -63,6 +68,8 @@ module fl_acc_pick
   logic [NUM_SLOT-1:0] exec0;
   logic [NUM_SLOT-1:0] exec1;
   logic [NUM_SLOT-1:0] exec2;
+  logic [NUM_SLOT-1:0] first0;
+  logic [NUM_SLOT-1:0] first1;
   logic [NUM_SLOT-1:0] want_open;
   logic [NUM_SLOT-1:0][1:0] slot_halves;
   logic [NUM_SLOT-1:0] pick_request;
@@ -202,7 +209,55 @@ module fl_acc_pick
     end
   end
 
-  assign pick_request = (exec0 != '0) ? exec0 : ((exec1 != '0) ? exec1 : exec2);
+  // Age order of recalls and stops
+  // One bit per pair of line slots, set when the lower slot came first. A
+  // slot enters as the youngest when its recall or stop rises, whichever is
+  // first. We go by the recall because the home interface grants stops
+  // round robin, so a line recalled first can be stopped last.
+  localparam int unsigned PAIRS = NUM_SLOT * (NUM_SLOT - 1) / 2;
+
+  function automatic int unsigned pair_bit(int unsigned low, int unsigned high);
+    return low * NUM_SLOT - low * (low + 1) / 2 + high - low - 1;
+  endfunction
+
+  logic [PAIRS-1:0] stop_older_q;
+  logic [NUM_SLOT-1:0] stop_new;
+
+  assign stop_new = (stop_next_i | recall_next_i) & ~(stop_i | recall_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_older_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_SLOT; i++) begin
+        for (int unsigned j = i + 1; j < NUM_SLOT; j++) begin
+          if (stop_new[i] || stop_new[j]) begin
+            stop_older_q[pair_bit(i, j)] <= stop_new[j];
+          end
+        end
+      end
+    end
+  end
+
+  // Oldest first in classes 0 and 1
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_SLOT; i++) begin
+      logic [NUM_SLOT-1:0] older;
+      for (int unsigned j = 0; j < NUM_SLOT; j++) begin
+        if (j < i) begin
+          older[j] = stop_older_q[pair_bit(j, i)];
+        end else if (j > i) begin
+          older[j] = !stop_older_q[pair_bit(i, j)];
+        end else begin
+          older[j] = 1'b0;
+        end
+      end
+      first0[i] = exec0[i] && ((exec0 & older) == '0);
+      first1[i] = exec1[i] && ((exec1 & older) == '0);
+    end
+  end
+
+  assign pick_request = (exec0 != '0) ? first0 : ((exec1 != '0) ? first1 : exec2);
 
   fl_arb_rr #(
       .N(NUM_SLOT)

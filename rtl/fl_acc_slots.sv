@@ -216,6 +216,8 @@ module fl_acc_slots
       .touched_i         (touched_q),
       .touch_valid_i     (add_rd),
       .touch_acc_i       (acc_rd),
+      .stop_next_i       (hif_acc_stop_i),
+      .recall_next_i     (hif_acc_recall_i),
       .stop_i            (hif_acc_stop_q),
       .recall_i          (hif_acc_recall_q),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),

@@ -94,6 +94,7 @@ module fl_acc_manager_tb;
   fp_flags_t fp_flags;
   acc_wb_t wb;
   logic [NUM_SLOT-1:0] stop;
+  logic [NUM_SLOT-1:0] recalled;
   logic [NUM_SLOT-1:0] stopping;
   logic [NUM_SLOT-1:0] release_hold;
   logic drain_flags_valid;
@@ -137,7 +138,7 @@ module fl_acc_manager_tb;
       .fp_acc_flags_i             (fp_flags),
       .acc_lb_wb_o                (wb),
       .hif_acc_stop_i             (stop),
-      .hif_acc_recall_i           (stop),
+      .hif_acc_recall_i           (stop | recalled),
       .acc_hif_slot_hold_o        (release_hold)
   );
 
@@ -672,8 +673,8 @@ module fl_acc_manager_tb;
   // nine cycles forbids T + 1. An opening asked for in T - 1 and granted in T
   // runs its passes in T + 2 and T + 3 and is freed in T + 10. The holds see
   // that action one cycle later, so its release hold drops in T + 12. Eight
-  // stops in a row are drained in round-robin order, which can leave the
-  // first line stopped for last. Each step waits for a negative edge and
+  // stops in a row are drained oldest stop first, whatever the round-robin
+  // pointer of the pick. Each step waits for a negative edge and
   // samples the ports of that cycle a moment later.
   // The tracker ports are driven with blocking assignments here, because two
   // nonblocking ones from two tasks in one time step did not keep their order.
@@ -764,7 +765,7 @@ module fl_acc_manager_tb;
     automatic int open_passes;
     automatic int order[$];
     automatic bit started[LINES];
-    automatic int expected[8] = '{2, 3, 4, 5, 6, 7, 8, 1};
+    automatic int expected[8] = '{1, 2, 3, 4, 5, 6, 7, 8};
     directed = 1;
     next_cycle();
     directed_idle();
@@ -844,11 +845,11 @@ module fl_acc_manager_tb;
 
     // Eight stops in cycles 10 to 17 with line 1 first. Line 1 opens last, so
     // the round-robin pointer sits just past it. Its two-pass add in cycle 9
-    // is settled only in cycle 12, where line 2 is settled too and wins, and
-    // every later frame finds line 1 and a line after it waiting. The drains
-    // are decided every six cycles from 12 in line order 2 to 8 and then 1,
-    // so line 1 injects in 56, its second outer pass in 64, reaches WB in 70
-    // and drops its release hold in 71.
+    // is settled only in cycle 12, where line 2 is settled too, and line 1
+    // wins as the older stop. The drains are decided every six cycles from
+    // 12 in stop order, so line 1 drops its release hold in 29. Line 8 is
+    // drained last, injects in 56, has its second outer pass in 64, reaches
+    // WB in 70 and drops its release hold in 71.
     for (int l = 2; l <= 8; l++) directed_open(l, k, 1'b1);
     directed_open(1, k, 1'b1);
     wait_quiet();
@@ -869,10 +870,16 @@ module fl_acc_manager_tb;
           order.push_back(l);
         end
       end
+      if (c == 28 || c == 29) begin
+        checks++;
+        if (release_hold[1] != (c == 28)) begin
+          error($sformatf("directed: line 1 release hold %b in %0d", release_hold[1], c));
+        end
+      end
       if (c == 70 || c == 71) begin
         checks++;
-        if (release_hold[1] != (c == 70)) begin
-          error($sformatf("directed: line 1 release hold %b in %0d", release_hold[1], c));
+        if (release_hold[8] != (c == 70)) begin
+          error($sformatf("directed: line 8 release hold %b in %0d", release_hold[8], c));
         end
       end
       next_cycle();
@@ -979,6 +986,169 @@ module fl_acc_manager_tb;
     directed = 0;
   endtask
 
+  // Line and cycle of every release hold drop, for the log
+  function automatic string drop_text(int stopped_at[LINES], int hold_drop[LINES]);
+    string text = "";
+    for (int l = 0; l < LINES; l++) begin
+      if (stopped_at[l] >= 0) text = {text, $sformatf(" %0d:%0d", l, hold_drop[l])};
+    end
+    return text;
+  endfunction
+
+  // Recall order against stop order
+  // The home interface raises the recall bit of a line two cycles after its
+  // recall and the stop once the first-op wait ends, and its stop arbiter is
+  // round robin, so a line recalled first can be stopped last. Lines 1 to 8
+  // are recalled in cycles 0 to 7, lines 2 to 8 are stopped in 10 to 16 and
+  // line 1 in 17. Line 2 is drained alone in 11, line 3 is the oldest one
+  // settled in 17, and from 23 line 1 goes ahead of lines 4 to 8.
+  task automatic directed_recall_order();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic int expected[8] = '{2, 3, 1, 4, 5, 6, 7, 8};
+    automatic int order[$];
+    automatic int stopped_at[LINES];
+    automatic int hold_drop[LINES];
+    automatic bit started[LINES];
+    automatic int worst = 0;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+    for (int l = 1; l <= 8; l++) directed_open(l, k, 1'b1);
+    wait_quiet();
+    for (int l = 0; l < LINES; l++) begin
+      stopped_at[l] = -1;
+      hold_drop[l]  = -1;
+    end
+
+    for (int c = 0; c <= 90; c++) begin
+      if (c >= 2 && c <= 9) recalled[c-1] = 1'b1;
+      if (c >= 2 && c <= 8) directed_add(c, k, 1'b0);
+      if (c == 9) directed_add(1, k, 1'b0);
+      if (c >= 10 && c <= 16) begin
+        stop[c-8] = 1'b1;
+        stopped_at[c-8] = c;
+      end
+      if (c == 17) begin
+        stop[1] = 1'b1;
+        stopped_at[1] = c;
+      end
+      #1;
+      if (inject_valid && !inject.second_half && !inject.read_line) begin
+        automatic int l = int'(inject.slot);
+        if (!started[l]) begin
+          started[l] = 1'b1;
+          order.push_back(l);
+        end
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if (stopped_at[l] >= 0 && c > stopped_at[l] && hold_drop[l] < 0 && !release_hold[l])
+          hold_drop[l] = c;
+      end
+      next_cycle();
+      directed_idle();
+    end
+
+    checks++;
+    if (order.size() != 8) begin
+      error($sformatf("recall order: %0d drains started", order.size()));
+    end else begin
+      automatic bit same = 1'b1;
+      for (int i = 0; i < 8; i++) same &= (order[i] == expected[i]);
+      if (!same) error($sformatf("recall order: drain order %p", order));
+    end
+    for (int l = 1; l <= 8; l++) begin
+      automatic int span = hold_drop[l] + 6 - (l - 1);
+      checks++;
+      if (hold_drop[l] < 0 || span > RECALL_BOUND) begin
+        error($sformatf("recall order: line %0d release hold drops in %0d, acknowledge %0d cycles after its recall, bound %0d",
+                        l, hold_drop[l], span, RECALL_BOUND));
+      end
+      if (span > worst) worst = span;
+    end
+    $display("acc_manager: recall order, drain order %p, release holds drop in%s, worst acknowledge %0d cycles after its recall",
+             order, drop_text(stopped_at, hold_drop), worst);
+    for (int l = 1; l <= 8; l++) lower_stop(l);
+    recalled = '0;
+    wait_quiet();
+    directed = 0;
+  endtask
+
+  // Recall bound with a snapshot ahead
+  // Lines 1 to 8 are accumulating with both halves touched and are stopped
+  // in 10 to 17, ten cycles after their recalls. Line 1 has a two-pass add
+  // in 9, so no stopped line is settled in 11, and the snapshot of line 8
+  // asked for in 10 takes that cycle and keeps every drain out until 17.
+  // The drains are then decided every six cycles from 17 in recall order,
+  // and line 8's in 59, so its acknowledge comes 75 cycles after its recall
+  // with the two opening passes.
+  task automatic directed_snapshot_ahead();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic int order[$];
+    automatic int stopped_at[LINES];
+    automatic int hold_drop[LINES];
+    automatic bit started[LINES];
+    automatic int worst = 0;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+    for (int l = 2; l <= 8; l++) directed_open(l, k, 1'b1);
+    directed_open(1, k, 1'b1);
+    wait_quiet();
+    for (int l = 0; l < LINES; l++) begin
+      stopped_at[l] = -1;
+      hold_drop[l]  = -1;
+    end
+
+    for (int c = 0; c <= 100; c++) begin
+      if (c >= 2 && c <= 8) directed_add(c, k, 1'b0);
+      if (c == 9) directed_add(1, k, 1'b1);
+      if (c == 10) directed_prep(8, PREP_SNAP, k);
+      if (c >= 10 && c <= 17) begin
+        stop[c-9] = 1'b1;
+        stopped_at[c-9] = c;
+      end
+      #1;
+      if (inject_valid && !inject.second_half && !inject.read_line && stopped_at[inject.slot] >= 0) begin
+        automatic int l = int'(inject.slot);
+        if (!started[l] && (l != 8 || c > 30)) begin
+          started[l] = 1'b1;
+          order.push_back(l);
+        end
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if (stopped_at[l] >= 0 && c > stopped_at[l] && hold_drop[l] < 0 && !release_hold[l])
+          hold_drop[l] = c;
+      end
+      next_cycle();
+      directed_idle();
+    end
+
+    checks++;
+    if (order.size() != 8) begin
+      error($sformatf("snapshot ahead: %0d drains started", order.size()));
+    end else begin
+      for (int i = 0; i < 8; i++) begin
+        if (order[i] != i + 1) error($sformatf("snapshot ahead: drain order %p", order));
+      end
+    end
+    for (int l = 1; l <= 8; l++) begin
+      automatic int span = hold_drop[l] + 6 - (stopped_at[l] - 10);
+      checks++;
+      if (hold_drop[l] < 0 || span > RECALL_BOUND) begin
+        error($sformatf("snapshot ahead: line %0d release hold drops in %0d, acknowledge %0d cycles after its recall, bound %0d",
+                        l, hold_drop[l], span, RECALL_BOUND));
+      end
+      if (span > worst) worst = span;
+    end
+    $display("acc_manager: snapshot ahead, drain order %p, release holds drop in%s, worst acknowledge %0d cycles after its recall",
+             order, drop_text(stopped_at, hold_drop), worst);
+    for (int l = 1; l <= 8; l++) lower_stop(l);
+    wait_quiet();
+    directed = 0;
+  endtask
+
   // Recall bound with a late opening
   // Cycles count from the recall of line 1, whose stop comes ten cycles
   // later as in the Recall bound table. Lines 1 and 3 to 8 are accumulating
@@ -1057,8 +1227,8 @@ module fl_acc_manager_tb;
         if (span > worst) worst = span;
       end
     end
-    $display("acc_manager: late open, drain order %p, line 1 release hold drops in %0d, worst acknowledge %0d cycles after its recall",
-             order, hold_drop[1], worst);
+    $display("acc_manager: late open, drain order %p, release holds drop in%s, worst acknowledge %0d cycles after its recall",
+             order, drop_text(stopped_at, hold_drop), worst);
     for (int l = 1; l <= 9; l++) stop[l] = 1'b1;
     for (int l = 1; l <= 9; l++) lower_stop(l);
     wait_quiet();
@@ -1093,6 +1263,7 @@ module fl_acc_manager_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     stop = '0;
+    recalled = '0;
     stopping = '0;
     ftz_bits = 4'($urandom);
     prep_valid = 1'b0;
@@ -1132,6 +1303,8 @@ module fl_acc_manager_tb;
     repeat (2000) @(posedge clk);
     directed_stops();
     directed_late_open();
+    directed_snapshot_ahead();
+    directed_recall_order();
     for (int variant = 0; variant < VICTIM_VARIANTS; variant++) directed_victim(variant);
     $display("acc_manager: victim drain decided in t + %0d to %0d after a request, %0d to %0d after a two-pass add in t + 1, %0d to %0d otherwise",
              victim_first[0], victim_last[0], victim_first[2], victim_last[2], victim_first[1],

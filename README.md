@@ -517,7 +517,8 @@ pnr-check`.
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | The message model lets the other agent work on one line only and keeps one C queue per line, so it cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has two byte groups per line but no READ or error ops, and in accumulate mode only line 0 accumulates, with no two-pass adds, frame spacing or frames of other lines | Larger models ran past five minutes (1,204,172 states and 417 s for the pipeline model with every op on both lines) |
 | The pipeline model's counterexamples P11 (an opening request not counted in the release hold) and P12 (a victim drain decided while an add to its line is in RD) have no top-level directed test. P11 is driven in `unit.acc_manager` | Both need the manager's internal cycles, which the ports do not show. Both rules are in the design and the models check them |
-| With the registered stop the worst recall counted by hand is 75 cycles, or 77 with an opening pass in the bank of the release read, against RECALL_BOUND = 80. No top-level test builds that case (eight lines just granted, their first adds held by missing RSP credits, the first-stopped line drained last). `recall_edge_acc_eight` tries it in five forms and sees 68 cycles at worst (62 less the acknowledges that left C ahead), because an opening add never landed in the epoch of a line recalled right after its grant, so the case may not be reachable at the ports | Recall drains are granted round robin, not in stop order. Granting them oldest stop first would give about 68 cycles but needs an age order in the accumulate pick |
+| The worst recall found for an accumulate line is 75 cycles with the opening passes in the bank of the release read, against RECALL_BOUND = 80: a snapshot frame ahead of eight drains, run at the manager's ports by `unit.acc_manager`. No top-level test builds it or the other cases of the Recall bound table. `recall_edge_acc_eight` tries the eight-line case in five forms and sees 69 cycles at worst (62 less the acknowledges that left C ahead), because an opening add never landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports | The count is of cases found by hand and by review, not a proof |
+| The Recall bound count assumes that every stop comes up when its recall's first-op wait ends. The home interface picks among ready stops round robin, so when several recalls are ready in one cycle a stop can come later, which the count leaves out. Found by reasoning, not tested | The manager drains in recall order, so a late stop of the line recalled first does not put it behind the others, but a late stop of the line recalled last adds to its own count |
 | In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls). `recall_edge_storm_c_held` sees it happen, 6 and 4 times in seeds 1 and 2, always within the specification's limits | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
 | The rule that B is held only while the queue of not-held acknowledges is full is checked only in part: every test checks that in each cycle a recall waits on B at least one recall answered RACK_NOTHELD is outstanding (`recall_edge_b_hold` saw exactly 4 outstanding in every held cycle) | The specification gives no depth for that queue, so a hold while it is only partly full cannot be seen at the ports |
@@ -525,6 +526,5 @@ pnr-check`.
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Five accumulate manager and home interface properties are checked in simulation only, with no formal proof: `a_stop_is_drain`, `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness, and the home interface proofs do not include the manager |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
-| `unit.acc_manager` fails its recall bound case with a late opening in every seed (listed in `dv/tests/known_failures.txt`). Lines 1 and 3 to 8 are accumulating, line 9 opens in the cycle after line 1's stop and keeps every drain out for six cycles, and line 2 then chooses a victim, which moves the round-robin pointer past it. The drains go in line order 3 to 9 and then 1, and line 1's release hold drops 76 cycles after its recall, so its acknowledge comes 80 cycles after the recall, or 82 with two opening passes in the bank of its release read, against RECALL_BOUND = 80 | Recall drains are granted round robin, not in stop order, and the Recall bound table of the architecture assumed that no frame of another line comes ahead of the drains |
 | After a barrier request with `vec` 1 and an empty mask, or with `size` 7, no later request is answered, and the ingress checker's `a_alloc_touches_bytes` stops the run 340 to 2,700 cycles after its header (`port_sync_fields`, listed in `dv/tests/known_failures.txt`). Seven seeds in variant F all stopped this way | The Interface Specification says that barrier and monitor requests ignore `size`, `vec` and `mask`. Earlier tests sent barrier requests with `vec` 0 and `size` SZ_1 only, and monitor requests with `vec` 0 and `size` SZ_1 to SZ_64, so the case was never reached. Whether monitor requests are affected was not reached, because each run stops in its barrier part |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
