@@ -2146,6 +2146,39 @@ worst paths run from the accumulate slot lines (``line_q``) through the
 victim choice and the pick into the records (``state_q``, ``slot_valid_o``,
 ``line_q``), as they did just behind the holds before.
 
+The recall order of the drains (see Frames) was measured the same way. Its
+synthesis gave the row below, and the row above was read again from the
+earlier run, whose RTL differs from the one before the change only in
+comments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``fl_acc_slots``
+     - Cells
+     - Worst slack
+     - From the stop flops
+     - Into the holds
+   * - Round robin within a class
+     - 22,434
+     - +566.1 ps
+     - +575.3 ps, into ``state_q``
+     - +1414.1 ps, from the input ``wb_pass_i``
+   * - Recall order in classes 0 and 1
+     - 27,112
+     - +635.6 ps, from the input ``lb_acc_slot_busy_i``
+     - +693.4 ps, into ``line_q``
+     - +1412.0 ps, from the input ``wb_pass_i``
+
+The age matrix adds 496 flops and about 4,700 cells, 22% of the block's
+area. Between flops the worst slack is +679.3 ps, and the worst path from
+the matrix flops has +1191.3 ps, so the matrix is not on the critical path
+before placement. The worst paths into the round-robin pointer went from
++721.5 ps to +725.5 ps. Slack that rises after logic is added comes from
+ABC mapping the pick differently, so we read these figures as no loss, not
+as a gain. No layout run has been made with the change.
+
 The ``acc_manager`` run was later resumed from floorplanning with the
 fourth ``acc_slots`` run as its block. After global routing and its repair
 the estimates were -81.2 ps setup on 267 endpoints into the datapath's F1
