@@ -282,6 +282,17 @@ submodules as opaque cells for the rest). In `fl_acc_datapath` the `late_q`
 flops are left out of the pairing and `equiv_simple -seq 6` proves all
 3,566 cells, because `equiv_induct` cannot see through the opaque FP cell.
 
+Three later changes alter logic and are not in the synthesis or gate-level
+figures above. The accumulate manager loads its holds from the state before
+the pick's action (DR-32 of the design review) and grants recall drains in
+the order of the lines' recalls from an age matrix (DR-34), and ingress
+decode clears the fields that DRAIN, barrier and monitor requests ignore
+(DR-33). `make synth` has not been run on them. The synthesis step of the
+`acc_slots` layout run alone gives the slot logic +540.3 ps before the
+holds change, +566.1 ps after it and +635.6 ps with the age matrix (27,112
+cells, up from 22,434), as the architecture document's Holds and Recall
+bound sections say.
+
 ## Layout runs
 
 The block is far too large to route whole on this machine, so `make pnr`
