@@ -287,7 +287,8 @@ figures above. The accumulate manager loads its holds from the state before
 the pick's action (DR-32 of the design review) and grants recall drains in
 the order of the lines' recalls from an age matrix (DR-34), and ingress
 decode clears the fields that DRAIN, barrier and monitor requests ignore
-(DR-33). `make synth` has not been run on them. The synthesis step of the
+(DR-33). `make synth` has not been run on them, because the
+variant F run takes about an hour and did not fit beside the layout runs. The synthesis step of the
 `acc_slots` layout run alone gives the slot logic +540.3 ps before the
 holds change, +566.1 ps after it and +635.6 ps with the age matrix (27,112
 cells, up from 22,434), as the architecture document's Holds and Recall
@@ -491,6 +492,15 @@ and `make gls-top-test GLS_VARIANT=F` passed `int_scalar`, `fp_ops_sweep`,
 five printed the same summary and result lines as the RTL of e80c68b built
 at the reduced sizes.
 
+On commit 8964b5b, which holds all three changes, `make gls-barrier
+gls-egress gls-tracker` passed again (4, 8 and 14 control outputs known for
+2,000 cycles after reset), in 1.4 minutes with a peak of 0.35 GB. These units
+do not contain the changed logic. `make gls-top` then synthesized the
+reduced top of variant I from 8964b5b (180,131 cells) and passed (13 control
+outputs known for 2,000 cycles) in 5.7 minutes with a peak of 1.8 GB.
+`make gls-top-test` of variant I and both checks of variant F were not run
+on that commit.
+
 The routed tracker was checked on the `6_final.v` of the second `tracker`
 run, taken from that run's own work folder with `GLS_NETLIST=` while it was
 still writing its reports, so its sign-off had not been read by `make
@@ -536,5 +546,6 @@ pnr-check`.
 | Some rules of the Interface Specification have no test: the saturation of ERR_COUNT and the wrap of the event counters, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and the epoch skipping 0 when it wraps | The counters and the epoch need 2^32 events or 2^24 grants, out of reach in simulation, and the other two cannot be seen at the ports. The test plan's Limits of the current tests lists them |
 | Two lines are left out of the coverage figures (`dv/coverage/exclusions.txt`): the default arms of the access kind case in `fl_barrier.sv` and of the operation kind case in `fl_monitor_table.sv` | Every value of the case has its own arm, so the default arms are defensive and cannot be reached |
 | Four accumulate manager properties are checked in simulation only, with no formal proof: `a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean` and `a_stale_stop_clean` | The accumulate manager has no formal harness. The home interface's `a_stop_is_drain` is proved unbounded (`make formal`, run `home_stop`) |
+| The whole-block synthesis and the gate-level checks of the reduced tops predate the holds change, the drain age matrix and the cleared ingress fields | `make synth` (both variants), `make gls-top-test` (both variants) and `make gls-top GLS_VARIANT=F` have not been run on 8964b5b. The three unit netlists and the reduced top of variant I passed their reset checks there |
 | `make gls-top-test-all` has not been run on the reduced top of variant F | The Verilator build of its flattened netlist takes 7.8 GB, and only the five tests of the gate-level table were run on it |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same requester and line is still in flight can be applied first and then removed by it, so the requester gets no wake and no sign of it | The Interface Specification leaves the order of unordered monitor requests free (Where requests meet), and a requester that needs it sends both in its ordered stream. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks that case, and the ordered one |
