@@ -559,7 +559,11 @@ The table follows the line drained last, with C ready.
      - 75
      - 70
 
-That leaves five cycles of margin. Line 8's drain is decided 42 cycles after
+That leaves five cycles of margin in this form. A read-only review of the
+age-order change reported a worse form, with a second snapshot frame and a
+third frame ahead of the drains, where the last recalled line's acknowledge
+comes 77 cycles after its recall, which leaves three cycles. No test builds
+that form yet, and a random probe at the manager's ports reached 76. Line 8's drain is decided 42 cycles after
 its stop, line 9's only 40, because an opening line can take its first add
 only seven cycles after its open frame is decided. Openings that wait for
 the freed slots start only after the drains, and two of their passes can

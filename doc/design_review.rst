@@ -364,7 +364,9 @@ design, and the test or run that covers it.
        subtracted the seven cycles between the first and the last recall.
      - Low
      - The table counts this case from the first recall. RECALL_BOUND = 80
-       holds with three cycles of margin, and the drain order is unchanged.
+       holds for this case. DR-34 later replaced the round robin with recall
+       order, so the drain order given here no longer holds and the worst
+       case found is the one under DR-34.
      - ``unit.acc_manager`` replays the manager's part: stops in cycles 10
        to 17 and drains starting every six cycles from 14. Since DR-34 they
        go in the order 1 to 8 and line 8's release hold drops in cycle 71
@@ -436,7 +438,7 @@ design, and the test or run that covers it.
        starts is already up through the request behind it, except for a
        victim, whose line slot is held only two cycles after the choice, so
        the pick drains a victim only once its tracker hold is up. The worst
-       recall stays at 75 cycles (77 with the opening passes), because its
+       recall found is not moved by this change (see DR-34), because its
        holds end at WB.
      - ``unit.acc_manager`` (release hold of a line opened at the stop
        drops in *T* + 12, the last of the eight stops in cycle 71, adds to a
@@ -479,9 +481,11 @@ design, and the test or run that covers it.
      - Medium
      - Recall drains, and eviction drains among themselves, are granted in
        the order of the lines' recalls or stops, from an age matrix over the
-       line slots, instead of round robin. The worst case found is 75
-       cycles with the opening passes, a snapshot frame ahead of eight
-       drains.
+       line slots, instead of round robin. The worst case found is 77
+       cycles with the opening passes, two snapshot frames and a third
+       frame ahead of eight drains, which leaves three cycles of margin. It
+       was found by a read-only review and is not yet built by a test. With
+       one snapshot frame ahead the figure is 75.
      - ``unit.acc_manager``: the case above (worst 70 cycles), the snapshot
        case (75), eight stops with no frame ahead (line 8's release hold
        dropping in 71) and a line recalled first and stopped last (drains

@@ -2971,7 +2971,8 @@ grants, so the recall went ahead after its first-op wait and the add
 acquired the line again. The case of the Recall bound table of the
 Microarchitecture needs eight lines that are just granted and accumulating
 when their stops are raised after that wait, so the ports did not reach it
-(75 or 77 cycles). ``check_log.py`` found no mismatch in its 127,706 FP
+(75 cycles with one snapshot frame ahead, or 77 with two, the latter
+found by review and not built by any test). ``check_log.py`` found no mismatch in its 127,706 FP
 checks. In ``recall_edge_b_hold`` B was never held while only owned lines were
 recalled, and was held for 1,090 and 1,175 cycles (seeds 1 and 2) with
 exactly four not-held acknowledges outstanding in every held cycle. In

@@ -528,8 +528,8 @@ pnr-check`.
 | A credit grant can reach a requester before the RETRY that caused it | RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | The message model lets the other agent work on one line only and keeps one C queue per line, so it cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has two byte groups per line but no READ or error ops, and in accumulate mode only line 0 accumulates, with no two-pass adds, frame spacing or frames of other lines | Larger models ran past five minutes (1,204,172 states and 417 s for the pipeline model with every op on both lines) |
 | The pipeline model's counterexamples P11 (an opening request not counted in the release hold) and P12 (a victim drain decided while an add to its line is in RD) have no top-level directed test. P11 is driven in `unit.acc_manager` | Both need the manager's internal cycles, which the ports do not show. Both rules are in the design and the models check them |
-| The worst recall found for an accumulate line is 75 cycles with the opening passes in the bank of the release read, against RECALL_BOUND = 80: a snapshot frame ahead of eight drains, run at the manager's ports by `unit.acc_manager`. No top-level test builds it or the other cases of the Recall bound table. `recall_edge_acc_eight` tries the eight-line case in five forms and sees 69 cycles at worst (62 less the acknowledges that left C ahead), because an opening add never landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports | The count is of cases found by hand and by review, not a proof |
-| The Recall bound count assumes that every stop comes up when its recall's first-op wait ends. The home interface picks among ready stops round robin, so when several recalls are ready in one cycle a stop can come later, which the count leaves out. Found by reasoning, not tested | The manager drains in recall order, so a late stop of the line recalled first does not put it behind the others, but a late stop of the line recalled last adds to its own count |
+| The worst recall found for an accumulate line is 77 cycles with the opening passes in the bank of the release read, against RECALL_BOUND = 80: two snapshot frames and a third frame ahead of eight drains. It was found by a read-only review of the drain age order and is not yet built by a test. `unit.acc_manager` builds the one-snapshot case (75 cycles), and a random probe at the manager's ports reached 76. No top-level test builds it or the other cases of the Recall bound table. `recall_edge_acc_eight` tries the eight-line case in five forms and sees 69 cycles at worst (62 less the acknowledges that left C ahead), because an opening add never landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports | The count is of cases found by hand and by review, not a proof |
+| The Recall bound count assumes that every stop comes up when its recall's first-op wait ends. The home interface picks among ready stops round robin, so when several recalls are ready in one cycle a stop can come later, which the count leaves out. Found by reasoning, not tested | The manager drains in recall order only among lines already stopped and settled, so a line recalled first whose stop comes late can drain after lines stopped before it (third in the recall order case of `unit.acc_manager`), but a late stop of the line recalled last adds to its own count |
 | In a recall storm with C held, only the first recall acknowledge is sure to find a place in the C queue, so each later acknowledge can be passed by up to three releases of other lines once C opens (the Interface Specification, Recalls). `recall_edge_storm_c_held` sees it happen, 6 and 4 times in seeds 1 and 2, always within the specification's limits | Writebacks and evictions may hold three of the four places. Keeping more places for acknowledges needs more 512-bit storage or holding evictions back |
 | The home ownership proof never has two messages in the C queue at depth 12, so its two C order properties are proved only where there is nothing to reorder. The reordering is checked by the assertions in simulation (`recall_ack_priority`, `recall_storm_c_held`) | A cover run first reaches two queued messages at step 12, and each further step costs two to three times the one before |
 | The rule that B is held only while the queue of not-held acknowledges is full is checked only in part: every test checks that in each cycle a recall waits on B at least one recall answered RACK_NOTHELD is outstanding (`recall_edge_b_hold` saw exactly 4 outstanding in every held cycle) | The specification gives no depth for that queue, so a hold while it is only partly full cannot be seen at the ports |
