@@ -1514,11 +1514,13 @@ Area and timing
 at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
 boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
 because ABC takes far longer on one large module than on its pieces. The
-variant I run below is of commit 6653b0e and took 26 minutes on the shared
-machine. The variant F run took 61 minutes on a merge that was not kept in
-the history, whose RTL differs from that of 6653b0e only in
-``fl_home_release.sv``, where the later form regroups the count of queued
-evictions. Yosys proves the two forms equal (``equiv_induct``).
+README gives the commit and run time of each variant's run. The variant F
+run was made on a merge that was not kept in the history, whose RTL differs
+from that of 6653b0e only in ``fl_home_release.sv``, where the later form
+regroups the count of queued evictions. Yosys proves the two forms equal
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``, all 4,368 cells
+proven). The RTL of 6653b0e is that of 4ecde7c. Layout below gives the
+proofs that carry it to later commits and the logic changes since.
 
 .. list-table::
    :header-rows: 1
@@ -1782,28 +1784,26 @@ over 4,096 bits are fakeram7 and fakeregfile macros, which
 ``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
 the flow's macro placer took over 10 minutes on three macros.
 
-The accumulate stop used to be the one port with a different split, because
-the manager's slot pick and holds took over 2 ns after ``hif_acc_stop_i``.
-With 500 ps on that input, the first ``make pnr-acc_slots`` had a worst
-setup slack of -196 ps after placement, and every one of its 1,318 failing
-endpoints started at that port. Splits of 200 ps and then 160 ps to the
-home interface side still missed after routing (see the results below). The
-manager now registers the stop and the recall bit (see Stops in the
-manager), so the stop port has the same 500 ps split as every other port,
-and only a flop is behind it. The registered stop then still drove the pick
-and the holds in one cycle, and that path missed after routing (see below).
-The holds now leave out the action of the pick (see Holds).
+The accumulate stop (``hif_acc_stop_i``) used to be the one port with a
+split of its own, because the manager's slot pick and holds took over 2 ns
+after it. No split made ``acc_slots`` meet timing after routing (see Earlier
+runs). The manager now registers the stop and the recall bit (see Stops in
+the manager), so the stop port has the same 500 ps split as every other port
+and only a flop behind it. The registered stop still drove the pick and the
+holds in one cycle, and that is the path the current ``acc_slots`` run fails
+on. The holds now leave out the action of the pick (see Holds).
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
-clock tree and launch and capture late by about the same amount. In the
-first ``make pnr-egress`` they counted from the ideal edge. Once the
-clock tree was built, the worst hold slack (from a 30 ps input to a RAM
-macro behind the tree) was -306 ps, 3,258 endpoints failed hold, and the
-hold repair stopped at its buffer limit (RSZ-0060). With the reference
-pin the second run found 303 endpoints below the 20 ps hold margin after
-clock tree synthesis and fixed them with 364 buffers. A unit without flops
-(``int_alu``) is timed from the virtual clock as before.
+clock tree and launch and capture late by about the same amount. Counted from
+the ideal edge, an input that reaches a RAM macro behind the clock tree fails
+hold by more than repair can fix, as the first ``egress`` run showed. With
+the reference pin the current ``egress`` run found 303 endpoints below the
+20 ps hold margin after clock tree synthesis and fixed them with 364
+buffers. A unit without flops (``int_alu``) is timed from the virtual clock.
+Every unit gets its reset from the synchronizer at the top, so a unit run
+times ``rst_ni`` as an input with the same delays as the data ports, and the
+recovery and removal checks of every flop count towards its slacks.
 
 Blocks
 ~~~~~~
@@ -1903,222 +1903,139 @@ The FP datapath and ingress use the same scheme. ``fp_datapath`` places the
 the bypass bytes and the result packing (6,886 cells). ``ingress`` places
 the beat buffer (27,589 cells of the 46,196 of ingress at reduced sizes) and
 lays out the header FIFO (7,689), decode (5,227), retry bookkeeping (2,717)
-and ingress's own logic (2,974). An earlier ``fp_datapath`` run with the
-flow's own ``BLOCKS`` stopped in power grid generation (PDN-0006), because
-the lane had been routed up to M7 and its abstract blocked M7 over its M6
-power pins. A block routed only up to M5 avoids this. With the scheme above,
-``fp_datapath``, ``line_buffer`` and ``ingress`` passed floorplanning and
-the power grid with their blocks in place. ``fp_datapath`` went on to a
-routed design with positive setup and hold slack at both corners and no
-DRC violation, but ``lb_fp_ctrl_i[11]`` reaches all eight lane blocks from
-one BUFx5 input buffer, and that net's slew is 331.6 ps against the 320 ps
-limit, so the run fails its check. ``syn/config.mk`` now gives this run a
-slew margin of 20%, so that its repairs aim below the limit, and no run
-has been made with it yet. Giving each lane its own copy of the control
-flops would be the RTL fix.
-``line_buffer`` and ``ingress`` had not finished when these figures were
-written.
+and ingress's own logic (2,974). A block is routed only up to M5, because
+a lane routed up to M7 blocked M7 over its M6 power pins in the parent's
+power grid. In ``fp_datapath`` the control input ``lb_fp_ctrl_i[11]``
+reaches all eight lane blocks from one input buffer, and that net is the
+run's one slew violation. Giving each lane its own copy of the control
+flops would be the RTL fix. With this scheme ``fp_datapath``,
+``line_buffer`` and ``ingress`` passed floorplanning and the power grid with
+their blocks in place.
 
-``make pnr`` makes the runs and ``make pnr-check`` checks them against the
-report that ``syn/pnr_report.tcl`` writes from each routed design with
-extracted parasitics. The figures below come from ``make pnr-NAME`` for each
-run and ``make pnr-check``.
+In the accumulate manager and the line buffer, blocks and RAM macros share
+the core. Clock tree synthesis would put both kinds in one macro tree and
+match only its mean latency to the flop tree, so the blocks' own clock
+latency would stay nearly unoffset and the RAM clocks, on the long wires of
+that tree, would come late at the fast corner. ``syn/pnr_cts.tcl`` therefore
+shows the RAM macros to clock tree synthesis as flops. The figures of both
+runs predate this.
+
+Earlier runs
+~~~~~~~~~~~~
+
+``make pnr`` makes the runs and ``make pnr-check`` checks each against the
+report that ``syn/pnr_report.tcl`` writes from the routed design with
+extracted parasitics. The README's Layout table gives the current figures
+of every run. The table below keeps the earlier attempts whose outcome led
+to a setting or an RTL change, and the estimates of runs that have not
+finished. Most of these runs were made in clones of main whose commit was
+not recorded.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 14 64
 
    * - Run
-     - Top (sizes)
-     - Cells
-     - WNS setup WC
-     - WNS hold BC
-     - DRC
-     - Unrouted
+     - Commit
      - Result
-   * - ``make pnr-barrier``
-     - ``fl_barrier`` (full)
-     - 9,531
-     - +1204.2 ps
-     - +3.2 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-csr``
-     - ``fl_csr`` (full)
-     - 11,570
-     - +806.2 ps
-     - +32.3 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-egress``
-     - ``fl_egress`` (full)
-     - 18,721
-     - +833.3 ps
-     - +5.7 ps
-     - 0
-     - 0
-     - pass, second run
-   * - ``make pnr-int_alu``
-     - ``fl_int_alu`` (full, block)
-     - 19,435
-     - +21.7 ps
-     - +52.8 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-fp_unit``
-     - ``fl_fp_unit`` (full)
-     - 5,647
-     - +438.4 ps
-     - +36.9 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-fp_lane``
-     - ``fl_fp_lane`` (full, block)
-     - 11,191
-     - +482.1 ps
-     - +42.4 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-fp_datapath``
-     - ``fl_fp_datapath`` (full, 8 lane blocks)
-     - 9,399
-     - +59.7 ps
-     - +8.7 ps
-     - 0
-     - 0
-     - fails on one net over the slew limit, see below
-   * - ``make pnr-ingress_retry``
-     - ``fl_ingress_retry`` (reduced)
-     - 2,793
-     - +830.6 ps
-     - +26.8 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress_decode``
-     - ``fl_ingress_decode`` (reduced)
-     - 5,843
-     - +529.4 ps
-     - +20.1 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress_beats``
-     - ``fl_ingress_beat_buffer`` (full, block)
-     - 24,126
-     - +877.2 ps
-     - +31.7 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress_credit``
-     - ``fl_ingress_credit_return`` (full)
-     - 44
-     - +1381.5 ps
-     - +34.7 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-ingress``
-     - ``fl_fabric_ingress`` (reduced, 1 block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
-   * - ``make pnr-tracker``
-     - ``fl_tracker`` (reduced)
-     - 13,798
-     - +187.3 ps
-     - +21.5 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-home_if``
-     - ``fl_home_if`` (reduced)
-     - 18,643
-     - +27.3 ps
-     - +18.5 ps
-     - 0
-     - 0
-     - pass, third run, with the reordering C queue
-   * - ``make pnr-lb_wb``
-     - ``fl_lb_wb`` (full, block)
-     - 23,015
-     - +393.6 ps
-     - +32.1 ps
-     - 0
-     - 0
-     - pass, second run
-   * - ``make pnr-lb_slot_state``
-     - ``fl_lb_slot_state`` (full, block)
-     - 11,749
-     - +1285.7 ps
-     - +32.6 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-lb_response``
-     - ``fl_lb_response`` (full, block)
-     - 6,070
-     - +486.9 ps
-     - +20.0 ps
-     - 0
-     - 0
-     - pass
-   * - ``make pnr-line_buffer``
-     - ``fl_line_buffer`` (full, 4 blocks)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
-   * - ``make pnr-acc_slots``
-     - ``fl_acc_slots`` (full, block)
-     - 26,010
-     - -17.2 ps
-     - +19.7 ps
-     - 0
-     - 0
-     - fails setup on 34 endpoints, fourth run, registered stop
-   * - ``make pnr-acc_manager``
-     - ``fl_acc_manager`` (full, 1 block)
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished, see below
-   * - ``make pnr-monitor``
-     - ``fl_monitor`` (reduced)
-     - 25,471
-     - +804.7 ps
-     - +35.3 ps
-     - 0
-     - 0
-     - pass
+   * - ``egress``, first
+     - not recorded
+     - Port delays from the ideal clock edge. After clock tree synthesis
+       the worst hold slack was -306 ps, from a 30 ps input to a RAM macro
+       behind the tree, 3,258 endpoints failed hold, and hold repair stopped
+       at its buffer limit (RSZ-0060).
+   * - ``tracker``, first
+     - not recorded
+     - At 40% utilization, stopped in macro placement, because the rows of
+       the operand RAM macros reached past the top of the core. At 25% the
+       run passes, and the flop-to-macro paths that fail hold before
+       placement meet it. One run at 25% was stopped in routing and another
+       killed when the machine ran out of memory.
+   * - ``lb_wb``, first
+     - not recorded
+     - Stopped in pin placement. Its 7,901 ports, for the line images it
+       takes in and writes out, need a die perimeter of 759 µm with pins two
+       tracks apart, and a core at 40% utilization gave 286 µm. The run now
+       places its pins one track apart (``PLACE_PINS_ARGS``) at 15%.
+   * - ``ingress_beats``, flat
+     - not recorded
+     - Made before the beat buffer became a block. Stopped in detailed
+       routing with 578 violations left in its second pass. Two later runs
+       were killed for memory or stopped, and the run with the beats in two
+       banks passes.
+   * - ``fp_datapath`` with the flow's ``BLOCKS``
+     - not recorded
+     - Stopped in power grid generation (PDN-0006), because the lane had
+       been routed up to M7.
+   * - ``fp_datapath`` with a 20% slew margin
+     - 1274704 or later
+     - Stopped in clock tree synthesis with hold still failing, when hold
+       repair reached its default cap of 20% of the instance count. The
+       datapath passes 512-bit line images from its inputs through three
+       flop stages with no logic between them, so hundreds of short paths
+       need buffers. ``syn/pnr_hold_buffers.tcl`` now raises the cap to 60%.
+   * - ``home_if``, first
+     - not recorded
+     - The stop came through a compare of the slot state flops. Timed again
+       against a 200 ps budget, ``hif_acc_stop_o`` arrived 311 ps after the
+       clock (121 ps on a heavily loaded flop, an OR3, two inverters and
+       the output buffer) and missed by 115.8 ps.
+   * - ``home_if``, second
+     - not recorded
+     - With the stop flop the output path is 138 ps (91 ps clock to output,
+       an inverter and the output buffer), which met the 160 ps budget with
+       21.8 ps to spare.
+   * - ``acc_slots``, first
+     - not recorded
+     - 500 ps on ``hif_acc_stop_i``. The worst setup slack was -196 ps after
+       placement, and all 1,318 failing endpoints started at that port. The
+       run was stopped.
+   * - ``acc_slots``, second
+     - not recorded
+     - 200 ps on the home interface side. The estimates were +11.6 ps after
+       clock tree synthesis and +10.9 ps after global routing, and the
+       detailed route took 67 minutes with no violations. With extracted
+       parasitics the worst setup slack was -30.9 ps at WC on 60 endpoints,
+       every one from ``hif_acc_stop_i`` through the slot pick into the
+       holds (``u_holds``).
+   * - ``acc_slots``, third
+     - not recorded
+     - 160 ps, with the stop flop in the home interface. -46.2 ps on 68
+       endpoints of the same kind and 15 nets over the slew limit. The worst
+       path spent 177 ps in the input buffer and an x1 inverter that drives
+       the stop's fan-out, and about 2.2 ns in the pick and holds. Hold was
+       +25.3 ps at BC.
+   * - ``acc_manager``, first
+     - not recorded
+     - Floorplan only, to check how a parent reads a block. Synthesis left
+       ``fl_acc_slots`` as a black box, the macro rows placed the block at
+       the bottom left, and the power grid inserted ``block_grid`` on the
+       block and ``ram_grid`` on the RAMs. With ideal clocks the worst setup
+       path ran from ``hif_acc_stop_i`` into the block's timing model.
+   * - ``acc_manager``, second
+     - 312adde
+     - Resumed from floorplanning with the fourth ``acc_slots`` run as its
+       block. After global routing and its repair the estimates were
+       -81.2 ps setup on 267 endpoints into the datapath's F1 hold flops
+       (``f1_held_q``) and -251.0 ps hold at the write data pins of the
+       partial-sum RAM macros, which hold repair could not fix. Both point
+       to the RAM clocks coming late, which led to ``syn/pnr_cts.tcl``. The
+       detailed route took 13.4 GB and had not finished when last
+       recorded.
 
-The ``acc_slots`` run with the 200 ps budget of the accumulate stop had a
-worst setup slack of +11.6 ps after clock tree synthesis and +10.9 ps after
-global routing, both estimated at the WC corner. Its detailed route took 67
-minutes on M2 to M5 and ended with no violations. With extracted parasitics
-the worst setup slack was -30.9 ps at WC on 60 endpoints, every one a path
-from ``hif_acc_stop_i`` through the slot pick into the tracker and home
-interface holds (``u_holds``). The third run, with the 160 ps budget that
-came with the stop flop, ended at -46.2 ps on 68 endpoints of the same
-kind, with 15 nets over the slew limit. Its worst path spends 177 ps in the
-input buffer and an x1 inverter that drives the stop's fan-out, and about
-2.2 ns in the pick and holds after it. Hold is +25.3 ps at BC. The fourth
-run, with the stop registered in the manager and the normal port split, had
-+103.3 ps after clock tree synthesis and ended at -17.2 ps on 34 endpoints,
-every one a path from the stop flops (``hif_acc_stop_q``) through the slot
-pick into the tracker holds. Hold is +19.7 ps at BC.
+With the stop split between the two units, the third ``acc_slots`` run and
+the second ``home_if`` run left the stop path about 25 ps short of 2.5 ns.
+The current ``home_if`` run, with the reordering C queue, still had the
+160 ps budget of its commit's SDC on the stop output, which is its worst
+path. The current SDC gives that output 500 ps, which only loosens the path.
+The current ``acc_slots`` run, the fourth, has the stop registered in the
+manager. It had +103.3 ps of setup slack after clock tree synthesis and lost
+it in routing on the paths from the stop flops through the slot pick into
+the tracker holds. No parent run has finished routing, so the power
+connection of a block and its pin access are unchecked.
+
+Changes since the runs
+~~~~~~~~~~~~~~~~~~~~~~
 
 The holds now leave out the pick's action (see Holds). The synthesis step of
 ``make pnr-acc_slots`` (the ABC speed script), timed before placement with
@@ -2183,55 +2100,22 @@ before placement. The worst paths into the round-robin pointer went from
 ABC mapping the pick differently, so we read these figures as no loss, not
 as a gain. No layout run has been made with the change.
 
-The ``acc_manager`` run was later resumed from floorplanning with the
-fourth ``acc_slots`` run as its block. After global routing and its repair
-the estimates were -81.2 ps setup on 267 endpoints into the datapath's F1
-hold flops (``f1_held_q``) and -251.0 ps hold at the write data pins of the
-partial-sum RAM macros, which hold repair could not fix. Both suggest that
-the clock reaches the RAM macros late against the flops that feed and read
-them. Its detailed route took 13.4 GB and had not finished when these
-figures were written.
+Figures made on older RTL stand for the current RTL where Yosys proves the
+unit unchanged. The RTL of every unit in the README's Layout table is that of
+4ecde7c, apart from the ``home_if`` run (commit d10f878), whose
+``fl_home_release.sv`` Yosys proves equal to the later form. After 4ecde7c
+the RTL had a clean-up that keeps its logic: named widths in place of
+literal ones, one statement per line in the FP lane, an explicit enable on
+the ``late_q`` stages of the accumulate datapath and an elaboration check in
+``fl_ram_1r1w``. Yosys proves every changed module equal to its form at
+4ecde7c with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``,
+flattened for ``fl_csr``, ``fl_fp_lane``, ``fl_fp_widen``, ``fl_ram_1r1w``
+and ``fl_home_release``, and module by module with the submodules as opaque
+cells for the rest. In ``fl_acc_datapath`` the ``late_q`` flops are left
+out of the pairing, and ``equiv_simple -seq 6`` proves all 3,566 cells,
+because ``equiv_induct`` cannot see through the opaque FP cell.
 
-The first ``acc_manager`` run was taken only through floorplanning, with the
-flow's ``floorplan`` target and the arguments that ``make pnr`` passes, to
-check how a parent reads a block. Synthesis left ``fl_acc_slots`` as a black
-box (26,608 cells with the 32 RAM macros), the macro rows placed the block
-at the bottom left, and the power grid inserted ``block_grid`` on the block
-and ``ram_grid`` on the RAMs. The worst setup slack with ideal clocks was
--17.2 ps, from ``hif_acc_stop_i`` into the block's timing model, which is
-the path that fails inside ``acc_slots``. No parent run has finished
-routing, so the power connection of a block and its pin access are
-unchecked.
-
-The tracker run at 40% utilization stopped in macro placement, because the
-rows of the operand RAM macros reached past the top of the core. At 25% it
-passes, with +21.5 ps of hold slack at BC on the flop-to-macro paths that
-were -2 ps before placement.
-
-The first ``home_if`` run was made before the accumulate stop had its own
-budget, when the stop came through a compare of the slot state flops. Timed
-again against a 200 ps budget, ``hif_acc_stop_o`` arrived 311 ps after the
-clock at the unit's flops (121 ps clock to output on a heavily loaded flop,
-an OR3 and two inverters, and the output buffer) and missed by 115.8 ps. The
-stop now comes from a flop of its own that copies the drain state in the
-same cycle (see Home interface). In the second run the path is 91 ps clock
-to output, an inverter and the output buffer, 138 ps in all, and meets the
-160 ps budget with 21.8 ps to spare. Together with the 46.2 ps that
-``acc_slots`` misses on the far side, the stop path misses 2.5 ns by about
-25 ps once both units are laid out, against about 147 ps before the stop
-flop. The whole-block synthesis without wires has no stop path among its
-ten worst. The manager now registers the stop, which removes the path
-between the units. The third ``home_if`` run, with the reordering C queue,
-passes with +27.3 ps of setup slack (the stop output against the 160 ps
-budget its SDC still had) and +18.5 ps of hold slack.
-
-The write-back stage ``fl_lb_wb`` has 7,901 ports, for the line images it
-takes in and writes out. Its first run stopped in pin placement, because
-with pins two tracks apart they need a die perimeter of 759 µm, and a core
-at 40% utilization gave 286 µm. Its run now places its pins one track apart
-(``PLACE_PINS_ARGS`` in ``syn/config.mk``) at 15% utilization, where it
-passes with 23,015 cells, many of them buffers on its ports.
-
-Every unit gets its reset from the synchronizer at the top, so a unit run
-times ``rst_ni`` as an input with the same delays as the data ports, and the
-recovery and removal checks of every flop count towards the slacks above.
+Three later changes alter logic, and no layout run has been made with
+them: the holds without the pick's action and the recall order of the
+drains in the accumulate manager (``acc_slots`` and ``acc_manager``), and
+the cleared fields of ingress decode (``ingress_decode`` and ``ingress``).
