@@ -57,27 +57,50 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            WORK_HOME=$(PNR_WORK) \
            NUM_CORES=$(PNR_CORES)
 
+# Stamps
+# A run that finishes writes NAME.done after its report. The stamp depends on
+# the run's file list and its sources, on every file of syn/ and on the
+# stamps of the run's blocks, so a parent waits for its blocks and a finished
+# run is made again only after one of these changes. The flow itself then
+# redoes only the steps whose own inputs are newer. Remove a stamp to make
+# its run again.
+PNR_ROOT := $(abspath $(PNR_DIR)/..)
+PNR_STAMP_DIR = $(PNR_WORK)/stamps
+PNR_SYN_FILES := $(wildcard $(PNR_DIR)/*)
+pnr_list = $(PNR_ROOT)/rtl/fl_amo_$(if $(filter I,$(word 5,$(subst :, ,$(1)))),i,f).f
+pnr_sources = $(call pnr_list,$(1)) \
+              $(addprefix $(PNR_ROOT)/,$(filter %.sv %.v,$(shell cat $(call pnr_list,$(1)))))
+pnr_stamp = $(PNR_STAMP_DIR)/$(call pnr_name,$(1)).done
+
 .PHONY: pnr pnr-check gls $(addprefix pnr-,$(PNR_NAMES))
 
 # One run to the routed design and its sign-off report. The old report is
 # removed first so that a failed run cannot pass on stale figures.
 define pnr_rule
-pnr-$(call pnr_name,$(1)):
+pnr-$(call pnr_name,$(1)): $(call pnr_stamp,$(1))
+
+$(call pnr_stamp,$(1)): $(call pnr_sources,$(1)) $(PNR_SYN_FILES) \
+    $(foreach block,$(call pnr_block_runs,$(1)),$(call pnr_stamp,$(block)))
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
 	@test "$(words $(call pnr_blocks,$(1)))" = "$(words $(call pnr_block_runs,$(1)))" || \
 	  { echo "pnr: a block of $(call pnr_name,$(1)) is not in PNR_RUNS"; exit 1; }
-	rm -f $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
+	rm -f $$@ $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
 	$(call pnr_run_flow,$(1)) finish
 	$(if $(call pnr_is_block,$(1)),$(call pnr_run_flow,$(1)) generate_abstract)
 	$(call pnr_run_flow,$(1)) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+	@mkdir -p $(PNR_STAMP_DIR)
+	touch $$@
 endef
 $(foreach run,$(PNR_RUNS),$(eval $(call pnr_rule,$(run))))
 
-# The runs go one after another, because each takes several GB. A failed
-# run does not stop the rest, and the check then fails on its missing report.
+# Each run takes several GB, so make pnr makes them one after another in the
+# order of PNR_RUNS, or two at once under make -j2. A failed run does not stop
+# the others, only the parents that place it, and the check then fails on
+# every missing report.
 pnr:
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_NAMES))
 	@for name in $(PNR_NAMES); do \
-	  $(MAKE) --no-print-directory pnr-$$name || echo "pnr: run $$name failed"; \
+	  test -f $(PNR_STAMP_DIR)/$$name.done || echo "pnr: run $$name did not finish"; \
 	done
 	$(MAKE) --no-print-directory -k pnr-check gls gls-routed
 
