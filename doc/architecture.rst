@@ -1758,15 +1758,17 @@ into blocks, as described below.
    * - ``tracker``, ``home_if``, ``monitor``
      - ``fl_tracker``, ``fl_home_if``, ``fl_monitor``
      - reduced
-   * - ``lb_wb``, ``lb_slot_state``, ``lb_response``, ``acc_slots``
-     - ``fl_lb_wb``, ``fl_lb_slot_state``, ``fl_lb_response``, ``fl_acc_slots``
+   * - ``lb_wb``, ``lb_slot_state``, ``lb_response``, ``acc_slots``,
+       ``acc_datapath``
+     - ``fl_lb_wb``, ``fl_lb_slot_state``, ``fl_lb_response``, ``fl_acc_slots``,
+       ``fl_acc_datapath``
      - full, laid out as blocks
    * - ``line_buffer``
      - ``fl_line_buffer`` with ``HAS_FP`` 0, with the blocks ``int_alu``,
        ``lb_wb``, ``lb_slot_state`` and ``lb_response``
      - full
    * - ``acc_manager``
-     - ``fl_acc_manager`` with the block ``acc_slots``
+     - ``fl_acc_manager`` with the blocks ``acc_slots`` and ``acc_datapath``
      - full
    * - ``fp_datapath``
      - ``fl_fp_datapath`` with the block ``fp_lane`` as its eight lanes
@@ -1863,27 +1865,36 @@ boundaries.
    * - ``fl_acc_datapath`` with the widening
      - 26,658
      - 25,220
-     - ``acc_manager``
+     - ``acc_datapath``
    * - its partial RAMs
      - 32 macros
      - 55,437
-     - ``acc_manager``
+     - ``acc_datapath``
 
 Synthesized flat, the line buffer without its four blocks is 24,960 cells
 with its 16 RAM macros, ``fl_acc_slots`` is 22,544 cells, and the manager
 without its slot logic is 26,608 cells with its 32 RAM macros. The manager
-is the one run above 25,000 cells. Its datapath alone is 26,061 cells, and
-we did not split it further.
+used to lay out its datapath and RAMs itself, around the slot block. Its one
+run to global routing missed setup into the datapath's F1 flops by 81.2 ps
+and hold at the RAM write data pins by 251 ps, which points to RAM clocks
+coming late against the flops around them. The datapath is now a block of
+its own (``acc_datapath``), so CTS balances the RAM clocks against its flops
+in a small run, and the manager's run only places and wires its two blocks.
+Synthesized alone, the datapath is 27,757 cells (1,940 flops) with its 32
+RAM macros. The macros take 7,340 of its 10,361 µm², and at 25%
+utilization their four rows leave a strip above them and most of the last
+row for the logic.
 
 A run names its blocks in a sixth field of its entry in ``PNR_RUNS``, for
-example ``acc_manager:fl_acc_manager:full:30:F:acc_slots``. The block runs
-must come earlier in the list. ``make pnr`` makes each block run like any
-other, with two differences: it routes only up to M5 and brings its power
-grid out as M5 pins (the platform's ``BLOCK_grid_strategy.tcl``), and it then
-writes its abstract, a LEF view and a timing model for each of the WC and BC
-corners. The parent run reads the LEF views, puts each corner's models into
-that corner, merges the block GDS, and leaves the blocks as black boxes in
-synthesis. Its power grid (``syn/pnr_pdn.tcl``) is the platform's, plus a
+example ``acc_manager:fl_acc_manager:full:40:F:acc_slots+acc_datapath``. The
+block runs must come earlier in the list. ``make pnr`` makes each block run
+like any other, with two differences: it routes only up to M5 and brings its
+power grid out as M5 pins (the platform's ``BLOCK_grid_strategy.tcl``, to
+which ``syn/pnr_block_pdn.tcl`` adds vias onto the M4 rails of any RAM
+macros), and it then writes its abstract, a LEF view and a timing model for
+each of the WC and BC corners. The parent run reads the LEF views, puts each
+corner's models into that corner, merges the block GDS, and leaves the
+blocks as black boxes in synthesis. Its power grid (``syn/pnr_pdn.tcl``) is the platform's, plus a
 grid that ties the M6 straps crossing a block to the block's M5 pins.
 
 The frontend gives a black box every parameter of its module, local ones

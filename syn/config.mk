@@ -41,14 +41,15 @@ export SLEW_MARGIN = 20
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(FL_SYN_DIR)/pnr_hold_buffers.tcl
 endif
-# The accumulate manager and the line buffer place blocks and RAM macros
-# together. CTS would put both kinds in one macro tree and match only its
-# mean latency to the flop tree, so the blocks' own clock latency stays
-# nearly unoffset and the RAM clocks, on the long wires of that tree, come
-# late at the fast corner. That matches the manager's one run to global
-# routing, which missed setup from the slot block and hold at the partial
-# RAMs. pnr_cts.tcl puts the RAMs among the flops while CTS runs.
-ifneq ($(filter fl_acc_manager fl_line_buffer,$(DESIGN_NAME)),)
+# The line buffer places blocks and RAM macros together. CTS would put both
+# kinds in one macro tree and match only its mean latency to the flop tree,
+# so the blocks' own clock latency stays nearly unoffset and the RAM clocks,
+# on the long wires of that tree, come late at the fast corner. That matches
+# the accumulate manager's one run with its RAMs beside the slot block, which
+# missed setup from that block and hold at the partial RAMs after global
+# routing. pnr_cts.tcl puts the RAMs among the flops while CTS runs. The
+# manager now has its RAMs inside the datapath block.
+ifeq ($(DESIGN_NAME),fl_line_buffer)
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl
 endif
 
@@ -57,7 +58,8 @@ endif
 # sixth field joined by "+", and make pnr passes their full descriptions in
 # FL_BLOCK_RUNS. A run that serves as a block gets FL_AS_BLOCK from make pnr
 # and routes no higher than M5, with its power grid brought out on M5, so
-# that the M6 straps of the parent can cross it and connect.
+# that the M6 straps of the parent can cross it and connect. Its RAM macros
+# meet those M5 straps.
 fl_block_top = $(word 2,$(subst :, ,$(1)))
 fl_block_dir = $(WORK_HOME)/results/$(PLATFORM)/$(call fl_block_top,$(1))/$(word 1,$(subst :, ,$(1)))
 FL_BLOCK_CELLS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_top,$(run)))
@@ -72,7 +74,7 @@ export ADDITIONAL_GDS = $(foreach run,$(FL_BLOCK_RUNS),$(call fl_block_dir,$(run
 export PDN_TCL = $(FL_SYN_DIR)/pnr_pdn.tcl
 endif
 ifeq ($(FL_AS_BLOCK),1)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL = $(FL_SYN_DIR)/pnr_block_pdn.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 endif

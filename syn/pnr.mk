@@ -13,8 +13,11 @@ PNR_CORES ?= 4
 # ingress run places the beat buffer (27,600 cells) as a block. The line
 # buffer and the accumulate manager keep their full sizes, because at
 # reduced sizes their RAMs fall under 4,096 bits and turn into flops. The
-# manager places its slot logic as a block, and the line buffer its ALU, WB,
-# slot state and response logic.
+# manager places its slot logic and its datapath as blocks, so that the
+# partial RAMs get their clocks inside the datapath's own run, and the line
+# buffer places its ALU, WB, slot state and response logic. The datapath's
+# 32 RAM macros are 7,340 of its 10,361 um2, and at 25% their four rows
+# leave a strip above them and most of the last row for its logic.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
             csr:fl_csr:full:40 \
             egress:fl_egress:full:40 \
@@ -34,7 +37,8 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             lb_response:fl_lb_response:full:40 \
             line_buffer:fl_line_buffer:full:40:I:int_alu+lb_wb+lb_slot_state+lb_response \
             acc_slots:fl_acc_slots:full:40 \
-            acc_manager:fl_acc_manager:full:30:F:acc_slots \
+            acc_datapath:fl_acc_datapath:full:25 \
+            acc_manager:fl_acc_manager:full:40:F:acc_slots+acc_datapath \
             monitor:fl_monitor:reduced:40
 
 pnr_name = $(word 1,$(subst :, ,$(1)))
