@@ -13,7 +13,7 @@ module fl_acc_frames
     // Decision
     input  logic       frame_start_i,
     input  acc_frame_t frame_i,
-    output logic       frame_legal_o,
+    output logic       frame_legal_next_o,
 
     // IS
     output logic      inject_valid_o,
@@ -96,9 +96,11 @@ module fl_acc_frames
   endfunction
 
   // Frame spacing: six cycles after the latest frame or nine and more
-  assign frame_legal_o = !frame_q[latest_q].valid ||
-      (frame_q[latest_q].count == FRAME_CNT_W'(FRAME_SPACING)) ||
-      (frame_q[latest_q].count >= FRAME_CNT_W'(FRAME_CLEAR));
+  // The picker registers its requests, so it asks whether a frame may start
+  // in the next cycle, given that none starts in this one.
+  assign frame_legal_next_o = !frame_q[latest_q].valid ||
+      (frame_q[latest_q].count == FRAME_CNT_W'(FRAME_SPACING - 1)) ||
+      (frame_q[latest_q].count >= FRAME_CNT_W'(FRAME_CLEAR - 1));
 
   // Frames age; a new one replaces the older of the two
   always_comb begin

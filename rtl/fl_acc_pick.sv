@@ -3,7 +3,8 @@
 // cycle, recalls first, evictions next and the rest last. Within a stop class
 // the line recalled or stopped first goes first, and the rest is round robin.
 // A lower class frame waits while a higher class one is blocked, so recall
-// drains keep their bound.
+// drains keep their bound. The requests are registered, so an action is
+// granted one cycle after the records it was worked out from.
 module fl_acc_pick
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -40,7 +41,7 @@ module fl_acc_pick
     input logic [NUM_SLOT-1:0] stop_i,
     input logic [NUM_SLOT-1:0] recall_i,
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
-    input logic                frame_legal_i,
+    input logic                frame_legal_next_i,
 
     // Registered holds towards the trackers
     input logic [NUM_SLOT-1:0] hold_i,
@@ -70,10 +71,13 @@ module fl_acc_pick
   logic [NUM_SLOT-1:0] exec2;
   logic [NUM_SLOT-1:0] first0;
   logic [NUM_SLOT-1:0] first1;
-  logic [NUM_SLOT-1:0] want_open;
+  logic [NUM_SLOT-1:0] grant_frame;
+  logic [NUM_SLOT-1:0] grant_open;
   logic [NUM_SLOT-1:0][1:0] slot_halves;
   logic [NUM_SLOT-1:0] pick_request;
   logic [NUM_SLOT-1:0] pick_grant;
+  acc_action_e [NUM_SLOT-1:0] want_now;
+  logic frame_start_now;
   slot_idx_t pick_slot;
   acc_idx_t pick_acc;
   acc_action_e pick_action;
@@ -183,7 +187,6 @@ module fl_acc_pick
         endcase
       end
       want_frame[s] = want[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN};
-      want_open[s] = (want[s] == ACT_OPEN);
       slot_halves[s] = {
         touched_i[a][LINE_UNITS-1:HALF_UNITS] != '0, touched_i[a][HALF_UNITS-1:0] != '0
       };
@@ -194,15 +197,20 @@ module fl_acc_pick
 
   // A frame waits while a frame of a higher class waits. An opening also
   // needs its line quiet, because the open passes read the line RAM at IS.
+  // These requests are granted in the next cycle, so they take the frame
+  // spacing of that cycle, and a line slot granted now asks for nothing,
+  // because its records do not show the action yet.
   always_comb begin
     logic frame0;
     logic frame1;
-    frame0 = ((want_frame & class0) != '0);
-    frame1 = ((want_frame & class1) != '0);
+    logic frame_ok;
+    frame0   = ((want_frame & class0) != '0);
+    frame1   = ((want_frame & class1) != '0);
+    frame_ok = frame_legal_next_i && !frame_start_now;
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       logic go;
-      go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_legal_i) &&
-          !((want[s] == ACT_OPEN) && lb_acc_slot_busy_i[s]);
+      go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_ok) &&
+          !((want[s] == ACT_OPEN) && lb_acc_slot_busy_i[s]) && !pick_grant[s];
       exec0[s] = go && class0[s];
       exec1[s] = go && class1[s] && !(want_frame[s] && frame0);
       exec2[s] = go && !class0[s] && !class1[s] && !(want_frame[s] && (frame0 || frame1));
@@ -257,7 +265,61 @@ module fl_acc_pick
     end
   end
 
-  assign pick_request = (exec0 != '0) ? first0 : ((exec1 != '0) ? first1 : exec2);
+  // Registered requests
+  // A stop class has exactly one request, its oldest, so the grant needs
+  // only the round robin of the last class. What each line slot asked for
+  // is kept with its request.
+  logic [NUM_SLOT-1:0] first0_q;
+  logic [NUM_SLOT-1:0] first1_q;
+  logic [NUM_SLOT-1:0] exec2_q;
+  logic class0_any_q;
+  logic class1_any_q;
+  acc_action_e [NUM_SLOT-1:0] want_q;
+  acc_end_e [NUM_SLOT-1:0] want_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first0_q <= '0;
+      first1_q <= '0;
+      exec2_q <= '0;
+      class0_any_q <= 1'b0;
+      class1_any_q <= 1'b0;
+      want_q <= '0;
+      want_end_q <= '0;
+    end else begin
+      first0_q <= first0;
+      first1_q <= first1;
+      exec2_q <= exec2;
+      class0_any_q <= (exec0 != '0);
+      class1_any_q <= (exec1 != '0);
+      want_q <= want;
+      want_end_q <= want_end;
+    end
+  end
+
+  // What the registered requests still allow
+  // An add issued last cycle is in RD now, so a drain asked for then waits.
+  // A stop raised last cycle cancels what the line slot asked for without
+  // it. An opening or a victim choice finds its slot taken when the grant
+  // of last cycle opened a line or chose a victim, or a slot came free; it
+  // is then granted with no effect and asked for again.
+  logic [NUM_SLOT-1:0] request_late;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      request_late[s] = (add_slot_rd_i[s] && (want_q[s] inside {ACT_COMBINE, ACT_DISCARD})) ||
+          (stop_i[s] && exec2_q[s]);
+      want_now[s] = want_q[s];
+      if (request_late[s] ||
+          ((want_q[s] == ACT_OPEN) && !free_any) ||
+          ((want_q[s] == ACT_VICTIM) && ((victim_i != '0) || !victim_valid || free_any))) begin
+        want_now[s] = ACT_NONE;
+      end
+    end
+  end
+
+  assign pick_request = ~request_late &
+      (class0_any_q ? first0_q : (class1_any_q ? first1_q : exec2_q));
 
   fl_arb_rr #(
       .N(NUM_SLOT)
@@ -285,8 +347,8 @@ module fl_acc_pick
     pick_halves = '0;
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       if (pick_grant[s]) begin
-        action_bits |= want[s];
-        end_bits |= want_end[s];
+        action_bits |= want_now[s];
+        end_bits |= want_end_q[s];
         pick_acc |= slot_acc_i[s];
         pick_halves |= slot_halves[s];
       end
@@ -295,8 +357,16 @@ module fl_acc_pick
     pick_end = acc_end_e'(end_bits);
   end
 
-  assign pick_open = (pick_grant & want_open) != '0;
-  assign frame_start_o = (pick_grant & want_frame) != '0;
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      grant_frame[s] = pick_grant[s] && (want_now[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN});
+      grant_open[s]  = pick_grant[s] && (want_now[s] == ACT_OPEN);
+    end
+  end
+
+  assign pick_open = (grant_open != '0);
+  assign frame_start_now = (grant_frame != '0);
+  assign frame_start_o = frame_start_now;
 
   // New frame
   always_comb begin
@@ -318,7 +388,7 @@ module fl_acc_pick
   end
 
   assign pick_grant_o = pick_grant;
-  assign want_o = want;
+  assign want_o = want_now;
   assign pick_slot_o = pick_slot;
   assign free_idx_o = free_idx;
 

@@ -139,7 +139,7 @@ module fl_acc_slots
   logic issue_drain;
 
   // Decision
-  logic frame_legal;
+  logic frame_legal_next;
   logic [NUM_SLOT-1:0] pick_grant;
   acc_action_e [NUM_SLOT-1:0] want;
   slot_idx_t pick_slot;
@@ -221,7 +221,7 @@ module fl_acc_slots
       .stop_i            (hif_acc_stop_q),
       .recall_i          (hif_acc_recall_q),
       .lb_acc_slot_busy_i(lb_acc_slot_busy_i),
-      .frame_legal_i     (frame_legal),
+      .frame_legal_next_i(frame_legal_next),
       .hold_i            (acc_trk_slot_hold_o),
       .pick_grant_o      (pick_grant),
       .want_o            (want),
@@ -233,15 +233,15 @@ module fl_acc_slots
   );
 
   fl_acc_frames u_frames (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .frame_start_i  (frame_start),
-      .frame_i        (frame_new),
-      .frame_legal_o  (frame_legal),
-      .inject_valid_o (frame_inject_valid_q),
-      .inject_o       (frame_inject_q),
-      .next_busy_o    (acc_trk_next_busy_o),
-      .opening_slots_o(opening_slots)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .frame_start_i     (frame_start),
+      .frame_i           (frame_new),
+      .frame_legal_next_o(frame_legal_next),
+      .inject_valid_o    (frame_inject_valid_q),
+      .inject_o          (frame_inject_q),
+      .next_busy_o       (acc_trk_next_busy_o),
+      .opening_slots_o   (opening_slots)
   );
 
   assign acc_trk_is_busy_o = inject_valid_o;

@@ -31,27 +31,30 @@ module fl_acc_manager_chk
     input fp_flags_t                  acc_csr_drain_flags_o,
 
     // Internal state
-    input acc_idx_t   [NUM_SLOT-1:0] slot_acc_q,
-    input logic       [NUM_SLOT-1:0] carry_q,
-    input acc_state_e [ NUM_ACC-1:0] state_q,
-    input slot_idx_t  [ NUM_ACC-1:0] line_q,
-    input logic       [NUM_SLOT-1:0] add_slot_rd,
-    input logic       [NUM_SLOT-1:0] hif_acc_stop_q,
-    input logic       [NUM_SLOT-1:0] hif_acc_recall_q,
-    input logic       [NUM_SLOT-1:0] prep_valid_q,
-    input logic       [NUM_SLOT-1:0] pick_grant,
+    input acc_idx_t    [NUM_SLOT-1:0] slot_acc_q,
+    input logic        [NUM_SLOT-1:0] carry_q,
+    input acc_state_e  [ NUM_ACC-1:0] state_q,
+    input slot_idx_t   [ NUM_ACC-1:0] line_q,
+    input logic        [NUM_SLOT-1:0] add_slot_rd,
+    input logic        [NUM_SLOT-1:0] hif_acc_stop_q,
+    input logic        [NUM_SLOT-1:0] hif_acc_recall_q,
+    input logic        [NUM_SLOT-1:0] prep_valid_q,
+    input logic        [NUM_SLOT-1:0] pick_grant,
     input acc_action_e [NUM_SLOT-1:0] want,
-    input logic       [NUM_SLOT-1:0] grant_open,
-    input logic       [NUM_SLOT-1:0] grant_victim,
-    input acc_idx_t                  victim_idx,
-    input logic       [ NUM_ACC-1:0] lru_candidate,
-    input logic       [ NUM_ACC-1:0] lru_oldest,
-    input logic                      rd_valid,
-    input acc_pass_t                 rd_pass,
-    input logic                      wb_valid,
-    input acc_pass_t                 wb_pass,
-    input logic                      f1_valid_q,
-    input acc_pass_t                 f1_pass
+    input logic        [NUM_SLOT-1:0] grant_open,
+    input logic        [NUM_SLOT-1:0] grant_victim,
+    input acc_idx_t                   victim_idx,
+    input logic                       frame_start,
+    input acc_frame_t  [         1:0] frame_q,
+    input logic                       frame_latest_q,
+    input logic        [ NUM_ACC-1:0] lru_candidate,
+    input logic        [ NUM_ACC-1:0] lru_oldest,
+    input logic                       rd_valid,
+    input acc_pass_t                  rd_pass,
+    input logic                       wb_valid,
+    input acc_pass_t                  wb_pass,
+    input logic                       f1_valid_q,
+    input acc_pass_t                  f1_pass
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -259,6 +262,41 @@ module fl_acc_manager_chk
 
   a_drain_held :
   assert property ((drain_granted & ~acc_trk_slot_hold_o & ~hif_acc_stop_q) == '0);
+
+  // The pick grants what a line slot asked for in the cycle before. A slot
+  // granted now has not asked for anything since its records changed, a
+  // drain still finds no add in RD, and an opening still finds a free slot.
+  logic [NUM_SLOT-1:0] pick_grant_last_q;
+  logic [ NUM_ACC-1:0] acc_free_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_grant_last_q <= '0;
+    end else begin
+      pick_grant_last_q <= pick_grant;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_ACC; a++) begin
+      acc_free_now[a] = (state_q[a] == ACC_FREE);
+    end
+  end
+
+  a_no_grant_twice :
+  assert property ((pick_grant & pick_grant_last_q) == '0);
+
+  a_drain_settled :
+  assert property ((drain_granted & add_slot_rd) == '0);
+
+  a_open_finds_free_slot :
+  assert property ((grant_open != '0) |-> (acc_free_now != '0));
+
+  a_frame_spacing :
+  assert property (frame_start |->
+                   !frame_q[frame_latest_q].valid ||
+                   (frame_q[frame_latest_q].count == FRAME_CNT_W'(FRAME_SPACING)) ||
+                   (frame_q[frame_latest_q].count >= FRAME_CNT_W'(FRAME_CLEAR)));
 
   // Passes
   a_inject_known :

@@ -668,13 +668,16 @@ module fl_acc_manager_tb;
   endtask
 
   // Directed stop cases
-  // A stop raised in cycle T reaches the pick in T + 1. A drain decided then
-  // injects its first pass in T + 3, or later when the frame spacing of six or
-  // nine cycles forbids T + 1. An opening asked for in T - 1 and granted in T
-  // runs its passes in T + 2 and T + 3 and is freed in T + 10. The holds see
-  // that action one cycle later, so its release hold drops in T + 12. Eight
-  // stops in a row are drained oldest stop first, whatever the round-robin
-  // pointer of the pick. Each step waits for a negative edge and
+  // A stop raised in cycle T reaches the registered requests of the pick in
+  // T + 1, so a drain is granted in T + 2 and injects its first pass in
+  // T + 4, or later when the frame spacing of six or nine cycles forbids
+  // T + 2. An opening asked for in T - 2 is granted in T, runs its passes in
+  // T + 2 and T + 3, is freed in T + 11, and its release hold drops in
+  // T + 13, because the holds see that action one cycle later. An opening
+  // asked for in T - 1 is requested for T + 1, where the stop cancels it, and
+  // the request is cleared in T + 2, so the release hold drops in T + 4.
+  // Eight stops in a row are drained oldest stop first, whatever the
+  // round-robin pointer of the pick. Each step waits for a negative edge and
   // samples the ports of that cycle a moment later.
   // The tracker ports are driven with blocking assignments here, because two
   // nonblocking ones from two tasks in one time step did not keep their order.
@@ -731,7 +734,7 @@ module fl_acc_manager_tb;
       if (c == 200) begin
         error($sformatf("directed: line %0d does not open (prep %b want %0d legal %b states %p)", l,
                         u_dut.u_slots.prep_valid_q[l], u_dut.u_slots.want[l],
-                        u_dut.u_slots.frame_legal, u_dut.u_slots.state_q));
+                        u_dut.u_slots.frame_legal_next, u_dut.u_slots.state_q));
         return;
       end
       next_cycle();
@@ -759,6 +762,68 @@ module fl_acc_manager_tb;
     while (hold[l]) next_cycle();
   endtask
 
+  // Decision timing
+  // A request of the trackers in cycle P is in the records in P + 1, where
+  // the pick registers what the line slot asks for, and it is granted in
+  // P + 2. An open frame granted then injects its passes in P + 4 and P + 5,
+  // flagged by next_busy one cycle ahead, and the line slot takes its first
+  // add in P + 9. A snapshot asked for in Q injects its first inner pass in
+  // Q + 4. A grant one cycle earlier or later moves every one of these.
+  task automatic directed_decision_timing();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic int passes[$];
+    automatic int busy_ahead[$];
+    automatic int first_add = -1;
+    automatic int snap_pass = -1;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+
+    directed_prep(4, PREP_OPEN, k);
+    for (int c = 0; c <= 14; c++) begin
+      #1;
+      if (inject_valid && (inject.slot == SLOT_W'(4))) passes.push_back(c);
+      if (next_busy) busy_ahead.push_back(c);
+      if (first_add < 0 && mode[4] && !hold[4] && !is_busy) begin
+        first_add = c;
+        directed_add(4, k, 1'b0);
+      end
+      next_cycle();
+      directed_idle();
+    end
+    checks++;
+    if (passes.size() != 2 || passes[0] != 4 || passes[1] != 5) begin
+      error($sformatf("decision timing: open passes in P + %p, expected 4 and 5", passes));
+    end
+    checks++;
+    if (busy_ahead.size() != 2 || busy_ahead[0] != 3 || busy_ahead[1] != 4) begin
+      error($sformatf("decision timing: next_busy in P + %p, expected 3 and 4", busy_ahead));
+    end
+    checks++;
+    if (first_add != 9) error($sformatf("decision timing: first add in P + %0d, expected 9", first_add));
+    wait_quiet();
+
+    directed_prep(4, PREP_SNAP, k);
+    for (int c = 0; c <= 8; c++) begin
+      #1;
+      if (snap_pass < 0 && inject_valid && (inject.slot == SLOT_W'(4))) snap_pass = c;
+      next_cycle();
+      directed_idle();
+    end
+    checks++;
+    if (snap_pass != 4) begin
+      error($sformatf("decision timing: snapshot pass in Q + %0d, expected 4", snap_pass));
+    end
+    wait_quiet();
+    stop[4] = 1'b1;
+    lower_stop(4);
+    wait_quiet();
+    directed = 0;
+    $display("acc_manager: decision timing, open passes in P + %p, first add in P + %0d, snapshot pass in Q + %0d",
+             passes, first_add, snap_pass);
+  endtask
+
   task automatic directed_stops();
     automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
     automatic int found;
@@ -783,47 +848,55 @@ module fl_acc_manager_tb;
     lower_stop(3);
     wait_quiet();
 
-    // A settled accumulate line: the drain injects its first pass in T + 3
+    // A settled accumulate line: the drain injects its first pass in T + 4
     directed_open(4, k, 1'b0);
     wait_quiet();
     stop[4] = 1'b1;
     #1;
     first_pass(4, 8, found);
     checks++;
-    if (found != 3) error($sformatf("directed: first drain pass in T + %0d, expected T + 3", found));
+    if (found != 4) error($sformatf("directed: first drain pass in T + %0d, expected T + 4", found));
     lower_stop(4);
     wait_quiet();
 
-    // An opening asked for in T - 1 is granted in T and then freed
-    if (mode[5] || release_hold[5]) error("directed: opened line not idle");
-    directed_prep(5, PREP_OPEN, k);
-    next_cycle();
-    directed_idle();
-    stop[5] = 1'b1;
-    #1;
-    open_passes = 0;
-    for (int c = 0; c <= 14; c++) begin
-      if (inject_valid && (inject.slot == SLOT_W'(5))) begin
-        checks++;
-        if (!inject.read_line || (c != 2 && c != 3)) begin
-          error($sformatf("directed: pass on the opened line in T + %0d", c));
-        end
-        open_passes++;
-      end
-      if (wb.drain_commit || wb.line_write) error("directed: the opened line was drained");
-      checks++;
-      if (release_hold[5] != (c <= 11)) begin
-        error($sformatf("directed: release hold %b in T + %0d", release_hold[5], c));
-      end
+    // An opening asked for in T - 2 is granted in T and then freed, and one
+    // asked for in T - 1 is cancelled by the stop
+    for (int lead = 2; lead >= 1; lead--) begin
+      if (mode[5] || release_hold[5]) error("directed: opened line not idle");
+      directed_prep(5, PREP_OPEN, k);
       next_cycle();
+      directed_idle();
+      if (lead == 2) next_cycle();
+      stop[5] = 1'b1;
+      #1;
+      open_passes = 0;
+      for (int c = 0; c <= 15; c++) begin
+        if (inject_valid && (inject.slot == SLOT_W'(5))) begin
+          checks++;
+          if (!inject.read_line || (c != 2 && c != 3)) begin
+            error($sformatf("directed: pass on the opened line in T + %0d", c));
+          end
+          open_passes++;
+        end
+        if (wb.drain_commit || wb.line_write) error("directed: the opened line was drained");
+        checks++;
+        if (release_hold[5] != (c <= ((lead == 2) ? 12 : 3))) begin
+          error($sformatf("directed: release hold %b in T + %0d, opening asked for in T - %0d",
+                          release_hold[5], c, lead));
+        end
+        next_cycle();
+      end
+      if (open_passes != ((lead == 2) ? 2 : 0)) begin
+        error($sformatf("directed: %0d open passes, opening asked for in T - %0d", open_passes,
+                        lead));
+      end
+      lower_stop(5);
+      wait_quiet();
     end
-    if (open_passes != 2) error($sformatf("directed: %0d open passes, expected 2", open_passes));
-    lower_stop(5);
-    wait_quiet();
 
-    // A snapshot frame decided six cycles before the stop of another line:
-    // T + 1 and T + 2 are seven and eight cycles after it, so the drain is
-    // decided in T + 3 and injects in T + 5
+    // A snapshot frame granted five cycles before the stop of another line:
+    // T + 2 and T + 3 are seven and eight cycles after it, so the drain is
+    // granted in T + 4 and injects in T + 6
     directed_open(6, k, 1'b0);
     directed_open(7, k, 1'b0);
     wait_quiet();
@@ -832,12 +905,12 @@ module fl_acc_manager_tb;
     directed_idle();
     first_pass(6, 5, found);
     checks++;
-    if (found != 2) error($sformatf("directed: snapshot pass %0d cycles after its request", found));
+    if (found != 3) error($sformatf("directed: snapshot pass %0d cycles after its request", found));
     stop[7] = 1'b1;
     #1;
     first_pass(7, 10, found);
     checks++;
-    if (found != 5) error($sformatf("directed: drain behind a frame in T + %0d, expected T + 5", found));
+    if (found != 6) error($sformatf("directed: drain behind a frame in T + %0d, expected T + 6", found));
     stop[6] = 1'b1;
     lower_stop(7);
     lower_stop(6);
@@ -846,10 +919,10 @@ module fl_acc_manager_tb;
     // Eight stops in cycles 10 to 17 with line 1 first. Line 1 opens last, so
     // the round-robin pointer sits just past it. Its two-pass add in cycle 9
     // is settled only in cycle 12, where line 2 is settled too, and line 1
-    // wins as the older stop. The drains are decided every six cycles from
-    // 12 in stop order, so line 1 drops its release hold in 29. Line 8 is
-    // drained last, injects in 56, has its second outer pass in 64, reaches
-    // WB in 70 and drops its release hold in 71.
+    // wins as the older stop. The drains are granted every six cycles from
+    // 13 in stop order, so line 1 drops its release hold in 30. Line 8 is
+    // drained last, injects in 57, has its second outer pass in 65, reaches
+    // WB in 71 and drops its release hold in 72.
     for (int l = 2; l <= 8; l++) directed_open(l, k, 1'b1);
     directed_open(1, k, 1'b1);
     wait_quiet();
@@ -864,21 +937,21 @@ module fl_acc_manager_tb;
         if (!started[l]) begin
           started[l] = 1'b1;
           checks++;
-          if (c != 14 + 6 * order.size()) begin
+          if (c != 15 + 6 * order.size()) begin
             error($sformatf("directed: drain of line %0d starts in %0d", l, c));
           end
           order.push_back(l);
         end
       end
-      if (c == 28 || c == 29) begin
+      if (c == 29 || c == 30) begin
         checks++;
-        if (release_hold[1] != (c == 28)) begin
+        if (release_hold[1] != (c == 29)) begin
           error($sformatf("directed: line 1 release hold %b in %0d", release_hold[1], c));
         end
       end
-      if (c == 70 || c == 71) begin
+      if (c == 71 || c == 72) begin
         checks++;
-        if (release_hold[8] != (c == 70)) begin
+        if (release_hold[8] != (c == 71)) begin
           error($sformatf("directed: line 8 release hold %b in %0d", release_hold[8], c));
         end
       end
@@ -1077,11 +1150,11 @@ module fl_acc_manager_tb;
   // Recall bound with a snapshot ahead
   // Lines 1 to 8 are accumulating with both halves touched and are stopped
   // in 10 to 17, ten cycles after their recalls. Line 1 has a two-pass add
-  // in 9, so no stopped line is settled in 11, and the snapshot of line 8
-  // asked for in 10 takes that cycle and keeps every drain out until 17.
-  // The drains are then decided every six cycles from 17 in recall order,
-  // and line 8's in 59, so its acknowledge comes 75 cycles after its recall
-  // with the two opening passes.
+  // in 9, so no stopped line asks for a drain in 11, and the snapshot of
+  // line 8 asked for in 10 is requested then, granted in 12 and keeps every
+  // drain out until 18. The drains are then granted every six cycles from 18
+  // in recall order, and line 8's in 60, so its acknowledge comes 76 cycles
+  // after its recall with the two opening passes.
   task automatic directed_snapshot_ahead();
     automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
     automatic int order[$];
@@ -1152,11 +1225,11 @@ module fl_acc_manager_tb;
   // Recall bound with a late opening
   // Cycles count from the recall of line 1, whose stop comes ten cycles
   // later as in the Recall bound table. Lines 1 and 3 to 8 are accumulating
-  // with both halves touched. Line 9 asks for an opening in 10 and gets the
-  // last free accumulate slot in 11, while line 1's two-pass add is still in
-  // RD, and its open frame keeps every drain out until 17. Line 2 then finds
-  // no free slot and chooses a victim in 13. Lines 3 to 8 are stopped in 11
-  // to 16, and line 9 takes an add in 18 and is stopped in 19. For each line
+  // with both halves touched. Line 9 asks for an opening in 10 and is
+  // granted the last free accumulate slot in 12, when line 1 is not yet
+  // settled, and its open frame keeps every drain out until 18. Line 2 then
+  // finds no free slot and chooses a victim. Lines 3 to 8 are stopped in 11
+  // to 16, and line 9 takes an add in 19 and is stopped in 20. For each line
   // we take its recall as ten cycles before its stop and its acknowledge as
   // six cycles after its release hold drops (release pick, read and C
   // register, and two opening passes in the bank of the release read).
@@ -1192,11 +1265,11 @@ module fl_acc_manager_tb;
         stopped_at[c-8] = c;
       end
       if (c == 12) directed_prep(2, PREP_OPEN, k);
-      if (c == 18) begin
-        if (hold[9] || is_busy) error("late open: line 9 cannot take its add in 18");
+      if (c == 19) begin
+        if (hold[9] || is_busy) error("late open: line 9 cannot take its add in 19");
         else directed_add(9, k, 1'b0);
       end
-      if (c == 19) begin
+      if (c == 20) begin
         stop[9] = 1'b1;
         stopped_at[9] = c;
       end
@@ -1301,6 +1374,7 @@ module fl_acc_manager_tb;
       queue[l].push_back('{kind: K_DRAIN, key: '0, data: '0, mask: '0});
     end
     repeat (2000) @(posedge clk);
+    directed_decision_timing();
     directed_stops();
     directed_late_open();
     directed_snapshot_ahead();
