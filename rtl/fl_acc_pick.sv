@@ -71,13 +71,10 @@ module fl_acc_pick
   logic [NUM_SLOT-1:0] exec2;
   logic [NUM_SLOT-1:0] first0;
   logic [NUM_SLOT-1:0] first1;
-  logic [NUM_SLOT-1:0] grant_frame;
-  logic [NUM_SLOT-1:0] grant_open;
   logic [NUM_SLOT-1:0][1:0] slot_halves;
-  logic [NUM_SLOT-1:0] pick_request;
   logic [NUM_SLOT-1:0] pick_grant;
   acc_action_e [NUM_SLOT-1:0] want_now;
-  logic frame_start_now;
+  logic [NUM_SLOT-1:0] first2;
   slot_idx_t pick_slot;
   acc_idx_t pick_acc;
   acc_action_e pick_action;
@@ -198,15 +195,16 @@ module fl_acc_pick
   // A frame waits while a frame of a higher class waits. An opening also
   // needs its line quiet, because the open passes read the line RAM at IS.
   // These requests are granted in the next cycle, so they take the frame
-  // spacing of that cycle, and a line slot granted now asks for nothing,
-  // because its records do not show the action yet.
+  // spacing of that cycle, counting a frame that starts now. A line slot
+  // granted now asks for nothing, because its records do not show the
+  // action yet.
   always_comb begin
     logic frame0;
     logic frame1;
     logic frame_ok;
     frame0   = ((want_frame & class0) != '0);
     frame1   = ((want_frame & class1) != '0);
-    frame_ok = frame_legal_next_i && !frame_start_now;
+    frame_ok = frame_legal_next_i && !frame_start_o;
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       logic go;
       go = (want[s] != ACT_NONE) && (!want_frame[s] || frame_ok) &&
@@ -265,13 +263,28 @@ module fl_acc_pick
     end
   end
 
+  // Round robin in the last class
+  fl_arb_rr #(
+      .N(NUM_SLOT)
+  ) u_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (exec2),
+      .advance_i    (1'b1),
+      .grant_o      (first2),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_idx_o  (),
+      .grant_valid_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   // Registered requests
-  // A stop class has exactly one request, its oldest, so the grant needs
-  // only the round robin of the last class. What each line slot asked for
-  // is kept with its request.
+  // Every class has at most one request, its oldest or the round robin's
+  // choice, so the grant only picks the class. What each line slot asked
+  // for is kept with its request.
   logic [NUM_SLOT-1:0] first0_q;
   logic [NUM_SLOT-1:0] first1_q;
-  logic [NUM_SLOT-1:0] exec2_q;
+  logic [NUM_SLOT-1:0] first2_q;
   logic class0_any_q;
   logic class1_any_q;
   acc_action_e [NUM_SLOT-1:0] want_q;
@@ -281,7 +294,7 @@ module fl_acc_pick
     if (!rst_ni) begin
       first0_q <= '0;
       first1_q <= '0;
-      exec2_q <= '0;
+      first2_q <= '0;
       class0_any_q <= 1'b0;
       class1_any_q <= 1'b0;
       want_q <= '0;
@@ -289,7 +302,7 @@ module fl_acc_pick
     end else begin
       first0_q <= first0;
       first1_q <= first1;
-      exec2_q <= exec2;
+      first2_q <= first2;
       class0_any_q <= (exec0 != '0);
       class1_any_q <= (exec1 != '0);
       want_q <= want;
@@ -298,42 +311,40 @@ module fl_acc_pick
   end
 
   // What the registered requests still allow
-  // An add issued last cycle is in RD now, so a drain asked for then waits.
-  // A stop raised last cycle cancels what the line slot asked for without
-  // it. An opening or a victim choice finds its slot taken when the grant
-  // of last cycle opened a line or chose a victim, or a slot came free; it
-  // is then granted with no effect and asked for again.
+  // A drain asked for last cycle waits when an add issued then is in RD now,
+  // and a request of the last class is dropped when a stop came up since.
+  // These requests are then lost for one cycle. An opening that finds no
+  // free accumulate slot, or a victim choice that finds a victim already
+  // chosen, no candidate or a free slot, is granted with no effect, and the
+  // line slot asks again.
   logic [NUM_SLOT-1:0] request_late;
+  logic [NUM_SLOT-1:0] open_asked;
+  logic [NUM_SLOT-1:0] frame_asked;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       request_late[s] = (add_slot_rd_i[s] && (want_q[s] inside {ACT_COMBINE, ACT_DISCARD})) ||
-          (stop_i[s] && exec2_q[s]);
+          (first2_q[s] && stop_i[s]);
+      open_asked[s] = (want_q[s] == ACT_OPEN) && free_any;
+      frame_asked[s] = (want_q[s] inside {ACT_COMBINE, ACT_COMMIT}) || open_asked[s];
       want_now[s] = want_q[s];
-      if (request_late[s] ||
-          ((want_q[s] == ACT_OPEN) && !free_any) ||
+      if (((want_q[s] == ACT_OPEN) && !free_any) ||
           ((want_q[s] == ACT_VICTIM) && ((victim_i != '0) || !victim_valid || free_any))) begin
         want_now[s] = ACT_NONE;
       end
     end
   end
 
-  assign pick_request = ~request_late &
-      (class0_any_q ? first0_q : (class1_any_q ? first1_q : exec2_q));
+  // Grant
+  assign pick_grant = ~request_late &
+      (class0_any_q ? first0_q : (class1_any_q ? first1_q : first2_q));
 
-  fl_arb_rr #(
-      .N(NUM_SLOT)
-  ) u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pick_request),
-      .advance_i    (1'b1),
-      .grant_o      (pick_grant),
-      .grant_idx_o  (pick_slot),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant_valid_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_comb begin
+    pick_slot = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      pick_slot |= pick_grant[s] ? SLOT_W'(s) : '0;
+    end
+  end
 
   // Granted action
   // Everything after the grant is an AND-OR over the one-hot grant of
@@ -347,7 +358,7 @@ module fl_acc_pick
     pick_halves = '0;
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       if (pick_grant[s]) begin
-        action_bits |= want_now[s];
+        action_bits |= want_q[s];
         end_bits |= want_end_q[s];
         pick_acc |= slot_acc_i[s];
         pick_halves |= slot_halves[s];
@@ -357,16 +368,8 @@ module fl_acc_pick
     pick_end = acc_end_e'(end_bits);
   end
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      grant_frame[s] = pick_grant[s] && (want_now[s] inside {ACT_COMBINE, ACT_COMMIT, ACT_OPEN});
-      grant_open[s]  = pick_grant[s] && (want_now[s] == ACT_OPEN);
-    end
-  end
-
-  assign pick_open = (grant_open != '0);
-  assign frame_start_now = (grant_frame != '0);
-  assign frame_start_o = frame_start_now;
+  assign pick_open = ((pick_grant & open_asked) != '0);
+  assign frame_start_o = ((pick_grant & frame_asked) != '0);
 
   // New frame
   always_comb begin
