@@ -492,26 +492,27 @@ release, and the drains share one FP pipeline in frames that start six cycles
 apart (see FP datapath and accumulate manager). The manager grants recall
 drains in recall order, so a drain waits for the drains of lines recalled
 before it, at most seven because each of them holds one of the eight
-accumulate slots. It can also wait for one frame of another kind, decided
-while none of those lines was settled yet.
+accumulate slots. It can also wait for one frame of another kind, granted
+while none of those lines was settled yet. Every drain is granted one cycle
+after it is asked for (see Frames), and the counts below include that cycle.
 
 The worst cases we know have both. In the first, lines 1 to 8 are
 accumulating with both halves touched and are recalled in cycles 0 to 7,
 each with its first add held (by egress, for example) until its first-op
 wait ends, so they are stopped in cycles 10 to 17. Line 1 gets a two-pass
 add in cycle 9 and is settled only in 12. Line 8's first operation is a
-read, which asks for a snapshot in 10. No stopped line is settled in 11,
-so the snapshot frame is decided then and keeps every other frame out
-until 17. The drains are
-decided every six cycles from 17 in recall order, line 8's last.
+read, which asks for a snapshot in 10. No stopped line asks for a drain in
+11, so the snapshot frame is asked for then, granted in 12, and keeps every
+other frame out until 18. The drains are granted every six cycles from 18
+in recall order, line 8's last.
 
 The second is the case that showed the round-robin order to be wrong.
 Lines 1 and 3 to 8 are accumulating and are recalled in cycles 0 to 6, and
-line 9, just granted, in 9. Line 1 has a two-pass add in 9 and is stopped
-in 10. Line 9's first add needs an opening, which it asks for in 10 and
-gets in 11 with the last free accumulate slot. Its open frame keeps every
-other frame out until 17, and its add can issue only from 18, so it is
-stopped in 19 with one half touched. Lines 3 to 8 are stopped in 11 to 16.
+line 9, just granted, in 10. Line 1 has a two-pass add in 9 and is stopped
+in 10. Line 9's first add needs an opening, which it asks for in 10 and is
+granted in 12 with the last free accumulate slot. Its open frame keeps every
+other frame out until 18, and its add can issue only from 19, so it is
+stopped in 20 with one half touched. Lines 3 to 8 are stopped in 11 to 16.
 
 The table follows the line drained last, with C ready.
 
@@ -524,55 +525,59 @@ The table follows the line drained last, with C ready.
      - Late opening, line 9
    * - Recall valid on B
      - 7
-     - 9
+     - 10
    * - Registered, looked up, stop raised after the grant-first-op wait of
        8 cycles
      - 17
-     - 19
-   * - Frame of another kind decided, other frames wait six cycles
-     - 11
-     - 11
-   * - Drains of the seven lines recalled before, decided from 17 on, six
+     - 20
+   * - Frame of another kind granted, other frames wait six cycles
+     - 12
+     - 12
+   * - Drains of the seven lines recalled before, granted from 18 on, six
        cycles apart
-     - 17 to 53
-     - 17 to 53
-   * - Own drain decided
-     - 59
-     - 59
+     - 18 to 54
+     - 18 to 54
+   * - Own drain granted
+     - 60
+     - 60
    * - First pass at IS
-     - 61
-     - 61
+     - 62
+     - 62
    * - Last outer pass at IS (half 1, or half 0 when only that half is
        touched)
-     - 69
-     - 66
+     - 70
+     - 67
    * - Outer pass from IS to WB, slot no longer busy, release hold down
-     - 76
-     - 73
-   * - Release pick, read and C register, acknowledge valid on C
-     - 80
      - 77
+     - 74
+   * - Release pick, read and C register, acknowledge valid on C
+     - 81
+     - 78
    * - Two opening passes in the bank of the release read
-     - 82
-     - 79
+     - 83
+     - 80
    * - Cycles from the recall
-     - 75
+     - 76
      - 70
 
-That leaves five cycles of margin in this form. A read-only review of the
+That leaves four cycles of margin in this form. A read-only review of the
 age-order change reported a worse form, with a second snapshot frame and a
-third frame ahead of the drains, where the last recalled line's acknowledge
-comes 77 cycles after its recall, which leaves three cycles. No test builds
-that form yet, and a random probe at the manager's ports reached 76. Line 8's drain is decided 42 cycles after
-its stop, line 9's only 40, because an opening line can take its first add
-only seven cycles after its open frame is decided. Openings that wait for
+third frame ahead of the drains. Before the requests were registered, the
+last recalled line's acknowledge came 77 cycles after its recall in that
+form. The registered requests move every drain of it one cycle later, as
+in the table, so it now comes to 78 cycles, which leaves two. That is the
+worst case we know. No test builds that form yet, and a random probe at
+the manager's ports reached 76 before the change and has not been run
+since. Line 8's drain is granted 43 cycles after its stop, line 9's only
+40, because an opening line can take its first add only seven cycles after
+its open frame is granted. Openings that wait for
 the freed slots start only after the drains, and two of their passes can
 take the bank of the release read, which the last row counts. No frame of a
 lower class starts while a stopped line asks for one. The last add to a
 line is issued in its stop cycle at the latest, and its frame starts at
 least four cycles later, so the partial forwarding never stretches the
 schedule. Eight lines stopped in 10 to 17 with no frame ahead are drained
-from 12 on, and the last of them has its acknowledge 70 cycles after its
+from 13 on, and the last of them has its acknowledge 71 cycles after its
 recall.
 
 This is a count of the worst cases found, not a proof that no case is
@@ -583,8 +588,9 @@ the count leaves out.
 
 We order by recall and not by stop for that reason, because the stop
 arbiter can stop a line recalled first after the others. The order was
-round robin before. With it, line 1 of the late opening case was drained
-last, in 59, and its acknowledge came 82 cycles after its recall.
+round robin before. With it, and with the action decided in one cycle, line
+1 of the late opening case was drained last, in 59, and its acknowledge came
+82 cycles after its recall.
 
 The holds take an action of the manager one cycle late (see Holds). That
 moves a release only when the action itself ends the release hold, which
@@ -597,7 +603,7 @@ affected.
 ``unit.acc_manager`` runs both cases of the table at the manager's ports,
 with the recall taken as ten cycles before the stop, and checks every
 line's acknowledge against RECALL_BOUND. It also runs the eight stops with
-no frame ahead (line 8's release hold dropping in 71) and a case where
+no frame ahead (line 8's release hold dropping in 72) and a case where
 line 1 is recalled first and stopped last, whose drains go in the order 2,
 3, 1 and then 4 to 8.
 
@@ -883,7 +889,7 @@ Frames
 ------
 
 Every injected pass except the second half of an add is scheduled in a frame.
-A frame is decided two cycles before it starts, so the IS busy flags the
+A frame is granted two cycles before it starts, so the IS busy flags the
 trackers see are flops. Frames start six cycles apart, or at least nine
 cycles after the previous one, so that no two passes ever want the same IS.
 
@@ -931,46 +937,76 @@ touched unit, and those cycles go to the trackers. The last pass of a frame
 carries its end: the drain ``cidx`` if the drain has one, the routing of the
 combine flags, and the state change at its WB.
 
-A combine frame is decided only when the line slot has been held for at
-least one cycle and no add issued to its slot in the previous cycle, so its
-first inner pass is four or more cycles behind the last add. That add is in
-the manager's RD in the decision cycle, which is where the decision looks
-for it. The rule covers every decision on the line slot, freeing a slot that
-is not live included, and every add pass, the half 1 pass of a two-pass add
-included, because an add pass sets the live and touched bits only at the end
-of its RD. An open frame
-is decided only when the line buffer reports the line slot not busy. Its
-passes read the line RAM at IS, so every earlier write has landed.
+A combine frame is granted only when the line slot has been held for at
+least one cycle and no add issued to its slot in the two cycles before, so
+its first inner pass is four or more cycles behind the last add. The add of
+the cycle before the request is in the manager's RD in the request cycle,
+and the add of the request cycle is in RD in the grant cycle, which is where
+each cycle looks for it. The rule covers every drain on the line slot,
+freeing a slot that is not live included, and every add pass, the half 1
+pass of a two-pass add included, because an add pass sets the live and
+touched bits only at the end of its RD. An open frame is requested only when
+the line buffer reports the line slot not busy. Its passes read the line RAM
+at IS, so every earlier write has landed. Nothing can issue to the line slot
+between the request and the grant, because the opening request holds it.
 
-The manager decides at most one action per cycle. Requests come from stopped
+The manager grants at most one action per cycle. Requests come from stopped
 line slots (recall or eviction), from the trackers, and from the victim of
 an opening. Recalls go first, evictions next and everything else last.
 Among recalls and among evictions the line recalled or stopped first wins,
 and everything else is round robin. While a frame of a higher class waits,
-no lower class frame starts. Actions that need no pass (freeing a slot that is not live,
-choosing a victim, dropping a request that is no longer needed) are decided
-in the same way but need no frame slot.
+no lower class frame starts. Actions that need no pass (freeing a slot that
+is not live, choosing a victim, dropping a request that is no longer needed)
+are granted in the same way but need no frame slot.
 
-The decision has to fit one cycle together with the state changes it
-causes. So every line slot works out its own action from flops before the
-round-robin grant, and after the grant each record takes its new value
+A decision takes two cycles. In the request cycle every line slot works out
+what it wants from the records and the registered stops, each stop class
+keeps its oldest request, the round robin picks one request of the last
+class, and the three requests go into flops with the action and drain
+ending that each line slot asked for. In the grant cycle the highest class
+with a request wins, and the records and the frame engine take the action
 through an AND-OR over the one-hot grant rather than through a mux on the
-granted index. A victim needs no request, registered stop or add in RD on
-its line. We test that on the decoded line of each accumulate slot. Whether
-there is a victim at all comes from the candidates directly, because the LRU
-age matrix is a total order and always has an oldest candidate. The holds
-are kept out of the decision cycle, as the next section describes.
+granted index. The frame spacing and the line slot granted in a cycle are
+known early in that cycle from the registered requests, so the request
+cycle takes both into account without waiting for the grant. It asks
+whether a frame may start in the next cycle, and the line slot granted now
+asks for nothing, because its records do not show the action yet.
+
+The records a request was worked out from are one cycle old when it is
+granted, so the grant cycle checks what may have changed in between.
+
+- A drain whose line slot has an add in RD is not granted, so an add that
+  issued in the request cycle is still in the drain.
+- A request of the last class on a line slot that has been stopped since is
+  not granted. The stop's own request follows in the next cycle.
+- An opening that finds no free accumulate slot, or a victim choice that
+  finds a victim already chosen, no candidate or a free slot, is granted
+  with no effect, and the line slot asks again. The free slot and the victim
+  are those of the grant cycle.
+
+The first two cost the class its request for one cycle. A victim needs no
+request, registered stop or add in RD on its line. We test that on the
+decoded line of each accumulate slot. Whether there is a victim at all
+comes from the candidates directly, because the LRU age matrix is a total
+order and always has an oldest candidate. The holds are kept out of the
+grant cycle, as the next section describes.
+
+Both halves used to share one cycle, and the fifth ``make pnr-acc_slots``
+run missed 2.5 ns by 68.7 ps on 626 endpoints. Its worst paths ran from the
+add flags of RD and from the registered stop through the wanted actions,
+the age filter, the round robin and the AND-OR into the frame records and
+the next-IS busy flop, about 1.7 ns of logic before placement and about
+700 ps of wires after routing. The Layout section gives the figures of
+the split.
 
 The order of recalls and evictions comes from an age matrix over the 32
 line slots, with one flop for each pair (496 flops). A slot enters it as
 the youngest when the home interface raises its recall or its stop,
 whichever comes first. The matrix is loaded from those port bits and
-their registered copies, all flops, so its own update path is short. In the pick, each stop class keeps only its requests that
-have no older request beside them, an AND with the matrix and a 31-input
-OR per line slot. That runs beside the test of whether the class has any
-request at all, so it adds a few gate levels between the wanted actions
-and the round-robin grant, which then sees exactly one request in class 0
-or 1.
+their registered copies, all flops, so its own update path is short. In
+the request cycle, each stop class keeps only its requests that have no
+older request beside them, an AND with the matrix and a 31-input OR per
+line slot, so the registered request of class 0 or 1 is exactly one.
 
 Holds
 -----
@@ -1001,7 +1037,7 @@ Leaving the action out changes a hold only in the cycle after an action.
   when a slot that is not live is freed without a pass, or a request that is
   no longer needed is dropped.
 - An action that starts a hold finds it up already, because the request
-  behind it holds the line slot. An opening decided at *t* holds its line
+  behind it holds the line slot. An opening granted at *t* holds its line
   slot at *t* + 1 through its request, which the holds still see, and from
   *t* + 2 through the open frame. A combine for a request of the trackers
   is held the same way, and a combine or commit for a stop needs no hold
@@ -1016,41 +1052,45 @@ Leaving the action out changes a hold only in the cycle after an action.
    * - Cycle
      - Manager and trackers
    * - *t*
-     - The pick chooses the victim. An add or a request of the trackers may
-       reach its line.
+     - The pick grants the victim choice. An add or a request of the
+       trackers may reach its line.
    * - *t* + 1
      - The victim bit is set. After a request at *t* the hold is up, no add
-       can issue, and the pick can drain the victim now. Otherwise the hold
-       is still low, another add (one or two passes) may issue, and the
-       pick waits.
+       can issue, and the pick asks for the drain, which it can grant at
+       *t* + 2. Otherwise the hold is still low, another add (one or two
+       passes) may issue, and the pick waits.
    * - *t* + 2
-     - The hold is up. The pick drains the victim if no add is in RD.
+     - The hold is up. The pick asks for the drain if no add is in RD.
    * - *t* + 3
-     - The drain is decided if a single-pass add issued at *t* + 1
+     - The drain is granted if no add issued at *t* + 1
    * - *t* + 4
-     - The drain is decided if a two-pass add issued at *t* + 1
+     - The drain is granted if a single-pass add issued at *t* + 1
+   * - *t* + 5
+     - The drain is granted if a two-pass add issued at *t* + 1
 
-The pick drains a victim only once its tracker hold is up, and an add of
-*t* + 1 is then in RD, which the settled rule already waits for. Without
-the rule the drain could be decided at *t* + 1 and miss the add issued in
-that cycle. When the frame spacing forbids these cycles, the drain comes
-later. ``unit.acc_manager`` runs 77 victim cases and sees the drain decided
-at *t* + 1 to *t* + 5 after a request at *t*, at *t* + 4 after a two-pass
-add at *t* + 1, and at *t* + 2 to *t* + 5 otherwise. The checker asserts
-that every drain decision finds its line slot held or stopped
-(``a_drain_held``).
+The pick asks for a victim's drain only once its tracker hold is up, and an
+add of *t* + 1 is then in RD, which the settled rule already waits for.
+Without the rule the drain could be asked for at *t* + 1 and granted at
+*t* + 2 with only the add check of the grant cycle between it and the add
+issued at *t* + 1. When the frame spacing forbids these cycles, the drain
+comes later. ``unit.acc_manager`` runs 77 victim cases and sees the drain
+granted at *t* + 2 to *t* + 5 after a request at *t*, at *t* + 5 after a
+two-pass add at *t* + 1, and at *t* + 3 to *t* + 6 otherwise. The checker
+asserts that every drain granted finds its line slot held or stopped
+(``a_drain_held``) and no add in RD (``a_drain_settled``).
 
 Stops in the manager
 --------------------
 
 The stop and recall bits of the home interface go into flops of the manager
 (``hif_acc_stop_q`` and ``hif_acc_recall_q``) before anything uses them.
-The pick and its grant take most of the cycle, and a stop that came straight from the home interface missed 2.5 ns after layout
-with only 160 ps left to the home interface side. Every decision of the
-manager therefore acts on a stop one cycle after the slot enters
-SLOT_DRAIN. That covers the stop requests and their classes, the victim
-choice and the opening requests that a stop cancels. For a stop raised in
-cycle *T* the cycles run as follows.
+A stop that came straight from the home interface into the pick missed
+2.5 ns after layout with only 160 ps left to the home interface side. Every
+request of the manager therefore takes a stop one cycle after the slot
+enters SLOT_DRAIN, and its grant comes one cycle after that (see Frames).
+That covers the stop requests and their classes, the victim choice and the
+opening requests that a stop cancels. For a stop raised in cycle *T* the
+cycles run as follows.
 
 .. list-table:: A stop raised in cycle *T*
    :header-rows: 1
@@ -1063,19 +1103,23 @@ cycle *T* the cycles run as follows.
      - The stop is chosen (SLOT_STOP to SLOT_DRAIN) and the trackers are
        told the slot is lost. An operation or a request of the trackers
        can still reach the slot in this cycle.
-     - Decides without the stop
+     - Asks and grants without the stop
    * - *T*
      - SLOT_DRAIN, stop raised. The trackers see the slot as not owned, so
        nothing new reaches it.
-     - Decides without the stop. The release hold is the registered one,
-       made at *T* - 1.
+     - Asks and grants without the stop. The release hold is the
+       registered one, made at *T* - 1.
    * - *T* + 1
      - The release can be picked once hold and busy are low
-     - Decides with the stop. The release hold is the registered one, made
-       at *T* from the next state before the action of *T* (see Holds).
-   * - *T* + 3
+     - Asks with the stop, and drops a request of the last class on the
+       line slot. The release hold is the registered one, made at *T* from
+       the next state before the action of *T* (see Holds).
+   * - *T* + 2
      -
-     - First pass at IS of a drain decided at *T* + 1
+     - Grants a drain asked for at *T* + 1
+   * - *T* + 4
+     -
+     - First pass at IS of a drain granted at *T* + 2
 
 The hold of *T* comes from a flop loaded at *T* - 1 and cannot know of the
 stop, but it is enough. A slot whose hold is low at *T* is clean (not in
@@ -1093,25 +1137,29 @@ seen the stop is clean and gets no action.
 
 The last add to a stopped line issues at *T* - 1 at the latest and is in RD
 at *T*. A single-pass add leaves the line settled at *T* + 1, so the drain
-can be decided in the same cycle as when the stop came straight in. The
-half 1 pass of a two-pass add is in RD at *T* + 1, and the line settles at
-*T* + 2. Either way the first inner pass issues four or more cycles behind
-the last add pass, which the partial forwarding covers. With the last add
-at *T* - 2 or earlier the drain is decided at least one cycle later than
-before. It can be three cycles later when another frame was decided at
-*T* - 6, because frames start six or nine and more cycles apart. *T* + 1
-and *T* + 2 are then seven and eight cycles after that frame, so the drain
-is decided at *T* + 3 and its first pass issues at *T* + 5.
+is asked for then and granted at *T* + 2, as with no add at all. The half 1
+pass of a two-pass add is in RD at *T* + 1, and the line settles at
+*T* + 2, so the drain is granted at *T* + 3. Either way the first inner pass
+issues four or more cycles behind the last add pass, which the partial
+forwarding covers. A frame that started before the stop can delay the drain
+by two cycles more, because frames start six or nine and more cycles apart.
+With a frame granted at *T* - 5, *T* + 2 and *T* + 3 are seven and eight
+cycles after it, so the drain is granted at *T* + 4 and its first pass
+issues at *T* + 6.
 
-A decision that the manager takes at *T* on the stopped line is allowed to
+An action that the manager grants at *T* on the stopped line is allowed to
 run, and none is cancelled, because each of them ends in a state that the
-stop then drains.
+stop then drains. A request of the last class that reaches its grant at
+*T* + 1 is dropped, because it was worked out without the stop.
 
-- An opening, whose request the trackers sent at *T* - 1, runs its open
+- An opening, whose request the trackers sent at *T* - 2, runs its open
   frame. Its passes issue at *T* + 2 and *T* + 3 and the last one reaches
-  WB at *T* + 9. The line then settles with no live add and is freed without
-  a pass at *T* + 10. The release hold follows one cycle later, so the
-  release can be picked from *T* + 12.
+  WB at *T* + 9. The line then settles with no live add, asks to be freed
+  without a pass at *T* + 10 and is freed at *T* + 11. The release hold
+  follows two cycles later, so the release can be picked from *T* + 13.
+  An opening whose request came at *T* - 1 is asked for at *T* and dropped
+  at *T* + 1. Its request is cleared at *T* + 2, so the release can be
+  picked from *T* + 4.
 - The stopped line can be chosen as the victim of another line's opening.
   That opening then waits for a drain that the recall makes anyway, at
   recall priority.
@@ -1119,8 +1167,8 @@ stop then drains.
   accumulate mode and is drained again for the stop. After a carried drain
   the flags are kept, and the stop gets a commit frame. A combine for a
   change of key keeps the opening request, which the stop then clears.
-- A frame of another line takes the frame slot, so the drain is decided up
-  to six cycles later. The Recall bound counts one such frame ahead of the
+- A frame of another line takes the frame slot, so the drain is granted up
+  to six cycles later. The Recall bound counts such frames ahead of the
   drains.
 
 The registered stop is still high in the first cycle of SLOT_SEND, after
@@ -1166,8 +1214,9 @@ Events
      - The tracker asks for a drain. The combine frame ends with the drain
        ``cidx`` and flags to DRAIN_FLAGS, then the operation issues.
    * - Recall or eviction
-     - The home interface stops the slot, and the manager acts on the stop
-       from the next cycle. A combine frame drains the line
+     - The home interface stops the slot, and the manager asks for the drain
+       from the next cycle and grants it a cycle later. A combine frame
+       drains the line
        with its ``cidx`` and flags to DRAIN_FLAGS. A slot still keeping
        flags for a DRAIN gets a commit frame instead, which takes the drain
        ``cidx`` and sends the flags to DRAIN_FLAGS. The release read waits
@@ -1181,10 +1230,10 @@ widened line the touched bytes of the line RAM are not read again before the
 next drain rewrites them. A snapshot therefore marks the line dirty early,
 which changes nothing, because the final drain writes the same bytes.
 
-An opening takes eight cycles from the tracker's request to the first add
-when a slot is free and no other frame waits: the decision cycle, two cycles
-of lead, two open passes, and a four-cycle gap so that the first add picks
-up P0 by forwarding. Longer waits come from frame spacing, from recall and
+An opening takes nine cycles from the tracker's request to the first add
+when a slot is free and no other frame waits: the request and grant cycles,
+two cycles of lead, two open passes, and a four-cycle gap so that the first
+add picks up P0 by forwarding. Longer waits come from frame spacing, from recall and
 eviction frames, which go first, or from a drain before the opening. A ninth
 line first drains one victim at a time, about 27 cycles each, so with more
 than eight lines accumulating the openings queue behind each other. We tried

@@ -11,7 +11,8 @@ the specification. A review of the accumulate stop registered in the
 manager added DR-28 to DR-30, and a random run found DR-31 in the
 specification. The layout of the accumulate slot logic found DR-32, and a
 port test of the fields that requests ignore found DR-33. A review of the
-accumulate manager found DR-34 with a probe of its unit testbench. Each row
+accumulate manager found DR-34 with a probe of its unit testbench, and the
+fifth layout of the accumulate slot logic found DR-35. Each row
 below is a fault shown with a failing case, the fix that is now part of the
 design, and the test or run that covers it.
 
@@ -492,6 +493,36 @@ design, and the test or run that covers it.
        2, 3, 1, 4 to 8), each checked against RECALL_BOUND. 77 victim cases
        check the tracker hold in the two cycles after the choice. No
        top-level test builds these cases.
+   * - DR-35
+     - After layout of ``fl_acc_slots`` with the holds of DR-32 and the age
+       matrix of DR-34 (``make pnr-acc_slots``), 626 endpoints miss 2.5 ns
+       by up to 68.7 ps at the slow corner. The paths run from the add
+       flags of RD (``u_issue.add_slot_rd_o``) into the frame records
+       (``u_frames.frame_q``), and from the registered stop
+       (``hif_acc_stop_q``) into the next-IS busy flop
+       (``u_frames.next_busy_o``), through the wanted actions, the class
+       and age filter, the round robin, the AND-OR after the grant and the
+       frame or record update. Synthesis gave +635.6 ps before placement,
+       so wires cost about 700 ps on these paths.
+     - Medium
+     - The pick registers its requests, one per class, and grants one in
+       the next cycle, when the records and frames take the action. The
+       round robin of the last class moves into the request cycle. The
+       grant cycle drops a drain whose line has an add in RD and a request
+       of the last class whose line has been stopped since, and grants an
+       opening or a victim choice that no longer fits with no effect. Every
+       action comes one cycle later, so a drain starts one cycle later
+       after a stop and the worst recall found rises from 77 to 78 cycles
+       (see the Recall bound section of the architecture).
+     - ``unit.acc_manager``: the decision timing case (open passes four and
+       five cycles after the request, next_busy one cycle ahead, first add
+       nine cycles after it, snapshot pass four cycles after its request)
+       and the stop cases with their new cycles, which fail with the
+       decision taken one cycle early or late. The checker's
+       ``a_no_grant_twice``, ``a_drain_settled``, ``a_open_finds_free_slot``
+       and ``a_frame_spacing`` in every test with the manager. A global
+       route of ``fl_acc_slots`` in a scratch folder (see Layout in the
+       architecture). The full layout run has not been made again.
 
 Closure review
 ==============

@@ -207,7 +207,8 @@ as well and are not repeated there.
      - All
    * - Accumulate mode, combine order and drains
      - ``unit.acc_manager`` (the manager with the FP lanes and the C
-       reference, and directed stop cases), ``acc_example``, ``acc_end_events`` (every row of the
+       reference, a decision timing case and directed stop cases),
+       ``acc_example``, ``acc_end_events`` (every row of the
        table of events that end accumulate mode), ``acc_mode_changes``,
        ``acc_ftz``, ``acc_flags``, ``acc_poison``, ``acc_nine_lines``,
        ``acc_fetch_in_flight``, ``acc_open_beside_release``,
@@ -606,8 +607,8 @@ Design review cases
        manager's ports. One of them raises eight stops in cycles 10 to 17
        on lines in accumulate mode with both halves touched, line 1 first
        with a two-pass add in cycle 9. The drains must start every six
-       cycles from cycle 14 in the order 1 to 8, line 1's release hold must
-       drop in cycle 29 and line 8's in cycle 71. No top-level test builds
+       cycles from cycle 15 in the order 1 to 8, line 1's release hold must
+       drop in cycle 30 and line 8's in cycle 72. No top-level test builds
        this case.
    * - DR-29
      - ``unit.acc_manager``: a stop on a clean line leaves its release hold
@@ -615,13 +616,16 @@ Design review cases
        ``a_release_unseen_clean`` and ``a_stale_stop_clean`` run in every
        test with the manager.
    * - DR-30
-     - ``unit.acc_manager``: a snapshot frame is decided six cycles before
+     - ``unit.acc_manager``: a snapshot frame is granted five cycles before
        the stop of another settled line, and that line's first drain pass
-       must issue five cycles after its stop.
+       must issue six cycles after its stop, two cycles later than with no
+       frame ahead.
    * - DR-32
-     - ``unit.acc_manager``: a line opened in the cycle its stop is raised
-       keeps its release hold through *T* + 11 and drops it in *T* + 12, and
-       the last of the eight stops drops its release hold in cycle 71.
+     - ``unit.acc_manager``: a line whose opening is granted in the cycle
+       its stop is raised keeps its release hold through *T* + 12 and drops
+       it in *T* + 13, one whose opening request comes a cycle later drops
+       it in *T* + 4, and the last of the eight stops drops its release
+       hold in cycle 72.
        The random part issues adds to a victim in the cycle after its choice
        (the manager checker's cover ``c_add_after_victim_choice``), and
        ``a_drain_held`` runs in every test with the manager. With the hold
@@ -638,11 +642,30 @@ Design review cases
        acknowledge as six cycles after the release hold drops, and every
        line must stay within RECALL_BOUND. The last case must drain in the
        order 2, 3, 1 and then 4 to 8. On the round-robin pick the late
-       opening case failed in all three seeds (82 cycles). 77 victim cases
+       opening case failed in all three seeds (82 cycles). With the
+       registered requests of DR-35 the cases give 70, 76 and 70 cycles at
+       worst. 77 victim cases
        add to a victim in the two cycles after its choice or ask for a
        snapshot, behind a snapshot frame 0 to 10 cycles earlier, and check
        the tracker hold and that the first drain pass comes four or more
        cycles after the last add.
+   * - DR-35
+     - ``unit.acc_manager`` runs a decision timing case at the manager's
+       ports. An opening asked for in cycle *P* must inject its passes in
+       *P* + 4 and *P* + 5 with ``acc_trk_next_busy_o`` in *P* + 3 and
+       *P* + 4, the line slot must take its first add in *P* + 9, and a
+       snapshot asked for in *Q* must inject its first pass in *Q* + 4. The
+       stop cases of DR-28, DR-30 and DR-32 check their cycles too. Two
+       faults were planted by hand, each alone in a scratch copy. With the
+       pick, frames and slot records of the commit before the change (the
+       action decided in the cycle of its request, one cycle early) and
+       with a second flop behind every registered request (one cycle late),
+       ``unit.acc_manager`` fails in all three seeds on the decision timing
+       case and on the stop cases. The manager checker asserts that no line
+       slot is granted in two cycles in a row (``a_no_grant_twice``), that
+       a drain granted finds no add in RD (``a_drain_settled``), that an
+       opening finds a free accumulate slot (``a_open_finds_free_slot``)
+       and that frames keep their spacing (``a_frame_spacing``).
 
 Protocol model counterexamples
 ==============================
@@ -1075,6 +1098,16 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - none
      - none
      - ``a_drain_held``
+   * - The accumulate manager grants a request one cycle after the records
+       it was worked out from, so no line slot is granted twice in a row, a
+       drain finds no add in RD, an opening finds a free accumulate slot
+       and frames keep their spacing
+     - ``fl_acc_manager``
+     - simulation only
+     - none
+     - none
+     - ``a_no_grant_twice``, ``a_drain_settled``,
+       ``a_open_finds_free_slot``, ``a_frame_spacing``
    * - The beat buffer's count matches a plain queue of the beats pushed,
        the first beat is the oldest beat held and the second beat the next
        one

@@ -1,9 +1,10 @@
 // Control of the accumulate slots. We keep the binding of line slots to
-// accumulate slots and their records, decide one action per cycle among the
-// requests of stopped slots, trackers and opening victims, and run the frames
-// that inject opening, combine and commit passes at IS two cycles after their
-// decision. The tracker issue and the passes in RD, and the holds, are in
-// their own modules. The ends of frames and adds come back from WB.
+// accumulate slots and their records, grant one action per cycle among the
+// requests of stopped slots, trackers and opening victims, a cycle after the
+// request, and run the frames that inject opening, combine and commit passes
+// at IS two cycles after their grant. The tracker issue and the passes in
+// RD, and the holds, are in their own modules. The ends of frames and adds
+// come back from WB.
 module fl_acc_slots
   import fl_pkg::*;
   import fl_acc_pkg::*;
