@@ -996,7 +996,7 @@ run missed 2.5 ns by 68.7 ps on 626 endpoints. Its worst paths ran from the
 add flags of RD and from the registered stop through the wanted actions,
 the age filter, the round robin and the AND-OR into the frame records and
 the next-IS busy flop, about 1.7 ns of logic before placement and about
-700 ps of wires after routing. The Layout section gives the figures of
+700 ps of wires after routing. The Blocks section gives the figures of
 the split.
 
 The order of recalls and evictions comes from an age matrix over the 32
@@ -2231,6 +2231,57 @@ before placement. The worst paths into the round-robin pointer went from
 +721.5 ps to +725.5 ps. Slack that rises after logic is added comes from
 ABC mapping the pick differently, so we read these figures as no loss, not
 as a gain. No layout run has been made with the change.
+
+The fifth ``acc_slots`` run, with the holds and the recall order above,
+ended at -68.7 ps on 626 endpoints after routing, on paths from the add
+flags of RD (``u_issue.add_slot_rd_o``) into the frame records
+(``u_frames.frame_q``) and from the stop flops into the next-IS busy flop
+(``u_frames.next_busy_o``). The pick now registers its requests and grants
+them one cycle later (see Frames). Timed the same way before placement, the
+two forms compare as follows, with the arrival of each path at its flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 16 16 18
+
+   * - ``fl_acc_slots``
+     - Cells
+     - Worst slack
+     - Add flags into ``frame_q``
+     - Stop flops into ``next_busy_o``
+     - Longest between flops
+   * - Action in one cycle
+     - 27,112
+     - +635.6 ps
+     - 1,743.7 ps
+     - 1,733.8 ps
+     - 1,786.1 ps, ``line_q`` to ``line_q``
+   * - Requests registered
+     - 23,207
+     - +1,071.3 ps
+     - 668.5 ps
+     - 815.9 ps
+     - 1,178.4 ps, ``line_q`` to ``u_pick.first2_q``
+
+The two paths of the fifth run now cross less than half of the logic they
+crossed. The longest paths from the same flops end in the registered
+requests after the wanted actions and the age filter or the round robin,
+1,148.4 ps from the add flags and 1,162.1 ps from the stop flops, about two
+thirds of the old paths. The worst slack of the new form is on the path
+from the input ``wb_valid_i`` to the output ``acc_csr_drain_flags_o``.
+
+The flow was then taken to the end of global routing in a scratch folder
+with two cores (``make ... grt`` with the ``acc_slots`` run and
+``FL_AS_BLOCK=1``, the stock flow and the project's config and SDC). At the
+WC corner the worst setup slack was +602.4 ps after clock tree synthesis
+and +533.9 ps after global routing and its repair, from the stop flops
+through the wanted actions and the round robin into the registered request
+of the last class (``u_pick.first2_q``). The paths of the fifth run had
++1,396.5 ps (add flags into ``frame_q``) and +1,268.7 ps (stop flops into
+``next_busy_o``). No setup or hold violation was left, and the worst hold
+slack was +25.7 ps. The fourth run lost 120 ps between clock tree synthesis
+and the end of detailed routing. No detailed route of the new form has been
+made.
 
 The ``acc_manager`` run was later resumed from floorplanning with the
 fourth ``acc_slots`` run as its block. After global routing and its repair

@@ -520,9 +520,10 @@ design, and the test or run that covers it.
        and the stop cases with their new cycles, which fail with the
        decision taken one cycle early or late. The checker's
        ``a_no_grant_twice``, ``a_drain_settled``, ``a_open_finds_free_slot``
-       and ``a_frame_spacing`` in every test with the manager. A global
-       route of ``fl_acc_slots`` in a scratch folder (see Layout in the
-       architecture). The full layout run has not been made again.
+       and ``a_frame_spacing`` in every test with the manager. The flow
+       taken to the end of global routing on ``fl_acc_slots`` gives
+       +533.9 ps of setup slack at the slow corner (see Blocks in the
+       architecture). No detailed route has been made.
 
 Closure review
 ==============

@@ -644,28 +644,35 @@ Design review cases
        order 2, 3, 1 and then 4 to 8. On the round-robin pick the late
        opening case failed in all three seeds (82 cycles). With the
        registered requests of DR-35 the cases give 70, 76 and 70 cycles at
-       worst. 77 victim cases
-       add to a victim in the two cycles after its choice or ask for a
-       snapshot, behind a snapshot frame 0 to 10 cycles earlier, and check
-       the tracker hold and that the first drain pass comes four or more
-       cycles after the last add.
+       worst. 77 victim cases add to a victim in the two cycles after its
+       choice or ask for a snapshot, behind a snapshot frame 0 to 10 cycles
+       earlier, and check the tracker hold and that the first drain pass
+       comes four or more cycles after the last add.
    * - DR-35
      - ``unit.acc_manager`` runs a decision timing case at the manager's
        ports. An opening asked for in cycle *P* must inject its passes in
        *P* + 4 and *P* + 5 with ``acc_trk_next_busy_o`` in *P* + 3 and
        *P* + 4, the line slot must take its first add in *P* + 9, and a
        snapshot asked for in *Q* must inject its first pass in *Q* + 4. The
-       stop cases of DR-28, DR-30 and DR-32 check their cycles too. Two
-       faults were planted by hand, each alone in a scratch copy. With the
-       pick, frames and slot records of the commit before the change (the
-       action decided in the cycle of its request, one cycle early) and
-       with a second flop behind every registered request (one cycle late),
-       ``unit.acc_manager`` fails in all three seeds on the decision timing
-       case and on the stop cases. The manager checker asserts that no line
-       slot is granted in two cycles in a row (``a_no_grant_twice``), that
-       a drain granted finds no add in RD (``a_drain_settled``), that an
-       opening finds a free accumulate slot (``a_open_finds_free_slot``)
-       and that frames keep their spacing (``a_frame_spacing``).
+       stop cases of DR-28, DR-30 and DR-32 check their cycles too. Faults
+       were planted by hand, each alone in a scratch copy, and run in seeds
+       1 to 3. With the pick, frames and slot records of the commit before
+       the change, which grant an action in the cycle of its request (one
+       cycle early), seeds 1 and 2 fail the decision timing case and the
+       stop cases, and seed 3 stops earlier in its random part on
+       ``a_no_grant_twice``. With a grant only for a request chosen in two
+       cycles in a row (one cycle late), every seed passes the random part
+       and fails the decision timing case and the stop cases. A second flop
+       behind every registered request, with no other change, stops every
+       seed on ``a_frame_spacing`` in cycle 85, and with the manager
+       checker turned off it fails the data checks. The manager checker
+       asserts that no line slot is granted in two cycles in a row
+       (``a_no_grant_twice``), that a drain granted finds no add in RD
+       (``a_drain_settled``), that an opening finds a free accumulate slot
+       (``a_open_finds_free_slot``) and that frames keep their spacing
+       (``a_frame_spacing``). Row M29 of the planted-fault table, whose
+       stop case changed with this row, was planted again and fails all
+       three seeds on the release hold of the opening granted at the stop.
 
 Protocol model counterexamples
 ==============================
