@@ -29,12 +29,12 @@ module fl_acc_datapath
     output logic        rd_poisoned_o,
 
     // F1
-    output logic       acc_lb_fp_valid_o,
-    output fp_ctrl_t   acc_lb_fp_ctrl_o,
-    output line_data_t acc_lb_fp_a_o,
-    output line_data_t acc_lb_fp_b_o,
-    output byte_mask_t acc_lb_fp_a_valid_o,
-    output byte_mask_t acc_lb_fp_b_valid_o,
+    output logic       [NUM_FP_LANE-1:0] acc_lb_fp_valid_o,
+    output fp_ctrl_t   [NUM_FP_LANE-1:0] acc_lb_fp_ctrl_o,
+    output line_data_t                   acc_lb_fp_a_o,
+    output line_data_t                   acc_lb_fp_b_o,
+    output byte_mask_t                   acc_lb_fp_a_valid_o,
+    output byte_mask_t                   acc_lb_fp_b_valid_o,
 
     // F4
     input logic       fp_acc_valid_i,
@@ -73,7 +73,6 @@ module fl_acc_datapath
 
   typedef struct packed {
     pass_state_t  state;
-    fp_ctrl_t     ctrl;
     byte_mask_t   a_valid;
     byte_mask_t   b_valid;
     f1_source_e   a_source;
@@ -104,6 +103,8 @@ module fl_acc_datapath
   // Stages
   logic                          f1_valid_q;
   f1_stage_t                     f1_q;
+  logic        [NUM_FP_LANE-1:0] f1_lane_valid_q;
+  fp_ctrl_t    [NUM_FP_LANE-1:0] f1_lane_ctrl_q;
   line_data_t                    f1_held_q;
   logic        [            2:0] late_valid_q;
   pass_state_t [            2:0] late_q;
@@ -157,6 +158,7 @@ module fl_acc_datapath
   beat_data_t widen_in_rd;
   line_data_t widen_out_rd;
   f1_stage_t f1_d;
+  fp_ctrl_t ctrl_rd;
 
   assign key_rd = slot_key_i[rd_pass_i.acc];
   assign ftz_rd = slot_ftz_i[rd_pass_i.acc];
@@ -266,13 +268,13 @@ module fl_acc_datapath
     f1_d.state.out_units = touched_rd;
     f1_d.a_valid = acc_units_to_wide(a_units);
     f1_d.b_valid = acc_units_to_wide(b_units);
-    f1_d.ctrl.opcode = OP_FADD;
-    f1_d.ctrl.fmt = acc_wide_fmt(key_rd.fmt);
-    f1_d.ctrl.narrow = (rd_pass_i.kind == PASS_OUTER);
-    f1_d.ctrl.narrow_fmt = key_rd.fmt;
-    f1_d.ctrl.rm = (rd_pass_i.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
-    f1_d.ctrl.ftz_in = 1'b0;
-    f1_d.ctrl.ftz_out = (rd_pass_i.kind == PASS_OUTER) && ftz_rd;
+    ctrl_rd.opcode = OP_FADD;
+    ctrl_rd.fmt = acc_wide_fmt(key_rd.fmt);
+    ctrl_rd.narrow = (rd_pass_i.kind == PASS_OUTER);
+    ctrl_rd.narrow_fmt = key_rd.fmt;
+    ctrl_rd.rm = (rd_pass_i.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
+    ctrl_rd.ftz_in = 1'b0;
+    ctrl_rd.ftz_out = (rd_pass_i.kind == PASS_OUTER) && ftz_rd;
   end
 
   assign rd_poisoned_o = poisoned_rd;
@@ -299,6 +301,29 @@ module fl_acc_datapath
     end
   end
 
+  // Lane valid and control, one copy per FP lane
+  // The FP datapath takes a separate valid and control for every lane, so
+  // that no net has to reach all eight lane blocks.
+  for (genvar lane = 0; lane < NUM_FP_LANE; lane++) begin : g_lane_copy
+    fl_keep_reg u_valid_copy (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .reg_en_i(1'b1),
+        .reg_d_i (rd_valid_i),
+        .reg_q_o (f1_lane_valid_q[lane])
+    );
+
+    fl_keep_reg #(
+        .WIDTH($bits(fp_ctrl_t))
+    ) u_ctrl_copy (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .reg_en_i(rd_valid_i),
+        .reg_d_i (ctrl_rd),
+        .reg_q_o (f1_lane_ctrl_q[lane])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
       f1_q <= f1_d;
@@ -316,8 +341,8 @@ module fl_acc_datapath
     endcase
   endfunction
 
-  assign acc_lb_fp_valid_o = f1_valid_q;
-  assign acc_lb_fp_ctrl_o = f1_q.ctrl;
+  assign acc_lb_fp_valid_o = f1_lane_valid_q;
+  assign acc_lb_fp_ctrl_o = f1_lane_ctrl_q;
   assign acc_lb_fp_a_o = f1_input(f1_q.a_source, f1_q.a_bank);
   assign acc_lb_fp_b_o = f1_input(f1_q.b_source, f1_q.b_bank);
   assign acc_lb_fp_a_valid_o = f1_q.a_valid;

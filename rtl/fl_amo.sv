@@ -201,8 +201,8 @@ module fl_amo
   line_data_t lb_acc_line;
   logic lb_acc_poisoned;
   logic [NUM_SLOT-1:0] lb_acc_slot_busy;
-  logic acc_lb_fp_valid;
-  fp_ctrl_t acc_lb_fp_ctrl;
+  logic [NUM_FP_LANE-1:0] acc_lb_fp_valid;
+  fp_ctrl_t [NUM_FP_LANE-1:0] acc_lb_fp_ctrl;
   line_data_t acc_lb_fp_a;
   line_data_t acc_lb_fp_b;
   byte_mask_t acc_lb_fp_a_valid;
@@ -471,7 +471,7 @@ module fl_amo
     assign acc_trk_next_busy = 1'b0;
     assign acc_lb_inject_valid = 1'b0;
     assign acc_lb_inject = '0;
-    assign acc_lb_fp_valid = 1'b0;
+    assign acc_lb_fp_valid = '0;
     assign acc_lb_fp_ctrl = '0;
     assign acc_lb_fp_a = '0;
     assign acc_lb_fp_b = '0;

@@ -5,6 +5,7 @@ rtl/prim/fl_fifo.sv
 rtl/prim/fl_arb_rr.sv
 rtl/prim/fl_ram_1p.sv
 rtl/prim/fl_ram_1r1w.sv
+rtl/prim/fl_keep_reg.sv
 rtl/fl_int_alu.sv
 rtl/fl_ingress_decode.sv
 rtl/fl_ingress_retry.sv

@@ -47,8 +47,8 @@ module fl_line_buffer
     output line_data_t lb_acc_line_o,
     output logic lb_acc_poisoned_o,
     output logic [NUM_SLOT-1:0] lb_acc_slot_busy_o,
-    input logic acc_lb_fp_valid_i,
-    input fp_ctrl_t acc_lb_fp_ctrl_i,
+    input logic [NUM_FP_LANE-1:0] acc_lb_fp_valid_i,
+    input fp_ctrl_t [NUM_FP_LANE-1:0] acc_lb_fp_ctrl_i,
     input line_data_t acc_lb_fp_a_i,
     input line_data_t acc_lb_fp_b_i,
     input byte_mask_t acc_lb_fp_a_valid_i,
@@ -164,10 +164,10 @@ module fl_line_buffer
   line_data_t line_ex;
   logic short_ex;
   logic long_f1;
-  logic lane_valid_f1;
-  fp_ctrl_t fp_ctrl_f1;
   byte_mask_t fp_mask_f1;
-  fp_ctrl_t lane_ctrl_f1;
+  // F1 lane inputs
+  logic [NUM_FP_LANE-1:0] lane_valid_f1;
+  fp_ctrl_t [NUM_FP_LANE-1:0] lane_ctrl_f1;
   line_data_t lane_a_f1;
   line_data_t lane_b_f1;
   byte_mask_t lane_a_mask_f1;
@@ -449,33 +449,87 @@ module fl_line_buffer
   // F1 to F4
   // A poisoned FP op enters the lanes with empty masks, so its result is the
   // line bit for bit and forwarding still sees the right image.
-  always_comb begin
-    fp_ctrl_f1 = '0;
-    fp_ctrl_f1.opcode = ex_q.desc.opcode;
-    fp_ctrl_f1.fmt = ex_q.desc.fmt;
-    fp_ctrl_f1.narrow_fmt = ex_q.desc.fmt;
-    fp_ctrl_f1.rm = ex_q.desc.rm;
-    fp_ctrl_f1.ftz_in = csr_lb_ftz_i[ex_q.desc.fmt];
-    fp_ctrl_f1.ftz_out = csr_lb_ftz_i[ex_q.desc.fmt];
-  end
-
   assign fp_mask_f1 = ex_q.poisoned ? '0 : ex_q.operand.mask;
 
-  // Accumulate passes and adds run on the manager's lane inputs
-  assign lane_valid_f1 = acc_lb_fp_valid_i || (long_f1 && ex_q.fp_op && !ex_q.acc_add);
+  // Lane valid and control, one copy per lane
+  // The FP datapath takes a separate valid and control for every lane, so
+  // that no net has to reach all eight lane blocks. Each copy is loaded with
+  // ex_q into flops of its own.
+  if (HAS_FP) begin : g_fp_ctrl
+    typedef struct packed {
+      opcode_e     opcode;
+      fp_fmt_e     fmt;
+      round_mode_e rm;
+    } lane_op_t;
 
+    logic op_valid_ex;
+    lane_op_t op_ex;
+
+    assign op_valid_ex = rd_valid_q && ex_d.long_op && ex_d.fp_op && !ex_d.acc_add;
+    assign op_ex = '{opcode: ex_d.desc.opcode, fmt: ex_d.desc.fmt, rm: ex_d.desc.rm};
+
+    // Accumulate passes and adds run on the manager's lane inputs
+    for (genvar lane = 0; lane < NUM_FP_LANE; lane++) begin : g_lane
+      logic op_valid_q;
+      lane_op_t op_q;
+      fp_ctrl_t op_ctrl;
+
+      fl_keep_reg u_valid_copy (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .reg_en_i(1'b1),
+          .reg_d_i (op_valid_ex),
+          .reg_q_o (op_valid_q)
+      );
+
+      fl_keep_reg #(
+          .WIDTH($bits(lane_op_t))
+      ) u_op_copy (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .reg_en_i(rd_valid_q),
+          .reg_d_i (op_ex),
+          .reg_q_o (op_q)
+      );
+
+      always_comb begin
+        op_ctrl = '0;
+        op_ctrl.opcode = op_q.opcode;
+        op_ctrl.fmt = op_q.fmt;
+        op_ctrl.narrow_fmt = op_q.fmt;
+        op_ctrl.rm = op_q.rm;
+        op_ctrl.ftz_in = csr_lb_ftz_i[op_q.fmt];
+        op_ctrl.ftz_out = csr_lb_ftz_i[op_q.fmt];
+      end
+
+      assign lane_valid_f1[lane] = acc_lb_fp_valid_i[lane] || op_valid_q;
+      assign lane_ctrl_f1[lane]  = acc_lb_fp_valid_i[lane] ? acc_lb_fp_ctrl_i[lane] : op_ctrl;
+    end
+  end else begin : g_no_fp_ctrl
+    // Variant I refuses FP ops at ingress and has no accumulate manager
+    logic unused_fp_ctrl;
+    assign unused_fp_ctrl = ^{acc_lb_fp_ctrl_i, csr_lb_ftz_i};
+    assign lane_valid_f1  = '0;
+    assign lane_ctrl_f1   = '0;
+  end
+
+  // Lane operands, switched to the manager's per lane
   always_comb begin
-    lane_ctrl_f1 = fp_ctrl_f1;
-    lane_a_f1 = line_ex;
-    lane_b_f1 = ex_q.operand.data;
-    lane_a_mask_f1 = fp_mask_f1;
-    lane_b_mask_f1 = fp_mask_f1;
-    if (acc_lb_fp_valid_i) begin
-      lane_ctrl_f1 = acc_lb_fp_ctrl_i;
-      lane_a_f1 = acc_lb_fp_a_i;
-      lane_b_f1 = acc_lb_fp_b_i;
-      lane_a_mask_f1 = acc_lb_fp_a_valid_i;
-      lane_b_mask_f1 = acc_lb_fp_b_valid_i;
+    for (int lane = 0; lane < NUM_FP_LANE; lane++) begin
+      lane_a_f1[lane*FP_LANE_W+:FP_LANE_W] = line_ex[lane*FP_LANE_W+:FP_LANE_W];
+      lane_b_f1[lane*FP_LANE_W+:FP_LANE_W] = ex_q.operand.data[lane*FP_LANE_W+:FP_LANE_W];
+      lane_a_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES] =
+          fp_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES];
+      lane_b_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES] =
+          fp_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES];
+      if (acc_lb_fp_valid_i[lane]) begin
+        lane_a_f1[lane*FP_LANE_W+:FP_LANE_W] = acc_lb_fp_a_i[lane*FP_LANE_W+:FP_LANE_W];
+        lane_b_f1[lane*FP_LANE_W+:FP_LANE_W] = acc_lb_fp_b_i[lane*FP_LANE_W+:FP_LANE_W];
+        lane_a_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES] =
+            acc_lb_fp_a_valid_i[lane*FP_LANE_BYTES+:FP_LANE_BYTES];
+        lane_b_mask_f1[lane*FP_LANE_BYTES+:FP_LANE_BYTES] =
+            acc_lb_fp_b_valid_i[lane*FP_LANE_BYTES+:FP_LANE_BYTES];
+      end
     end
   end
 

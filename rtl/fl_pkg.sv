@@ -417,6 +417,11 @@ package fl_pkg;
     logic        ftz_out;
   } fp_ctrl_t;
 
+  // FP lanes of a line, one FP64 element each
+  localparam int unsigned FP_LANE_W = 64;
+  localparam int unsigned FP_LANE_BYTES = FP_LANE_W / 8;
+  localparam int unsigned NUM_FP_LANE = LINE_W / FP_LANE_W;
+
   // Wake from the barrier or monitor unit to egress
   typedef struct packed {
     wake_kind_e         kind;

@@ -21,7 +21,7 @@ module fl_acc_manager_chk
     input logic        [         1:0] trk_acc_issue_halves_i,
     input logic                       acc_lb_inject_valid_o,
     input acc_inject_t                acc_lb_inject_o,
-    input logic                       acc_lb_fp_valid_o,
+    input logic        [NUM_FP_LANE-1:0] acc_lb_fp_valid_o,
     input logic                       fp_acc_valid_i,
     input acc_wb_t                    acc_lb_wb_o,
     input logic        [NUM_SLOT-1:0] hif_acc_stop_i,
@@ -265,7 +265,7 @@ module fl_acc_manager_chk
   assert property (acc_lb_inject_valid_o |-> !$isunknown(acc_lb_inject_o));
 
   a_lanes_answer :
-  assert property (acc_lb_fp_valid_o |-> ##3 fp_acc_valid_i);
+  assert property (acc_lb_fp_valid_o[0] |-> ##3 fp_acc_valid_i);
 
   a_outer_meets_first_inner :
   assert property (rd_valid && (rd_pass.kind == PASS_OUTER) |->

@@ -10,7 +10,7 @@ module fl_lb_long_pipe_chk
 
     input logic f1_valid_i,
     input logic f1_fp_i,
-    input logic f1_lane_valid_i,
+    input logic [NUM_FP_LANE-1:0] f1_lane_valid_i,
     input logic f1_barrier_i,
     input logic f4_valid_i,
     input logic f4_fp_i,
@@ -31,7 +31,7 @@ module fl_lb_long_pipe_chk
 
   // Accumulate passes and adds take the lanes exactly when they are in F1
   a_lane_valid_matches :
-  assert property (f1_lane_valid_i == (f1_valid_i && f1_fp_i));
+  assert property (f1_lane_valid_i == {NUM_FP_LANE{f1_valid_i && f1_fp_i}});
 
   a_fp_only_with_lanes :
   assert property (f1_valid_i && f1_fp_i |-> HAS_FP);

@@ -1,5 +1,6 @@
 rtl/fl_pkg.sv
 rtl/fl_fp_pkg.sv
+rtl/prim/fl_keep_reg.sv
 rtl/fl_acc_pkg.sv
 rtl/prim/fl_ram_1r1w.sv
 rtl/prim/fl_arb_rr.sv

@@ -83,8 +83,8 @@ module fl_acc_manager_tb;
   acc_inject_t inject;
   line_data_t line_rd;
   logic [NUM_SLOT-1:0] slot_busy;
-  logic fp_valid;
-  fp_ctrl_t fp_ctrl;
+  logic [NUM_FP_LANE-1:0] fp_valid;
+  fp_ctrl_t [NUM_FP_LANE-1:0] fp_ctrl;
   line_data_t fp_a;
   line_data_t fp_b;
   byte_mask_t fp_a_valid;
@@ -582,11 +582,11 @@ module fl_acc_manager_tb;
                  u_dut.u_slots.prep_valid_q[u_dut.u_slots.pick_slot],
                  u_dut.u_slots.prep_kind_q[u_dut.u_slots.pick_slot]);
       end
-      if ($test$plusargs("trace") && fp_valid) begin
+      if ($test$plusargs("trace") && fp_valid[0]) begin
         $display("%0d F1 kind %0d acc %0d half %0d a %h b %h av %h bv %h ctrl %p", cycle,
                  u_dut.u_datapath.f1_q.state.pass.kind, u_dut.u_datapath.f1_q.state.pass.acc,
                  u_dut.u_datapath.f1_q.state.pass.half, fp_a[63:0], fp_b[63:0], fp_a_valid[7:0],
-                 fp_b_valid[7:0], fp_ctrl);
+                 fp_b_valid[7:0], fp_ctrl[0]);
       end
       if ($test$plusargs("trace") && fp_out_valid) begin
         $display("%0d F4 result %h flags %b", cycle, fp_result[63:0], fp_flags);

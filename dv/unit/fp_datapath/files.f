@@ -1,5 +1,6 @@
 rtl/fl_pkg.sv
 rtl/fl_fp_pkg.sv
+rtl/prim/fl_keep_reg.sv
 rtl/fl_fp_unpack.sv
 rtl/fl_fp_prep.sv
 rtl/fl_fp_align_add.sv

@@ -38,8 +38,8 @@ module fl_fp_datapath_tb;
   fl_fp_datapath u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .lb_fp_valid_i  (lb_fp_valid),
-      .lb_fp_ctrl_i   (lb_fp_ctrl),
+      .lb_fp_valid_i  ({NUM_FP_LANE{lb_fp_valid}}),
+      .lb_fp_ctrl_i   ({NUM_FP_LANE{lb_fp_ctrl}}),
       .lb_fp_a_i      (lb_fp_a),
       .lb_fp_b_i      (lb_fp_b),
       .lb_fp_a_valid_i(lb_fp_a_valid),
