@@ -81,6 +81,15 @@ module fl_acc_datapath
     partial_idx_t b_bank;
   } f1_stage_t;
 
+  // Lane control fields that vary, since every pass is an add without input FTZ
+  typedef struct packed {
+    fp_fmt_e     fmt;
+    logic        narrow;
+    fp_fmt_e     narrow_fmt;
+    round_mode_e rm;
+    logic        ftz_out;
+  } pass_ctrl_t;
+
   function automatic logic writes_partial(acc_pass_e kind, logic poisoned);
     return ((kind == PASS_ADD) && !poisoned) || (kind == PASS_OPEN);
   endfunction
@@ -104,7 +113,7 @@ module fl_acc_datapath
   logic                          f1_valid_q;
   f1_stage_t                     f1_q;
   logic        [NUM_FP_LANE-1:0] f1_lane_valid_q;
-  fp_ctrl_t    [NUM_FP_LANE-1:0] f1_lane_ctrl_q;
+  pass_ctrl_t  [NUM_FP_LANE-1:0] f1_lane_ctrl_q;
   line_data_t                    f1_held_q;
   logic        [            2:0] late_valid_q;
   pass_state_t [            2:0] late_q;
@@ -158,7 +167,7 @@ module fl_acc_datapath
   beat_data_t widen_in_rd;
   line_data_t widen_out_rd;
   f1_stage_t f1_d;
-  fp_ctrl_t ctrl_rd;
+  pass_ctrl_t ctrl_rd;
 
   assign key_rd = slot_key_i[rd_pass_i.acc];
   assign ftz_rd = slot_ftz_i[rd_pass_i.acc];
@@ -268,12 +277,10 @@ module fl_acc_datapath
     f1_d.state.out_units = touched_rd;
     f1_d.a_valid = acc_units_to_wide(a_units);
     f1_d.b_valid = acc_units_to_wide(b_units);
-    ctrl_rd.opcode = OP_FADD;
     ctrl_rd.fmt = acc_wide_fmt(key_rd.fmt);
     ctrl_rd.narrow = (rd_pass_i.kind == PASS_OUTER);
     ctrl_rd.narrow_fmt = key_rd.fmt;
     ctrl_rd.rm = (rd_pass_i.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
-    ctrl_rd.ftz_in = 1'b0;
     ctrl_rd.ftz_out = (rd_pass_i.kind == PASS_OUTER) && ftz_rd;
   end
 
@@ -314,7 +321,7 @@ module fl_acc_datapath
     );
 
     fl_keep_reg #(
-        .WIDTH($bits(fp_ctrl_t))
+        .WIDTH($bits(pass_ctrl_t))
     ) u_ctrl_copy (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -342,7 +349,17 @@ module fl_acc_datapath
   endfunction
 
   assign acc_lb_fp_valid_o = f1_lane_valid_q;
-  assign acc_lb_fp_ctrl_o = f1_lane_ctrl_q;
+  always_comb begin
+    for (int lane = 0; lane < NUM_FP_LANE; lane++) begin
+      acc_lb_fp_ctrl_o[lane] = '0;
+      acc_lb_fp_ctrl_o[lane].opcode = OP_FADD;
+      acc_lb_fp_ctrl_o[lane].fmt = f1_lane_ctrl_q[lane].fmt;
+      acc_lb_fp_ctrl_o[lane].narrow = f1_lane_ctrl_q[lane].narrow;
+      acc_lb_fp_ctrl_o[lane].narrow_fmt = f1_lane_ctrl_q[lane].narrow_fmt;
+      acc_lb_fp_ctrl_o[lane].rm = f1_lane_ctrl_q[lane].rm;
+      acc_lb_fp_ctrl_o[lane].ftz_out = f1_lane_ctrl_q[lane].ftz_out;
+    end
+  end
   assign acc_lb_fp_a_o = f1_input(f1_q.a_source, f1_q.a_bank);
   assign acc_lb_fp_b_o = f1_input(f1_q.b_source, f1_q.b_bank);
   assign acc_lb_fp_a_valid_o = f1_q.a_valid;
