@@ -221,10 +221,12 @@ cycles.
 Forwarding
 ----------
 
-F1 starts from the same registers and the same line select as EX. The WB
-register holds a whole line image, the EX output of a short operation or the
-F4 output of an FP operation, so forwarding never looks at bytes. There are two
-forwarding points.
+F1 starts from the same registers and the same line select as EX. Only the
+FP valid, opcode, format and rounding mode of F1 are loaded with the EX
+registers into eight copies of their own, one per FP lane (see FP datapath
+and accumulate manager). The WB register holds a whole line image, the EX
+output of a short operation or the F4 output of an FP operation, so
+forwarding never looks at bytes. There are two forwarding points.
 
 - RD takes the WB write data in place of its RAM read when the slots match,
   and the landed register when the WB of the previous cycle wrote the slot.
@@ -689,6 +691,18 @@ among the slices, keeps the use bits of its slices from stage to stage,
 merges their results and ORs their flags. ``fl_fp_datapath`` holds the stage
 valids and the format, narrow flag and bypass bytes of each pass, and packs
 the eight lane results into the line.
+
+The valid and control of a pass come as eight equal copies, one per lane
+(``lb_fp_valid_i[k]`` and ``lb_fp_ctrl_i[k]``), and the stage valids and
+pass controls in ``fl_fp_datapath`` are kept per lane as well. Each copy
+drives its own lane and the bypass bytes and result packing of that lane.
+We do this for layout, where the lanes are eight blocks spread over the
+datapath. A single control net to all eight missed the slew limit after
+routing (DR-36). The copies are loaded from flops of their own in the line
+buffer and the accumulate manager. Yosys merges equal flops even when their
+signals carry ``keep``, so every copy is an ``fl_keep_reg`` instance, a
+module that synthesis keeps whole. The datapath checker asserts that the
+copies are equal in every cycle.
 
 A narrowing pass feeds the exact sum of two wide elements to the same
 rounder with the narrow format selected, so the sum is rounded once. The
@@ -1274,6 +1288,8 @@ accumulate mode.
      - F1
      - An accumulate pass is in F1. The line buffer takes ``a``, ``b``,
        their masks and the control from the manager in place of its own.
+       The valid and the control come as one copy per FP lane, and each
+       copy switches the inputs of its own lane only.
    * - ``fp_acc_valid_i``, ``fp_acc_result_i``, ``fp_acc_flags_i``
      - F4
      - The lane outputs, also seen by the line buffer
@@ -1910,12 +1926,13 @@ power pins. A block routed only up to M5 avoids this. With the scheme above,
 ``fp_datapath``, ``line_buffer`` and ``ingress`` passed floorplanning and
 the power grid with their blocks in place. ``fp_datapath`` went on to a
 routed design with positive setup and hold slack at both corners and no
-DRC violation, but ``lb_fp_ctrl_i[11]`` reaches all eight lane blocks from
-one BUFx5 input buffer, and that net's slew is 331.6 ps against the 320 ps
-limit, so the run fails its check. ``syn/config.mk`` now gives this run a
-slew margin of 20%, so that its repairs aim below the limit, and no run
-has been made with it yet. Giving each lane its own copy of the control
-flops would be the RTL fix.
+DRC violation, but ``lb_fp_ctrl_i[11]`` reached all eight lane blocks from
+one BUFx5 input buffer, and that net's slew was 331.6 ps against the 320 ps
+limit, so the run failed its check. A second run with a slew margin of 20%
+in ``syn/config.mk`` failed on four max-slew violations. The RTL now gives
+each lane its own copy of the valid and control (DR-36), so no port net of
+``fl_fp_datapath`` reaches more than one lane block, and no run has been
+made with it yet.
 ``line_buffer`` and ``ingress`` had not finished when these figures were
 written.
 

@@ -11,7 +11,8 @@ the specification. A review of the accumulate stop registered in the
 manager added DR-28 to DR-30, and a random run found DR-31 in the
 specification. The layout of the accumulate slot logic found DR-32, and a
 port test of the fields that requests ignore found DR-33. A review of the
-accumulate manager found DR-34 with a probe of its unit testbench. Each row
+accumulate manager found DR-34 with a probe of its unit testbench, and the
+layout of the FP datapath found DR-36. Each row
 below is a fault shown with a failing case, the fix that is now part of the
 design, and the test or run that covers it.
 
@@ -492,6 +493,28 @@ design, and the test or run that covers it.
        2, 3, 1, 4 to 8), each checked against RECALL_BOUND. 77 victim cases
        check the tracker hold in the two cycles after the choice. No
        top-level test builds these cases.
+   * - DR-36
+     - ``make pnr-fp_datapath`` places the eight ``fp_lane`` blocks and
+       routes with positive setup and hold slack, but the input buffer of
+       ``lb_fp_ctrl_i[11]`` (a BUFx5) drives one net to all eight blocks,
+       and its slew is 331.6 ps against the 320 ps limit, so the run fails
+       its check. A second run with repairs aimed 20% below the limit
+       failed on four max-slew violations. The pass valid and every bit of
+       the control went to all eight lanes.
+     - Medium
+     - The valid and control reach ``fl_fp_datapath`` as one copy per
+       lane, loaded from flops of their own in the line buffer and the
+       accumulate manager, and the datapath keeps its stage valids and pass
+       controls per lane. A copy drives only its lane block and that lane's
+       bypass bytes and result packing. Every copy is an ``fl_keep_reg``,
+       because Yosys merges equal flops even when their signals carry
+       ``keep``. Stages, results and flags are unchanged.
+     - ``a_lane_copies_equal`` in the datapath checker, in
+       ``unit.fp_datapath``, ``unit.line_buffer``, ``unit.acc_manager``, the
+       ``fp_`` and ``acc_target`` and ``acc_rows`` tests and ``int_scalar``
+       in both variants. A Yosys netlist of ``fl_fp_datapath`` with the
+       lanes as black boxes shows every input bit reaching one lane. The
+       layout run has not been made again.
 
 Closure review
 ==============

@@ -2071,7 +2071,9 @@ What was run
 The last run of ``.ci/run`` was made on a clean clone of commit a306485
 with an empty HOME, under ``taskset -c 0,1`` on the shared 8-core machine
 while two layout runs were kept on cores 2 to 7. Its later commits change
-documents and the slew margin of the ``fp_datapath`` layout run only. It
+documents and the slew margin of the ``fp_datapath`` layout run, and give
+every FP lane its own copy of the pass valid and control (DR-36), which has
+been run only with the tests named in that row. It
 passed ``make lint`` (36 s), ``make fpref`` (86 s), ``make -j2 bins``
 (1,351 s), ``make test`` (1,123 s, 519 runs passed, none failed, no known
 failure listed), ``make elab`` (48 s), ``make coverage`` (9 s, 99.1% of

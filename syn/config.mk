@@ -33,9 +33,10 @@ export MACRO_PLACEMENT_TCL = $(FL_SYN_DIR)/pnr_macros.tcl
 ifeq ($(DESIGN_NAME),fl_lb_wb)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-# In the FP datapath a control input can reach all eight lane blocks from
-# one input buffer. The first run ended with such a net 11.6 ps over the slew
-# limit after routing, so its repairs aim 20% below the limit.
+# In the first FP datapath run a control input reached all eight lane
+# blocks from one input buffer and ended 11.6 ps over the slew limit after
+# routing, so the repairs of this run aim 20% below the limit. Each lane now
+# has its own copy of the control.
 ifeq ($(DESIGN_NAME),fl_fp_datapath)
 export SLEW_MARGIN = 20
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_hold_buffers.tcl
