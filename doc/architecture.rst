@@ -221,10 +221,12 @@ cycles.
 Forwarding
 ----------
 
-F1 starts from the same registers and the same line select as EX. The WB
-register holds a whole line image, the EX output of a short operation or the
-F4 output of an FP operation, so forwarding never looks at bytes. There are two
-forwarding points.
+F1 starts from the same registers and the same line select as EX. Only the
+FP valid, opcode, format and rounding mode of F1 are loaded with the EX
+registers into eight copies of their own, one per FP lane (see FP datapath
+and accumulate manager). The WB register holds a whole line image, the EX
+output of a short operation or the F4 output of an FP operation, so
+forwarding never looks at bytes. There are two forwarding points.
 
 - RD takes the WB write data in place of its RAM read when the slots match,
   and the landed register when the WB of the previous cycle wrote the slot.
@@ -695,6 +697,18 @@ among the slices, keeps the use bits of its slices from stage to stage,
 merges their results and ORs their flags. ``fl_fp_datapath`` holds the stage
 valids and the format, narrow flag and bypass bytes of each pass, and packs
 the eight lane results into the line.
+
+The valid and control of a pass come as eight equal copies, one per lane
+(``lb_fp_valid_i[k]`` and ``lb_fp_ctrl_i[k]``), and the stage valids and
+pass controls in ``fl_fp_datapath`` are kept per lane as well. Each copy
+drives its own lane and the bypass bytes and result packing of that lane.
+We do this for layout, where the lanes are eight blocks spread over the
+datapath. A single control net to all eight missed the slew limit after
+routing (DR-36). The copies are loaded from flops of their own in the line
+buffer and the accumulate manager. Yosys merges equal flops even when their
+signals carry ``keep``, so every copy is an ``fl_keep_reg`` instance, a
+module that synthesis keeps whole. The datapath checker asserts that the
+copies are equal in every cycle.
 
 A narrowing pass feeds the exact sum of two wide elements to the same
 rounder with the narrow format selected, so the sum is rounded once. The
@@ -1323,6 +1337,8 @@ accumulate mode.
      - F1
      - An accumulate pass is in F1. The line buffer takes ``a``, ``b``,
        their masks and the control from the manager in place of its own.
+       The valid and the control come as one copy per FP lane, and each
+       copy switches the inputs of its own lane only.
    * - ``fp_acc_valid_i``, ``fp_acc_result_i``, ``fp_acc_flags_i``
      - F4
      - The lane outputs, also seen by the line buffer
@@ -1963,14 +1979,22 @@ The FP datapath and ingress use the same scheme. ``fp_datapath`` places the
 the bypass bytes and the result packing (6,886 cells). ``ingress`` places
 the beat buffer (27,589 cells of the 46,196 of ingress at reduced sizes) and
 lays out the header FIFO (7,689), decode (5,227), retry bookkeeping (2,717)
-and ingress's own logic (2,974). A block is routed only up to M5, because
-a lane routed up to M7 blocked M7 over its M6 power pins in the parent's
-power grid. In ``fp_datapath`` the control input ``lb_fp_ctrl_i[11]``
-reaches all eight lane blocks from one input buffer, and that net is the
-run's one slew violation. Giving each lane its own copy of the control
-flops would be the RTL fix. With this scheme ``fp_datapath``,
-``line_buffer`` and ``ingress`` passed floorplanning and the power grid with
-their blocks in place.
+and ingress's own logic (2,974). An earlier ``fp_datapath`` run with the
+flow's own ``BLOCKS`` stopped in power grid generation (PDN-0006), because
+the lane had been routed up to M7 and its abstract blocked M7 over its M6
+power pins. A block routed only up to M5 avoids this. With the scheme above,
+``fp_datapath``, ``line_buffer`` and ``ingress`` passed floorplanning and
+the power grid with their blocks in place. ``fp_datapath`` went on to a
+routed design with positive setup and hold slack at both corners and no
+DRC violation, but ``lb_fp_ctrl_i[11]`` reached all eight lane blocks from
+one BUFx5 input buffer, and that net's slew was 331.6 ps against the 320 ps
+limit, so the run failed its check. A second run with a slew margin of 20%
+in ``syn/config.mk`` failed on four max-slew violations. The RTL now gives
+each lane its own copy of the valid and control (DR-36), so no port net of
+``fl_fp_datapath`` reaches more than one lane block, and no run has been
+made with it yet.
+``line_buffer`` and ``ingress`` had not finished when these figures were
+written.
 
 In the accumulate manager and the line buffer, blocks and RAM macros share
 the core. Clock tree synthesis would put both kinds in one macro tree and
