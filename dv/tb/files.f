@@ -12,6 +12,7 @@ dv/tests/fl_acc_recall_tests.sv
 dv/tests/fl_recall_edge_tests.sv
 dv/tests/fl_acc_rows_tests.sv
 dv/tests/fl_port_tests.sv
+dv/tests/fl_meet_tests.sv
 dv/tb/fl_fabric_model.sv
 dv/tb/fl_home_model.sv
 dv/tb/fl_tb.sv

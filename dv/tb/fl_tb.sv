@@ -12,6 +12,7 @@ module fl_tb;
   import fl_recall_edge_tests_pkg::*;
   import fl_acc_rows_tests_pkg::*;
   import fl_port_tests_pkg::*;
+  import fl_meet_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
   parameter bit HAS_FP = 1'b0;
@@ -269,6 +270,10 @@ module fl_tb;
       fl_acc_rows_tests rows_tests;
       rows_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = rows_tests;
+    end else if (test_name.substr(0, 4) == "meet_") begin
+      fl_meet_tests meet_tests;
+      meet_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = meet_tests;
     end else if (test_name.substr(0, 4) == "port_") begin
       fl_port_tests port_tests;
       port_tests = new(tbif, HAS_FP, test_name, max_cycles);
