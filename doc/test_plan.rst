@@ -2024,9 +2024,12 @@ Limits of the current tests
 The tests see only the ports, so some cases are reached without being
 identified. A drain whose touched bytes a store overwrites before any
 fetch, READ or release shows nowhere at the ports, so the model cannot check
-it. Which error the log keeps when several units report in one cycle is not
-tested, and neither are the saturation of ERR_COUNT and the wrap of the
-counters. ``m5_recall_sweep`` cannot tell a queued eviction turned into
+it. Which unit's error the log keeps when several report in one cycle cannot
+be told at the ports, because the cycle in which a unit reports is not
+visible. ``meet_err_log_same_cycle`` checks only that every report counts,
+that the captured fields belong to one error and that the capture moves from
+one unit to the other once as their errors are swept across each other. The
+saturation of ERR_COUNT and the wrap of the counters are not tested. ``m5_recall_sweep`` cannot tell a queued eviction turned into
 the recall ack from a recall that came before the eviction started, because
 both give one RACK_DATA. ``p7_release_same_bank`` does not know which bank a
 line sits in and relies on eight lines covering both. ``m2_ack_reuse``
@@ -2034,8 +2037,11 @@ depends on 63 pinned trackers leaving exactly one free.
 
 Some rules of the Interface Specification have no test of their own yet.
 The epoch skipping 0 when it wraps needs 2^24 grants and is out of reach in
-simulation. No test checks that ingress makes no new credit grant while
-three grants wait for RSP. That a recall is held on B only while the queue
+simulation. That ingress makes no new credit grant while three grants wait
+for RSP is not visible at the ports. ``meet_grants_rsp_held`` frees trackers
+while the unit holds no RSP credit and four or more requesters are owed, so a
+lost or extra grant shows as a count that does not match or a hang, but a
+fourth grant kept correctly would pass as well. That a recall is held on B only while the queue
 of not-held acknowledges is full is checked in part, as the Recall edges
 section says.
 ``reset_port_rules`` checks the port rules of the first cycles after each of
@@ -3120,3 +3126,144 @@ was also run once, which ran all 168 top-level runs of variant I with the
 changed fabric model: 168 passed, and ``port_sync_fields`` failed as known.
 ``make test``, ``check_log.py`` on the FP logs of these runs, and the
 variant F runs of the other lists were not run.
+
+Requests that meet
+==================
+
+Nine tests in ``dv/tests/fl_meet_tests.sv`` place requests where they meet
+on one line, register or queue, at points the tests above reach only in
+passing. Each runs in both variants and ends with the usual recall sweep and
+replay, so the model checks every status, fetch and release as well as the
+checks of the test itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``meet_err_log_same_cycle``
+     - Three sources of the error log are swept across each other in pairs,
+       one cycle at a time over about 30 cycles: a misaligned request
+       (ingress), a fetch add to the poisoned chunk of an owned line (execute
+       pipeline) and a grant error (home interface). Then 40 trials bring
+       all three within a few cycles. After each trial ERR_COUNT must equal
+       the number of errors, ERR_STATUS must show valid and, with two or
+       more, overflow, ``irq_o`` must be set (IRQ_ENABLE is 1), and ERR_INFO
+       and ERR_LINE must all belong to one error of the trial. Along each
+       pair sweep the captured error must switch from one source to the
+       other once.
+   * - ``meet_grants_rsp_held``
+     - The fabric gives no RSP or DAT out credit from reset. With every
+       tracker pinned and a hold window of 8, six requesters send ten
+       requests each, most of them ordered, of integer and (variant F) FP
+       ops over eight lines. The pins are then let go, so trackers free and
+       grants are made while no RETRY flit or grant can leave. Credits then
+       come back in 4% of cycles (round 0) or in bursts (round 1), after a
+       reset that leaves the unit with none. Each ordered stream must be
+       answered in stream order, grants must equal RETRY flits for every
+       requester, and at least four requesters must have been retried.
+       Round 2 lets 12 RSP flits out and resets the unit with the other
+       RETRY flits and grants waiting. CNT_RETRY must then read 0, and 24
+       new requests must be taken without RETRY.
+   * - ``meet_retry_counter_limit``
+     - With every tracker pinned, one requester gets 255 requests retried,
+       the most the Interface Specification allows it to have outstanding,
+       and a second requester gets five. Trackers then free while both hold
+       their resends back. The first ten grants must alternate between the
+       two, starting with the first one retried, and the totals must be 255
+       and 5. Every request must be retried once and answered ST_OK, the
+       ordered ones in order. Afterwards ordered requests of both must be
+       taken without RETRY, which fails if a count did not come back to 0.
+       The test runs twice and ends by comparing CNT_RETRY with the RETRY
+       flits seen.
+   * - ``meet_cas128_lane_adds``
+     - Two chains of 16-byte compare-and-swap, each from its own requester
+       and each expecting the value the one before swapped in, run on two
+       16-byte blocks of one line for 32 rounds at issue gaps 0 to 7.
+       Lane-wise adds that carry zero in a chained block, lane-wise integer
+       ops and (variant F) FP64 adds on the other bytes, 16-byte fetch adds
+       of zero, READs and 16-byte CASes meant to fail meet them, and the line
+       is recalled in mid-round four times. Every chained CAS must succeed,
+       every other CAS must fail, and after each round the blocks must hold
+       the last values swapped in.
+   * - ``meet_grant_error_stream``
+     - Eight rounds in which the home answers the acquire of line X with a
+       grant error after 90 cycles. One requester's ordered stream holds a
+       request to X (the acquiring one in even rounds, queued behind another
+       requester's in odd ones), then BAR_ARRIVE, MON_ARM, two requests to
+       another line, a READ of X and MON_DISARM. Other requesters chain a
+       16-byte CAS, a lane-wise SET, a READ and, in variant F, an FP add, an
+       accumulate add and a DRAIN on X. Every request to X must get
+       ST_ERR_HOME and the rest of the stream ST_OK. The log must hold one
+       ERRC_HOME_GRANT with ERR_COUNT 1, naming the acquiring request and
+       X. A new request to X must then succeed, and an atomic on the armed
+       line must wake the stream's requester.
+   * - ``meet_fp_lane_edges``
+     - Lane-wise fetch forms in every format whose elements cycle through
+       cases with results written by hand, plus two elements outside the
+       mask that hold a signaling NaN and bits that are no FP value. The add
+       cases are x + (-x), (+0) + (-0) and (-0) + (-0) in every rounding
+       mode, overflow of both signs in every mode, a tiny result, a
+       subnormal line value and a signaling NaN. The minimum and maximum
+       cases are signed zeros, infinities, a negative subnormal against +0,
+       a signaling NaN on either side, a quiet NaN with a payload, and two
+       NaNs. Each format runs with FTZ off, with its own bit alone and with
+       every other bit, written over APB between batches. The line after
+       the op, the fetched line and the flags (over the masked elements only)
+       must match. Then FP16 adds on the even elements and BF16 adds on the
+       odd elements of one line go back to back, with the FTZ bit of FP16,
+       of BF16, of both and of neither. In variant I every FP request must
+       be refused and leave the line as it was.
+   * - ``meet_poison_chunks``
+     - For each chunk 0 to 7, a line is granted with only that chunk
+       poisoned. Scalars of every size at both ends of the chunk and in the
+       chunks beside it, a 16-byte CAS over it, an 8-byte CAS beside it,
+       READs of the line and of each half, and lane-wise ops inside the
+       chunk, on one byte of it and clear of it go to the line. Four more
+       requests carry a poisoned operand chunk where none of their bytes
+       are: bytes 24 to 31 of a 4-byte add, bytes 8 to 15 of a 4-byte CAS,
+       beat 1 of a lane-wise op masked in beat 0 only, and another chunk of
+       a 1-byte swap. Statuses must follow the overlap of the target bytes
+       with the poisoned chunk, a lane-wise fetch clear of it must return
+       ST_OK with that chunk's poison bit, and ERR_COUNT must equal the
+       number of poisoned requests.
+   * - ``meet_bar_timeout_wakes_held``
+     - A barrier of two participants with a timeout of 1,024 cycles gets its
+       first arrival. The fabric then stops SNP credits, 96 barriers of one
+       participant each take an arrival and 48 atomics hit watched lines, so
+       the wake queue fills and the arrivals and lookups back up behind it.
+       Wakes flow again 1,424 cycles after the first arrival, with the
+       timeout overdue, and the last arrival is sent from 60 cycles before
+       that to 36 after, in steps of 4. It must be accepted with a completed
+       wake or answered ST_BAR_STALE with ``timed_out`` 1 and a timed-out
+       wake, with one wake for the generation, and both outcomes must occur.
+       The sync model's bound on the timeout is widened by the time wakes
+       were held.
+   * - ``meet_refusals_pinned``
+     - Every tracker is pinned, and requester 2 is owed a credit and holds
+       back the resend of its ordered request. Requesters 2 and 3 then send
+       every FP form (five ops, four formats, scalar and lane-wise, ordered
+       and not), FP requests with a bad rounding mode, a bad size or a
+       poisoned beat, accumulate requests well formed and not, DRAIN,
+       misaligned and lane-wise CAS requests, a forged credit, a poisoned
+       operand and BAR_INIT with 0 and 1,025 participants. Each request that
+       fails a format, credit or poison check must be answered while the
+       trackers stay pinned, because rules 1 to 3 of Retry and credit grants
+       come before rules 5 and 6, and the well-formed ones must get RETRY.
+       The log must capture the first refusal in header order and count all
+       of them. In variant I the FP forms are refusals, and the line must
+       be unchanged.
+
+The nine tests were run on the RTL of commit 261484c, two seeds each in both
+variants (``python3 dv/run_tests.py --only meet_ --jobs 2``, 36 runs), and
+all passed. ``check_log.py`` found no mismatch in the 10,885 FP checks of
+their logs. No other list, ``make test`` or the regression was run. In ``meet_err_log_same_cycle`` the pipeline's error was
+captured while its request completed at least 4 cycles before the
+misaligned one, and the grant error while its D transfer came at most 1
+cycle after the misaligned request completed and at most 4 cycles after the
+poisoned request did. In ``meet_bar_timeout_wakes_held`` the arrivals of
+the one-participant barriers backed up in every trial, 64 to 92 of them
+still unanswered when wakes flowed again. The timeout then won most races
+whatever the offset, because the last arrival waited behind those arrivals
+while the sweeper closed the generation as soon as its wake had room.
