@@ -3130,7 +3130,7 @@ variant F runs of the other lists were not run.
 Requests that meet
 ==================
 
-Nine tests in ``dv/tests/fl_meet_tests.sv`` place requests where they meet
+Ten tests in ``dv/tests/fl_meet_tests.sv`` place requests where they meet
 on one line, register or queue, at points the tests above reach only in
 passing. Each runs in both variants and ends with the usual recall sweep and
 replay, so the model checks every status, fetch and release as well as the
@@ -3254,11 +3254,24 @@ checks of the test itself.
        The log must capture the first refusal in header order and count all
        of them. In variant I the FP forms are refusals, and the line must
        be unchanged.
+   * - ``meet_rand_blackouts``
+     - Eight requesters send 4,000 random requests, three in four of them to
+       four hot lines: integer ops with 16-byte CAS among them, FP and
+       accumulate adds (variant F), DRAIN, MON_ARM and MON_DISARM,
+       misaligned requests and poisoned operands, a third of them ordered.
+       The hold window is 1 to 32 cycles, 2% of grants are errors and 2%
+       poisoned, and recalls, home-write notices and lagging beats come
+       throughout. Meanwhile the fabric withholds the credits of RSP, DAT
+       out and SNP in every combination for 200 to 1,500 cycles at a time,
+       between spells of 100 to 600 cycles with credits in 50 to 100% of
+       cycles. After a recall of every line, DRAIN_FLAGS and the STICKY
+       flags of each requester must match the model. It runs three seeds.
 
-The nine tests were run on the RTL of commit 261484c, two seeds each in both
-variants (``python3 dv/run_tests.py --only meet_ --jobs 2``, 36 runs), and
-all passed. ``check_log.py`` found no mismatch in the 10,885 FP checks of
-their logs. No other list, ``make test`` or the regression was run. In ``meet_err_log_same_cycle`` the pipeline's error was
+The ten tests were run on the RTL of commit 261484c in both variants, two
+seeds each and three for ``meet_rand_blackouts`` (``python3 dv/run_tests.py
+--only meet_ --jobs 2``, 42 runs), and all passed. ``check_log.py`` found no
+mismatch in the 77,719 FP checks of their logs. No other list, ``make
+test`` or the regression was run. In ``meet_err_log_same_cycle`` the pipeline's error was
 captured while its request completed at least 4 cycles before the
 misaligned one, and the grant error while its D transfer came at most 1
 cycle after the misaligned request completed and at most 4 cycles after the

@@ -1211,6 +1211,115 @@ package fl_meet_tests_pkg;
       finish_test();
     endtask
 
+    // Random traffic on hot lines while output channels black out
+
+    function fl_req blackout_request(int unsigned rid, line_addr_t line);
+      bit ordered = $urandom_range(0, 2) == 0;
+      int unsigned pick = $urandom_range(0, 99);
+      fl_req r;
+      if (!fp_built() && pick >= 8 && pick < 36) pick = 99;
+      if (pick < 4) begin
+        r = make_scalar(rid, OP_ADD, 1'b1, SZ_8, {line, 6'd4}, 128'h1, '0, ordered);
+      end else if (pick < 8) begin
+        r = random_int_op(rid, line, ordered, 25, 0);
+        r.poison[$urandom_range(0, req_beats(r.flit) - 1)] = 4'($urandom_range(1, 15));
+      end else if (pick < 22 && fp_built()) begin
+        r = random_fp_op(rid, line, ordered, 30);
+      end else if (pick < 36 && acc_built()) begin
+        fp_fmt_e fmt = fp_fmt_e'(1 + line % 3);
+        int unsigned bytes = 1 << fp_size(fmt);
+        if ($urandom_range(0, 3) == 0)
+          r = make_fp_vec(rid, OP_FADD, 1'b0, fmt, round_mode_e'(line % 5), line,
+                          random_element_mask(fp_size(fmt)), fp_image(fmt), ordered);
+        else
+          r = make_fp(rid, OP_FADD, 1'b0, fmt, round_mode_e'(line % 5), line,
+                      $urandom_range(0, LINE_BYTES / bytes - 1), fp_random(fmt), ordered);
+        r.flit.acc = 1'b1;
+      end else if (pick < 39) begin
+        r = make_req(rid, OP_DRAIN, 1'b0, SZ_1, {line, 6'd0}, ordered);
+      end else if (pick < 45) begin
+        r = mon_req(rid, $urandom_range(0, 3) == 0 ? OP_MON_DISARM : OP_MON_ARM, line, ordered);
+      end else if (pick < 53) begin
+        r = make_scalar(rid, OP_CAS, 1'($urandom_range(0, 1)), SZ_16,
+                        {line, 6'(16 * $urandom_range(0, 3))}, random_value(16),
+                        random_value(16), ordered);
+      end else begin
+        r = random_int_op(rid, line, ordered, 25, 12);
+      end
+      return r;
+    endfunction
+
+    task test_meet_rand_blackouts();
+      line_addr_t lines[$];
+      bit running = 1'b1;
+      int unsigned blackouts = 0;
+      int unsigned count = 4000;
+      logic [31:0] value;
+      sync_start(1'b0, 1'b1);
+      void'($value$plusargs("requests=%d", count));
+      write_reg(REG_CTRL, $urandom_range(1, 32));
+      for (int i = 0; i < 20; i++) lines.push_back(line_at(40000 + 3 * i));
+      env.grant_error_pct = 2;
+      env.grant_poison_pct = 2;
+      env.core_rate_permille = 15;
+      env.notice_lines = lines;
+      env.notice_flood_pct = 1;
+      env.hdr_lag_pct = 20;
+      env.dat_lag_pct = 20;
+      env.home_c_ready_pct = 70;
+      for (int rid = 1; rid <= 8; rid++) env.requester(rid).window = 64;
+
+      fork
+        // Traffic, most of it on four hot lines
+        begin
+          for (int i = 0; i < count; i++) begin
+            line_addr_t line = lines[$urandom_range(0, 3) == 0 ? $urandom_range(4, 19) :
+                                     $urandom_range(0, 3)];
+            void'(submit(blackout_request(1 + $urandom_range(0, 7), line)));
+          end
+          while (env.busy() > 0 && env.now < max_cycles - 100000) cycles(100);
+          running = 1'b0;
+        end
+
+        // Output channels black out in any combination, then come back
+        while (running) begin
+          int unsigned dark = $urandom_range(1, 7);
+          env.rsp_credit_pct = $urandom_range(50, 100);
+          env.dato_credit_pct = $urandom_range(50, 100);
+          env.snp_credit_pct = $urandom_range(50, 100);
+          cycles($urandom_range(100, 600));
+          if (!running) break;
+          if (dark[0]) env.rsp_credit_pct = 0;
+          if (dark[1]) env.dato_credit_pct = 0;
+          if (dark[2]) env.snp_credit_pct = 0;
+          blackouts++;
+          cycles($urandom_range(200, 1500));
+        end
+      join
+      env.rsp_credit_pct = 100;
+      env.dato_credit_pct = 100;
+      env.snp_credit_pct = 100;
+      wait_idle();
+      $display("fl_tb: %0d blackouts, %0d RETRY flits, %0d grant errors", blackouts, env.cnt_retry,
+               env.cnt_grant_error);
+
+      // Flag registers against the model once every line is back home
+      env.notice_flood_pct = 0;
+      recall_all_lines("recall before the flag registers", 1'b1);
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
+        env.error($sformatf("DRAIN_FLAGS reads 0x%02h, model 0x%02h", value,
+                            env.model.reg_expected(REG_DRAIN_FLAGS)));
+      for (int rid = 1; rid <= 8; rid++) begin
+        write_reg(REG_STICKY_SEL, rid);
+        read_reg(REG_STICKY, value);
+        if (value !== env.model.reg_expected(REG_STICKY))
+          env.error($sformatf("STICKY of rid %0d reads 0x%02h, model 0x%02h", rid, value,
+                              env.model.reg_expected(REG_STICKY)));
+      end
+      sync_finish();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "meet_err_log_same_cycle": test_meet_err_log_same_cycle();
@@ -1222,6 +1331,7 @@ package fl_meet_tests_pkg;
         "meet_bar_timeout_wakes_held": test_meet_bar_timeout_wakes_held();
         "meet_refusals_pinned": test_meet_refusals_pinned();
         "meet_retry_counter_limit": test_meet_retry_counter_limit();
+        "meet_rand_blackouts": test_meet_rand_blackouts();
         default: super.run_test(name);
       endcase
     endtask
