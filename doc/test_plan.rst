@@ -3270,8 +3270,11 @@ checks of the test itself.
 The ten tests were run on the RTL of commit 261484c in both variants, two
 seeds each and three for ``meet_rand_blackouts`` (``python3 dv/run_tests.py
 --only meet_ --jobs 2``, 42 runs), and all passed. ``check_log.py`` found no
-mismatch in the 77,719 FP checks of their logs. No other list, ``make
-test`` or the regression was run. In ``meet_err_log_same_cycle`` the pipeline's error was
+mismatch in the 77,719 FP checks of their logs. ``meet_rand_blackouts`` also
+passed seeds 11 and 12 in both variants, and seed 21 with ``+requests=20000``
+in both variants (about 100 blackouts and 14,000 to 18,000 RETRY flits
+each), with no mismatch in the 224,622 FP checks of all these logs together.
+No other list, ``make test`` or the regression was run. In ``meet_err_log_same_cycle`` the pipeline's error was
 captured while its request completed at least 4 cycles before the
 misaligned one, and the grant error while its D transfer came at most 1
 cycle after the misaligned request completed and at most 4 cycles after the
