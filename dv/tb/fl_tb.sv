@@ -11,6 +11,7 @@ module fl_tb;
   import fl_acc_recall_tests_pkg::*;
   import fl_recall_edge_tests_pkg::*;
   import fl_acc_rows_tests_pkg::*;
+  import fl_acc_edge_tests_pkg::*;
   import fl_port_tests_pkg::*;
 
 `ifdef FL_VARIANT_I
@@ -265,6 +266,10 @@ module fl_tb;
       fl_recall_edge_tests edge_tests;
       edge_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = edge_tests;
+    end else if (test_name.substr(0, 8) == "acc_edge_") begin
+      fl_acc_edge_tests acc_edge_tests;
+      acc_edge_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = acc_edge_tests;
     end else if (test_name.substr(0, 8) == "acc_rows_") begin
       fl_acc_rows_tests rows_tests;
       rows_tests = new(tbif, HAS_FP, test_name, max_cycles);
