@@ -227,6 +227,13 @@ as well and are not repeated there.
        accumulate lines)
      - ``fl_acc_manager_chk.sv``, ``fl_home_if_chk.sv``,
        ``fl_egress_chk.sv``
+   * - The same rules while other accumulate lines are busy, under held RSP
+       credits or a held C, and in ordered streams
+     - ``acc_edge_recall_offsets``, ``acc_edge_ninth_recalls``,
+       ``acc_edge_eight_held``, ``acc_edge_eight_releases``,
+       ``acc_edge_streams`` (see Accumulate lines beside busy neighbours)
+     - ``fl_acc_manager_chk.sv``, ``fl_home_if_chk.sv``,
+       ``fl_egress_chk.sv``, ``fl_tracker_chk.sv``
    * - Barriers
      - ``bar_stale_uninit``, ``bar_init_pending``, ``bar_many_participants``,
        ``bar_timeout_race``, ``bar_timeout_frame_sweep``, ``bar_after_reset``,
@@ -385,6 +392,143 @@ specification gives no bound otherwise, and counts the others. The reference
 model replays every epoch as in any test. ``+storm_kinds=2`` limits the
 recalls to owned lines, which keeps the queue of not-held acknowledges from
 filling and B from being held.
+
+Accumulate lines beside busy neighbours
+---------------------------------------
+
+The tests above recall an accumulate line while nothing else accumulates
+(``acc_recall_after_add``, ``acc_recall_at_open``, ``acc_recall_with_probe``),
+or beside a ninth opening with one other line recalled
+(``acc_recall_slot_taken``). ``acc_recall_eight`` and
+``recall_edge_acc_eight`` recall eight lines with RSP credits flowing and C
+ready, and in form 4 of the latter RSP credits are held only while the lines
+wait for their first add, before they accumulate. ``acc_rand_mix`` mixes
+accumulate, FP and integer traffic at random, with few recalls per line. The
+five tests of ``dv/tests/fl_acc_edge_tests.sv`` add what these leave out:
+other accumulate lines busy in the same cycles, several recalls beside one
+opening, held RSP credits and a held C under eight accumulate recalls, and
+ordered streams that cross recalls. They look only at the ports, so they
+hold whatever cycle the unit takes a decision in inside. The home model
+checks the recall bound on every recall during which C was ready whenever it
+was valid, the replay checks the results, flags and commit order of every
+line, and each test ends by comparing STICKY and DRAIN_FLAGS with the model
+after a recall of every line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``acc_edge_recall_offsets``
+     - One line is recalled at every cycle from 2 before to 13 after the
+       header of its opening add, its last add, a READ or a DRAIN, and then
+       every third cycle up to 52, while two other lines (FP32 under RNE and
+       BF16 under RUP) take 40 accumulate adds each from their own
+       requesters, which send in 50% to 100% of cycles as drawn for each
+       trial. Each event has two forms: a scalar opening, or a two-pass
+       one with three adds behind, a scalar or two-pass last add that ends
+       runs of one to four adds (so it lands in each partial), a whole-line
+       READ, or a 4-byte one with an add behind, and a DRAIN alone, or with an
+       add behind that opens the line again. When the recall is asked before
+       the header, the hot requesters pause for the few cycles the header
+       needs to leave, so that gap 0 is reached. Every gap from 0 to 12 must
+       occur for each of the eight forms, and each kind of event must land in
+       the released epoch in some trials and after it in others.
+   * - ``acc_edge_ninth_recalls``
+     - As ``acc_recall_slot_taken``, with two or three lines recalled at
+       once, so that B brings them in consecutive cycles, the first from 26
+       cycles before to 40 cycles after the opening header of a ninth line
+       (every cycle from 6 before to 36 after). The groups are lines 2 and 5,
+       lines 1, 3 and 6, lines 0 and 4, and, while lines 6 and 7 take 30 adds
+       each (sent as in ``acc_edge_recall_offsets``), lines 3 and 4 and lines
+       0, 2 and 5. Lines 0 and 1 are never
+       recalled together, so among the lines not recalled only the first in
+       use order may show a drain index (line 0, or line 1 when line 0 is
+       recalled), and at most one. None may once an acknowledge has left C
+       before the opening header, the least recently used line must be
+       drained when the opening was answered before the first recall,
+       CNT_DRAIN must rise by the number of lines recalled plus any such
+       drain, and the ninth line must still be accumulating. A free slot, a
+       drained line and an opening answered first must each occur in every
+       group.
+   * - ``acc_edge_eight_held``
+     - Eight lines accumulate and are recalled at once, so the recalls come
+       in eight consecutive cycles. In 13 rounds the unit has first spent
+       its RSP credits, which the fabric withholds until all eight
+       acknowledges are taken, and each line has an add, a lane-wise add, a
+       READ (lines 0 to 3) or DRAIN (lines 4 to 7) and one more add waiting,
+       some of them issued and held by egress. The recalls come 0 to 12
+       cycles after the last of those headers, and the recall bound applies
+       to every recall. In 8 rounds C is held instead, from the first of four
+       adds per line, with the buffer full (24 integer lines and the eight
+       accumulate lines), and the recalls come 0 to 35 cycles after the last
+       add header. In 8 more rounds both are held. C stays held for
+       RECALL_BOUND + 40 to RECALL_BOUND + 80 cycles after the recalls and
+       then opens, ready in every cycle or in about 40% of cycles. The
+       specification bounds no recall by cycles while C is held, so these
+       rounds check only what it does bound: B takes every recall without a
+       hold, since none can be answered RACK_NOTHELD, C keeps its order per
+       line, and no more releases leave ahead of the acknowledges than the
+       rule of a long stall allows (as in ``recall_storm_c_held``). Every line
+       must be acknowledged, and in each mode some round must see all eight
+       answered RACK_DATA.
+   * - ``acc_edge_eight_releases``
+     - The rounds of ``acc_edge_eight_held`` on other lines, with the recalls
+       0 to 21 cycles after the last add header in the rounds that hold C,
+       and with 0 to 4 new lines asked for while C is held, so the unit
+       releases lines of the full buffer and those releases wait in C beside
+       the acknowledges. B may then be held only as the Recalls rule allows,
+       which the check on B in every test judges.
+   * - ``acc_edge_streams``
+     - Requesters 1 to 3 send ordered streams and requesters 4 and 5
+       unordered ones, 6,400 requests in 16 rounds, over four accumulate
+       lines, each with its own format and rounding mode, and two integer
+       lines. On the accumulate lines about half the requests are scalar or
+       lane-wise accumulate adds (one in 25 in another format or rounding
+       mode), and the rest integer ops, READs of 1 to 64 bytes, DRAINs and
+       direct FP fetch adds. The home recalls one of the six lines every 8 to
+       40 cycles, so lines are recalled while accumulating, acquired again
+       and opened again. In every fourth round RSP credits come back in 15%
+       to 50% of cycles, and in every third round headers lag. The reference
+       model checks the response order of each ordered stream and the replay
+       the commit order of each line. The test fails when fewer than 20
+       ordered requests waited for a grant of their line, or, in variant F,
+       fewer than 20 lines opened accumulate mode again in the epoch after a
+       release that drained them. In variant I the accumulate adds, DRAINs
+       and FP ops are refused inside the streams, and at least 100 ordered
+       requests must be refused.
+
+The five tests were run on the RTL of commit 261484c. We built both
+top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
+--jobs 2 --only acc_edge_`` (14 runs). Twelve passed, and
+``check_log.py`` found no mismatch in their 928,424 FP checks.
+``acc_edge_eight_releases`` failed with both seeds and is listed in
+``dv/tests/known_failures.txt``. In its round 14 the home held C, the buffer
+was full and one new line was asked for. The line was granted under acquire
+id 0 while the release that made room for it waited in C, and the same id
+was used again for another line after C opened. When the recall sweep at the
+start of round 15 reached the new line, the bound checker assertion
+``a_home_recall_clear`` stopped the run, in the cycle after the
+acknowledge of the line recalled just before it. ``acc_edge_eight_held`` runs
+the same rounds on other lines with no new line asked for while C is held,
+and passed.
+
+In the passing runs, ``acc_edge_recall_offsets`` met every gap from 0 to 12
+in all eight forms. Its opening add landed in the released epoch in 33 of
+58 trials, from a gap of 10 cycles on, the last add in 49, from a gap of 2,
+and READ and DRAIN in 21 or 22, from gaps of 19 and 22. The worst recall
+took 34 cycles. In ``acc_edge_ninth_recalls`` the line first in use order
+among those not recalled was drained in 45 of 49 trials when line 0 was not
+recalled and in 9 when it was, no other line was drained, and the worst
+recall took 37 cycles. ``acc_edge_eight_held`` saw all eight lines answered
+RACK_DATA in every round, a worst recall of 59 cycles with RSP credits
+withheld (bound 80), and 16 stretches of C held with eight recalls open,
+all within the limits. ``acc_edge_streams`` made 1,301 to 1,322 recalls
+per run in variant F, 500 to 547 of them followed by an opening in the next
+epoch of the line, and in variant I refused 2,108 to 2,165 ordered requests
+inside the streams. ``make test`` and the other rows were not run on this
+commit.
 
 Partial rows of accumulate lines
 --------------------------------
