@@ -530,6 +530,21 @@ epoch of the line, and in variant I refused 2,108 to 2,165 ordered requests
 inside the streams. ``make test`` and the other rows were not run on this
 commit.
 
+The same 14 runs, and the 96 other runs whose names contain ``acc_`` or
+``recall`` (the accumulate manager's unit tests among them), were also run on
+the RTL of commit 8db0966, which registers the requests of the accumulate
+pick and grants them a cycle later. All 96 passed, and ``check_log.py`` found
+no mismatch in the 1,486,705 FP checks of the passing runs. Of the new tests,
+``acc_edge_eight_releases`` failed as above, and ``acc_edge_eight_held``,
+which passes on commit 261484c, failed with both seeds. The C-held round 13
+ends with two of its accumulate lines opened again by adds that had waited
+behind the recalls, and the recall sweep that starts round 14 then recalls
+those two and 23 integer lines in consecutive cycles with C ready (one
+integer line had been evicted). The assertion ``a_home_recall_clear``
+stopped the run in the cycle after the 24th acknowledge, before that of the
+last line recalled, an integer line granted in round 13 before C was held. The other new tests passed there,
+with recalls up to one cycle longer than on commit 261484c.
+
 Partial rows of accumulate lines
 --------------------------------
 
