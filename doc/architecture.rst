@@ -2058,6 +2058,17 @@ not recorded.
        datapath passes 512-bit line images from its inputs through three
        flop stages with no logic between them, so hundreds of short paths
        need buffers. ``syn/pnr_hold_buffers.tcl`` now raises the cap to 60%.
+   * - ``fp_datapath``, first finished
+     - 60a1271
+     - 9,399 cells of its own, +59.7 ps setup at WC, +8.7 ps hold at BC, no
+       DRC violation. Failed its check on one max-slew violation, the input
+       buffer of ``lb_fp_ctrl_i[11]`` (a BUFx5) whose net reached all eight
+       lane blocks (331.6 ps against 320 ps).
+   * - ``fp_datapath``, second finished
+     - 8964b5b
+     - With the 20% slew margin and the raised hold buffer cap. +217.8 ps
+       setup, +27.6 ps hold, and four max-slew violations on control nets
+       that reached every lane. This led to the per-lane copies of DR-36.
    * - ``home_if``, first
      - not recorded
      - The stop came through a compare of the slot state flops. Timed again
@@ -2089,6 +2100,21 @@ not recorded.
        path spent 177 ps in the input buffer and an x1 inverter that drives
        the stop's fan-out, and about 2.2 ns in the pick and holds. Hold was
        +25.3 ps at BC.
+   * - ``acc_slots``, fourth
+     - 312adde
+     - The stop registered in the manager. +103.3 ps setup after clock tree
+       synthesis, -17.2 ps on 34 endpoints after routing, from the stop flops
+       through the slot pick into the tracker holds. Hold +19.7 ps.
+   * - ``acc_slots``, fifth
+     - 8964b5b
+     - With the holds of DR-32 and the age matrix of DR-34. -68.7 ps on 626
+       endpoints, from the add flags of RD into the frame records and from
+       the stop flops into the next-IS busy flop. This led to DR-35.
+   * - ``ingress``, first finished
+     - 8964b5b
+     - 18,583 cells of its own with the beat buffer block, +349.2 ps setup,
+       +35.6 ps hold, no DRC violation. The run passed on a machine whose
+       results were not kept.
    * - ``acc_manager``, first
      - not recorded
      - Floorplan only, to check how a parent reads a block. Synthesis left
@@ -2112,11 +2138,13 @@ the second ``home_if`` run left the stop path about 25 ps short of 2.5 ns.
 The current ``home_if`` run, with the reordering C queue, still had the
 160 ps budget of its commit's SDC on the stop output, which is its worst
 path. The current SDC gives that output 500 ps, which only loosens the path.
-The current ``acc_slots`` run, the fourth, has the stop registered in the
-manager. It had +103.3 ps of setup slack after clock tree synthesis and lost
-it in routing on the paths from the stop flops through the slot pick into
-the tracker holds. No parent run has finished routing, so the power
-connection of a block and its pin access are unchecked.
+The current ``acc_slots`` run, the sixth, has the pick's requests
+registered (DR-35). It kept +602.4 ps of setup slack after clock tree
+synthesis and ended with +522.3 ps after routing, so the paths that failed
+the fourth and fifth runs are gone. ``fp_datapath``, with one copy of the
+valid and control per lane (DR-36), is the first parent run to pass its
+check, so the power connection and pin access of a placed block work at
+least there.
 
 Changes since the runs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2124,7 +2152,7 @@ Changes since the runs
 The holds now leave out the pick's action (see Holds). The synthesis step of
 ``make pnr-acc_slots`` (the ABC speed script), timed before placement with
 the script of ``make synth``, gave these figures at the WC corner before and
-after that change. No layout run has been made with it yet.
+after that change. The fifth ``acc_slots`` run was the first with it.
 
 .. list-table::
    :header-rows: 1
@@ -2182,7 +2210,7 @@ the matrix flops has +1191.3 ps, so the matrix is not on the critical path
 before placement. The worst paths into the round-robin pointer went from
 +721.5 ps to +725.5 ps. Slack that rises after logic is added comes from
 ABC mapping the pick differently, so we read these figures as no loss, not
-as a gain. No layout run has been made with the change.
+as a gain. The fifth ``acc_slots`` run was the first with the change.
 
 Figures made on older RTL stand for the current RTL where Yosys proves the
 unit unchanged. The RTL of every unit in the README's Layout table is that of
@@ -2246,11 +2274,13 @@ through the wanted actions and the round robin into the registered request
 of the last class (``u_pick.first2_q``). The paths of the fifth run had
 +1,396.5 ps (add flags into ``frame_q``) and +1,268.7 ps (stop flops into
 ``next_busy_o``). No setup or hold violation was left, and the worst hold
-slack was +25.7 ps. The fourth run lost 120 ps between clock tree synthesis
-and the end of detailed routing. No detailed route of the new form has been
-made.
+slack was +25.7 ps. The sixth ``make pnr-acc_slots`` run, on this RTL,
+passes with +522.3 ps of setup slack at WC and +22.0 ps of hold slack at BC
+after routing.
 
-Three later changes alter logic, and no layout run has been made with
-them: the holds without the pick's action and the recall order of the
-drains in the accumulate manager (``acc_slots`` and ``acc_manager``), and
-the cleared fields of ingress decode (``ingress_decode`` and ``ingress``).
+Four later changes alter logic: the holds without the pick's action, the
+recall order of the drains and the registered pick requests in the
+accumulate manager, the per-lane FP control, and the cleared fields of
+ingress decode. The ``acc_slots``, ``fp_datapath`` and ``ingress_decode``
+runs of the README were made with them. ``acc_manager``, ``acc_datapath``,
+``line_buffer`` and ``ingress`` have no finished run on the current RTL.

@@ -128,15 +128,17 @@ in both variants where the feature exists, or the result of `make accuracy`.
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991, and 0.497 lane-wise 64-byte requests (7.96 FP32 adds per cycle) | `acc_target_hot_line` |
 | median BF16 error of direct adds over accumulate mode, reductions of 64 to 4,096 terms | at least 4 | 82.5 over 10,000 (20.6 and 0.25 ulp), 89.0 over 512 | `make accuracy`, `make test` |
 
-In the last full run of `.ci/run` (commit a306485), `make coverage` counted
-99.1% of the RTL's lines and 99.6% of its branches over both variants, with
-every unit above 90% and every cover point at its minimum, and `make mutants`
-caught 33 of the 34 planted faults with their tests and proved M32 equivalent
-with eqy, waiving none. Two default arms that no value reaches are excluded
+In the last full run of `.ci/run` (commit 257d5ec, whose RTL is the
+current RTL), `make test` passed 596 runs with the four listed known
+failures and found no mismatch in 2,048,789 FP results, `make coverage`
+counted 99.2% of the RTL's lines and 99.6% of its branches over both
+variants, with every unit above 90% and every cover point at its minimum,
+and `make mutants` caught 33 of the 34 planted faults with their tests and
+proved M32 equivalent with eqy, waiving none. Two default arms that no value reaches are excluded
 from coverage, with their reason, in `dv/coverage/exclusions.txt`. `make
 formal` runs nine proofs, five unbounded and four bounded at the depths the
 Test Plan gives, with a cover run beside each bounded proof and the beat
-buffer proof, and its last run passed all 14.
+buffer proof, and in that run passed all 14.
 
 ## Synthesis
 
@@ -154,7 +156,7 @@ paths, and the proof that the variant F run's merge has the RTL of 6653b0e.
 
 ## Layout
 
-`make pnr` lays the block out in 21 runs of up to about 25,000 cells with the
+`make pnr` lays the block out in 22 runs of up to about 25,000 cells with the
 stock OpenROAD flow, from one `syn/config.mk` and `syn/constraint.sdc`, at
 2.5 ns with minimum and maximum delays on every port. Small units run whole,
 and the tracker, home interface, monitor and parts of ingress at the reduced
@@ -168,33 +170,35 @@ antenna violation, an unrouted net, or a report it cannot read.
 | `make pnr-barrier` | fl_barrier (full) | 4ecde7c | 9,531 | +1204.2 ps | +3.2 ps | 0 | 0 | pass |
 | `make pnr-csr` | fl_csr (full) | 4ecde7c | 11,570 | +806.2 ps | +32.3 ps | 0 | 0 | pass |
 | `make pnr-egress` | fl_egress (full) | 4ecde7c | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass |
-| `make pnr-int_alu` | fl_int_alu (full, block) | 4ecde7c | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
+| `make pnr-int_alu` | fl_int_alu (full, block) | 261484c | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
 | `make pnr-fp_unit` | fl_fp_unit (full) | 4ecde7c | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
-| `make pnr-fp_lane` | fl_fp_lane (full, block) | 60a1271 | 11,191 | +482.1 ps | +42.4 ps | 0 | 0 | pass |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 60a1271 | 9,399 | +59.7 ps | +8.7 ps | 0 | 0 | fails on one max-slew violation (331.6 ps against 320 ps), at the input buffer of `lb_fp_ctrl_i[11]` |
+| `make pnr-fp_lane` | fl_fp_lane (full, block) | 261484c | 11,421 | +533.1 ps | +42.2 ps | 0 | 0 | pass |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 3ac9f7c | 9,867 | +227.2 ps | +15.8 ps | 0 | 0 | pass, with one copy of the valid and control per lane |
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 4ecde7c | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
-| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 4ecde7c | 5,843 | +529.4 ps | +20.1 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 4ecde7c | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass |
+| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 261484c | 6,174 | +572.0 ps | +20.6 ps | 0 | 0 | pass |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 261484c | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 4ecde7c | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 4ecde7c | | | | | | not finished, in placement when last recorded |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 261484c | | | | | | INGRESS_RESULT |
 | `make pnr-tracker` | fl_tracker (reduced) | 4ecde7c | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | d10f878 | 18,643 | +27.3 ps | +18.5 ps | 0 | 0 | pass |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 4ecde7c | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass |
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 4ecde7c | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 4ecde7c | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
-| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) | 4ecde7c | | | | | | not finished, in placement when last recorded |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 312adde | 26,010 | -17.2 ps | +19.7 ps | 0 | 0 | fails setup on 34 endpoints, from the stop flops through the slot pick into the tracker holds |
-| `make pnr-acc_manager` | fl_acc_manager (full, 1 block) | 312adde | | | | | | not finished, in detailed routing when last recorded |
+| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) | | | | | | | never finished. Its blocks `lb_wb`, `lb_slot_state` and `lb_response` were being made again when this was written |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 3ab6599 | 27,315 | +522.3 ps | +22.0 ps | 0 | 0 | pass, sixth run, with the registered pick requests |
+| `make pnr-acc_datapath` | fl_acc_datapath (full, block) | 9110b8d | | | | | | not finished, in global routing when this was written |
+| `make pnr-acc_manager` | fl_acc_manager (full, 2 blocks) | | | | | | | never finished with its current blocks |
 | `make pnr-monitor` | fl_monitor (reduced) | 4ecde7c | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 Each figure comes from `make pnr-NAME` and was read by `make pnr-check`. The
-RTL column names the commit whose RTL of the unit the run used. Yosys proves
-it equal to the current RTL for every run but `ingress_decode`, `ingress`,
-`acc_slots` and `acc_manager`. Since these runs, `fp_datapath` has been given
-a slew margin and a larger hold buffer cap, and `acc_manager` and
-`line_buffer` put their RAM macros in the flop clock tree. The Architecture
-document's Layout section gives the blocks, the equivalence proofs and the
-earlier attempts.
+RTL column names the commit whose RTL of the unit the run used. The runs on
+261484c, 3ac9f7c and 3ab6599 have the current RTL of their unit (only a new
+constant in `fl_pkg` differs), and for the runs on 4ecde7c and d10f878 Yosys
+proves the unit equal to the current RTL. The accumulate datapath is a block
+run of its own, so that its RAM clocks are balanced inside a small run, and
+only `line_buffer` still puts its RAM macros in the flop clock tree. The
+Architecture document's Layout section gives the blocks, the equivalence
+proofs and the earlier attempts.
 
 ## Gate-level checks
 
@@ -224,16 +228,17 @@ top under Verilator, once Yosys has rebuilt it from the Liberty cell functions.
 | A header waiting out the retry hold window blocks the ingress queue, resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it | The queue is in order, and RETRY flits and grants leave ingress on separate paths, so requesters must accept either order |
 | An unordered MON_ARM sent while an earlier MON_DISARM of the same line is in flight can be applied first and then removed, with no wake | The specification leaves unordered monitor requests unordered. The sync model checks no wake for such an ARM, so only `mon_arm_passes_disarm` checks the case |
 | In a recall storm with C held, each recall acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits (`recall_edge_storm_c_held`). The rule that B is held only while the not-held acknowledge queue is full is checked in part, as at least one RACK_NOTHELD outstanding in each cycle a recall waits on B | Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage. The specification gives no depth for the not-held queue, so a hold while it is partly full cannot be seen at the ports |
-| The Recall bound count covers cases found by hand, not a proof. Its worst is 77 cycles against RECALL_BOUND = 80, and it assumes that each stop comes up when its first-op wait ends, though the home interface picks among ready stops round robin. No test builds its cases at the ports | `unit.acc_manager` builds the one-snapshot case (75 cycles) and a random probe at the manager's ports reached 76. `recall_edge_acc_eight` sees 69 at worst, because no opening add landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports |
+| The Recall bound count covers cases found by hand, not a proof. Its worst is 78 cycles against RECALL_BOUND = 80 since the accumulate pick grants a cycle after its requests, and it assumes that each stop comes up when its first-op wait ends, though the home interface picks among ready stops round robin. No test builds its cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles). `recall_edge_acc_eight` sees 69 at worst, because no opening add landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports |
+| `acc_edge_eight_releases` and `acc_edge_eight_held` (seeds 1 and 2) stop on the bound checker assertion `a_home_recall_clear`, in a sweep of about 25 recalls in consecutive cycles with C ready that follows a round with C held. They are listed known failures. `acc_edge_eight_held` passes on the RTL before the accumulate pick registered its requests | The assertion allows 24 cycles with nothing for acknowledges queued ahead, and the Interface Specification's bound (RECALL_BOUND plus one cycle per acknowledge ahead), checked by `a_recall_bound` and the home model, had not run out when it fired. Whether the assertion's limit or the design is at fault has not been settled |
+| While the wake queue is full, BAR_ARRIVE requests wait for room (up to about 1,400 cycles in `meet_bar_timeout_wakes_held`) instead of being answered at once | The Interface Specification says only that timeouts wait for room in the wake queue. The test accepts either behaviour until the specification settles it |
 | A home interface stop flop loaded from the current drain state instead of the next is caught by no port test, only by `a_stop_is_drain` and its unbounded proof (`home_stop`). A stop flop without reset was not tried against the proof | Such a stop delays a drain by a cycle, within RECALL_BOUND, and the specification fixes no exact recall time |
 | Some rules of the Interface Specification have no test: ERR_COUNT saturation, the wrap of the event counters and the epoch, which error the log keeps when several units report in one cycle, and no new credit grant while three grants wait for RSP | The wraps need 2^32 events or 2^24 grants, and the other two cannot be seen at the ports |
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12). At those depths the home ownership proof reaches neither a second acquire after a release nor two messages in the C queue, and the egress proof reaches neither a response's full 3-cycle wait nor fetch data's full EGR_ENTRIES + 3. The recall acknowledge rule and four accumulate manager properties (`a_stop_seen_next_cycle`, `a_recall_seen_next_cycle`, `a_release_unseen_clean`, `a_stale_stop_clean`) are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness. Simulation assertions check the C queue order |
-| The Murphi models are cut down and still come close to the five-minute limit under heavy load (288 s and 237 s at a load near 28). The message model cannot show that a recall acknowledge always finds a place in the shared C queue, and the pipeline model has no READ or error ops, accumulates on one line only and has no top-level test for its counterexamples P11 and P12 | Larger models ran past five minutes. P11 and P12 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
+| The pipeline model still grants the accumulate pick's action in the cycle of its request, one cycle earlier than the RTL, and `make model` was not run on the current RTL. The Murphi models are cut down and still come close to the five-minute limit under heavy load (288 s and 237 s at a load near 28). The message model cannot show that a recall acknowledge always finds a place in the shared C queue, and the pipeline model has no READ or error ops, accumulates on one line only and has no top-level test for its counterexamples P11 and P12 | Larger models ran past five minutes. P11 and P12 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The pipeline model keeps every partial row at 0 at rest, so it cannot catch an add that reads the wrong partial row or another partial's value | Six such faults planted in the RTL were each caught by the accumulate tests and `unit.acc_manager`, one by only 14 of 39 runs. The partial-row tests were run against two of the six only |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start, with its nets named by hand in `dv/mutants/proofs.txt` | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass. `acc_slots` and `fp_datapath` fail, and `acc_manager`, `line_buffer` and `ingress` have not finished, so the line buffer's and ingress's own logic and the manager's datapath and partial RAMs have no passing layout. The top level, whose own logic is the reset synchronizer, ties and buffers, has no run | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here, and more for `acc_manager`, so two or three run at once, and a parent waits for its blocks. A top-level parent needs every unit laid out first |
-| `acc_slots` fails setup on paths from the stop flops through the slot pick into the tracker holds, and `fp_datapath` on one net over the slew limit | The holds now leave out the pick's action, which removes that path before placement, but no layout run has it yet. In `fp_datapath` one input buffer drives a control bit to all eight lane blocks, and the run with a slew margin stopped in clock tree synthesis at the hold repair's buffer cap, which is now raised |
+| `make pnr` does not pass. `line_buffer` and `acc_manager` have never finished a run, so the line buffer's own logic and the accumulate manager's own wiring between its two blocks have no routed layout, and `acc_datapath`, the manager's new block, has not finished either. `ingress` has not finished on this machine (INGRESS_NOTE). The top level, whose own logic is the reset synchronizer, ties and buffers, has no run. The `acc_manager` parent has no flops of its own, so its port delays are timed from the blocks' clock pins, which may cost hold slack at its inputs | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here with other runs beside it, and a parent waits for its blocks. Every earlier run of these parents was on a machine whose results were not kept. A top-level parent needs every unit laid out first |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to clock tree and hold repair, because the clocks are still ideal there. Every finished layout run with RAM macros ends with positive hold slack |
-| The whole-block synthesis, the layout runs of `ingress_decode`, `ingress`, `acc_slots` and `acc_manager`, and every gate-level check of the reduced tops but the variant I reset check predate three logic changes: the accumulate holds without the pick's action, the recall-order drain grant and the cleared fields of ingress decode | They have not been run again. Variant F synthesis takes about an hour and did not fit beside the layout runs |
+| The gate-level checks of the reduced tops predate the per-lane FP control and the registered accumulate pick requests (GLS_NOTE) | The variant F reduced top takes about an hour to synthesize and build under Verilator, and did not fit beside the layout runs |
 | Six runs fail on the reduced top of variant I, on gates and RTL alike: `dr06_distinct_rate`, `r2_5_retry_no_lock`, `reg_reset_values`, `reg_err_codes` and `reg_counters` (seeds 1 and 2). `make gls-top-test-all` ran there only before it passed the rows' plusargs, and has not run on variant F | The six assume the full sizes: 64 trackers for their rates, the 256-cycle barrier clear and the 8-bit barrier field. The product is built at full size only. The Verilator build of the variant F netlist takes 7.8 GB |
-| `.ci/run` last passed in full on commit a306485, in 100.9 minutes on two cores against the Test Plan's aim of 90, and has not been timed on eight cores against 30 minutes | That run shared the machine with layout runs, with memory full. Later changes were checked only with the runs that the Test Plan lists |
+| `.ci/run` has not been timed on a quiet machine. Its last run (commit 257d5ec) took 42.2 minutes on eight cores against the aim of 30, and the last two-core run (commit a306485) took 100.9 minutes against the Test Plan's aim of 90 | Both runs shared the machine with layout runs and synthesis, with memory full and swapping. The eight-core run spent 15.6 minutes in `make bins`, 10.9 in `make test` and 10.9 in `make mutants` |
