@@ -1576,32 +1576,33 @@ Area and timing
 ===============
 
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
-at the ASAP7 slow corner with ideal clocks and no wires. The units keep their
-boundaries in synthesis, and so do the tracker's parts and the 32 FP slices,
-because ABC takes far longer on one large module than on its pieces. The
-README gives the commit and run time of each variant's run. The variant F
-run was made on a merge that was not kept in the history, whose RTL differs
-from that of 6653b0e only in ``fl_home_release.sv``, where the later form
-regroups the count of queued evictions. Yosys proves the two forms equal
-(``equiv_make``, ``equiv_simple`` and ``equiv_induct``, all 4,368 cells
-proven). The RTL of 6653b0e is that of 4ecde7c. Layout below gives the
-proofs that carry it to later commits and the logic changes since.
+at the ASAP7 slow corner with ideal clocks and no wires, and map with ABC's
+area script. The units keep their boundaries in synthesis, and so do the
+tracker's parts and the 32 FP slices, because ABC takes far longer on one
+large module than on its pieces. The variant F figures below come from a clean
+clone of f9938c8, which has the RTL of main, because the commits after it
+change only tests and documents. That run took 41 minutes and 3.4 GiB of
+memory at its peak. A variant I run of 257d5ec, whose RTL is that of
+f9938c8, had not finished when this section was written, so the variant I
+columns and figures are still those of 6653b0e.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 10 8 12 10 8
+   :widths: 26 10 8 7 10 10 8 7
 
    * - Unit
      - F cells
      - F flops
      - F macros
-     - I cells
+     - F area (µm²)
+     - I cells (6653b0e)
      - I flops
      - I macros
    * - Ingress
-     - 80,834
+     - 80,058
      - 12,967
      - 0
+     - 10,836.0
      - 78,873
      - 12,967
      - 0
@@ -1609,6 +1610,7 @@ proofs that carry it to later commits and the logic changes since.
      - 191,780
      - 13,638
      - 9
+     - 24,377.1
      - 146,758
      - 13,510
      - 9
@@ -1616,6 +1618,7 @@ proofs that carry it to later commits and the logic changes since.
      - 98,031
      - 4,144
      - 0
+     - 10,785.4
      - 52,494
      - 4,144
      - 0
@@ -1623,41 +1626,47 @@ proofs that carry it to later commits and the logic changes since.
      - 25,899
      - 0
      - 0
+     - 2,677.5
      - 26,174
      - 0
      - 0
    * - Home interface
-     - 54,777
+     - 54,695
      - 8,603
      - 0
+     - 7,464.3
      - 54,559
      - 8,571
      - 0
    * - Line buffer
-     - 214,845
-     - 15,159
+     - 215,338
+     - 15,319
      - 16
+     - 28,330.7
      - 65,445
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,419
+     - 21,007
      - 0
      - 0
+     - 2,100.8
      - 21,582
      - 0
      - 0
    * - of which the FP datapath
-     - 140,620
-     - 7,564
+     - 141,273
+     - 7,641
      - 0
+     - 15,500.4
      - --
      - --
      - --
    * - Accumulate manager
-     - 43,411
-     - 4,291
+     - 44,971
+     - 5,109
      - 32
+     - 13,089.3
      - --
      - --
      - --
@@ -1665,13 +1674,15 @@ proofs that carry it to later commits and the logic changes since.
      - 8,435
      - 1,723
      - 3
+     - 4,750.3
      - 8,435
      - 1,723
      - 3
    * - Monitors
-     - 33,295
+     - 32,981
      - 4,172
      - 1
+     - 7,183.4
      - 33,089
      - 4,172
      - 1
@@ -1679,13 +1690,15 @@ proofs that carry it to later commits and the logic changes since.
      - 12,782
      - 2,579
      - 9
+     - 4,027.9
      - 12,383
      - 2,494
      - 9
    * - Registers
-     - 10,897
+     - 11,111
      - 1,745
      - 0
+     - 1,503.2
      - 3,000
      - 424
      - 0
@@ -1693,26 +1706,28 @@ proofs that carry it to later commits and the logic changes since.
      - 12
      - 2
      - 0
+     - 1.5
      - 14
      - 2
      - 0
    * - Total
-     - 651,068
-     - 64,879
+     - 652,163
+     - 65,857
      - 70
+     - 101,563.7
      - 402,556
      - 50,858
      - 38
 
-The worst setup slack is +324.6 ps in variant F and +477.9 ps in variant I,
+The line buffer counts its eight per-lane copies of the FP lane control (368
+cells and 88 flops), and the accumulate manager its own eight (320 cells and
+72 flops).
+
+The worst setup slack is +417.7 ps in variant F and +477.9 ps at 6653b0e in variant I,
 so both meet 2.5 ns before placement with more than the 250 ps we set aside
-for wires. Variant F went from -916 ps to +56 ps over two changes of the
-accumulate manager (see Frames), to +285.8 ps when the line and operand RAM
-reads moved to the pick and the slot LRU was touched a cycle late, and to
-+371.4 ps when the accumulate stop left the home interface from a flop of
-its own. With the stop registered in the manager it is +324.6 ps. The
-manager gained 64 flops for the registered stop and recall bits, and the
-home interface 25 for the reordering C queue, which variant I has as well.
+for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
+slot lines through its victim choice into its holds, and none of those
+paths is among the ten worst now.
 
 .. list-table:: Worst paths of variant F
    :header-rows: 1
@@ -1720,12 +1735,19 @@ home interface 25 for the reordering C queue, which variant I has as well.
 
    * - Slack
      - Path
-   * - +324.6 ps, +327.5 ps
-     - The manager's slot lines (``line_q``) through its victim choice into
-       its home and tracker slot holds
-   * - +329.8 ps to +415.2 ps
-     - The same start into the manager's slot touched, valid and live state,
-       its slot LRU, keys, FTZ bits and frame register
+   * - +417.7 ps to +424.6 ps
+     - The tracker's slot index (``slot_q``) through the pick into the line
+       buffer's slot busy bits and in-flight counts
+   * - +430.8 ps
+     - The same start into the tracker's issued bits of ordered
+       predecessors (``stream_pred_issued_q``)
+   * - +455.9 ps
+     - The tracker valids into the blocked bits of the home interface's
+       acquire table
+   * - +483.3 ps to +502.8 ps
+     - The slot index into the tracker's own slot index and slot valids, the
+       manager's registered slot reads of adds, reads and drains, and the
+       home interface's first-use bits of the slots (``slot_first_q``)
 
 The pick still selects the accumulate state of a line slot for each of the 64
 trackers every cycle, which is why it is 98,031 cells in variant F against
@@ -1754,21 +1776,23 @@ decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
      - -23.0 ps, ``hif_acc_stop_i`` to the tracker holds
 
 That run gave every input 500 ps of the partner's cycle, which is
-pessimistic for ``hif_acc_stop_i``. In the whole-block run above that
-signal comes from the home interface's stop flops, and no path from it is
-among the ten worst of variant F. The manager now registers it, so it
-reaches only flops, its own and, through one gate, the age matrix of the
-recall and eviction drains.
+pessimistic for ``hif_acc_stop_i``. The manager now registers that signal,
+so it reaches only flops, its own and, through one gate, the age matrix of
+the recall and eviction drains. No path from it is among the ten worst of
+the whole-block run of variant F.
 
-In variant I the worst paths start at the tracker valids, its ordered
-predecessor pointers and slot index and at the barrier unit's ready. They
-run into the acquire table of the home interface (+477.9 ps and +542.8 ps),
-the line buffer's EX register (+629.2 ps), its slot busy and in-flight
-counts (+647.0 ps) and the recall acknowledge order of the home interface
-(+648.4 ps).
+At 6653b0e the worst paths of variant I start at the tracker valids, its
+ordered predecessor pointers and slot index and at the barrier unit's ready.
+They run into the acquire table of the home interface (+477.9 ps and
++542.8 ps), the line buffer's EX register (+629.2 ps), its slot busy and
+in-flight counts (+647.0 ps) and the recall acknowledge order of the home
+interface (+648.4 ps).
 
-Hold at the fast corner is -2 ps in both variants on flops that drive a RAM
-macro pin directly. We leave it to hold repair in layout, because the clocks
+Hold at the fast corner is -1.9 ps in variant F (and -2 ps in variant I at 6653b0e), on
+flops that drive a RAM macro pin with no gate between. In variant F these
+are the ingress allocation flops (``ing_trk_alloc_o``) into the write data
+of the tracker's operand RAM, which arrive at 48.1 ps against the macro's
+50 ps hold time. We leave it to hold repair in layout, because the clocks
 are still ideal here. Every layout run with RAM macros that has finished,
 the tracker with its operand RAM among them, ends with positive hold slack
 at the BC corner after hold repair.
