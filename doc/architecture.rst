@@ -1723,9 +1723,9 @@ The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is +417.7 ps in variant F and +477.9 ps at 6653b0e in variant I,
-so both meet 2.5 ns before placement with more than the 250 ps we set aside
-for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
+The worst setup slack is +417.7 ps in variant F and was +477.9 ps in
+variant I at 6653b0e, so both meet 2.5 ns before placement with more than
+the 250 ps we set aside for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
 slot lines through its victim choice into its holds, and none of those
 paths is among the ten worst now.
 
