@@ -1582,9 +1582,8 @@ tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces. The variant F figures below come from a clean
 clone of f9938c8, which has the RTL of main, because the commits after it
 change only tests and documents. That run took 41 minutes and 3.4 GiB of
-memory at its peak. A variant I run of 257d5ec, whose RTL is that of
-f9938c8, had not finished when this section was written, so the variant I
-columns and figures are still those of 6653b0e.
+memory at its peak. The variant I figures come from a clean clone of 257d5ec, whose RTL is that
+of f9938c8, which took 50 minutes beside layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -1595,7 +1594,7 @@ columns and figures are still those of 6653b0e.
      - F flops
      - F macros
      - F area (µm²)
-     - I cells (6653b0e)
+     - I cells
      - I flops
      - I macros
    * - Ingress
@@ -1603,7 +1602,7 @@ columns and figures are still those of 6653b0e.
      - 12,967
      - 0
      - 10,836.0
-     - 78,873
+     - 78,458
      - 12,967
      - 0
    * - Tracker
@@ -1611,7 +1610,7 @@ columns and figures are still those of 6653b0e.
      - 13,638
      - 9
      - 24,377.1
-     - 146,758
+     - 145,058
      - 13,510
      - 9
    * - of which the pick
@@ -1619,7 +1618,7 @@ columns and figures are still those of 6653b0e.
      - 4,144
      - 0
      - 10,785.4
-     - 52,494
+     - 50,756
      - 4,144
      - 0
    * - of which the search
@@ -1635,7 +1634,7 @@ columns and figures are still those of 6653b0e.
      - 8,603
      - 0
      - 7,464.3
-     - 54,559
+     - 54,552
      - 8,571
      - 0
    * - Line buffer
@@ -1643,7 +1642,7 @@ columns and figures are still those of 6653b0e.
      - 15,319
      - 16
      - 28,330.7
-     - 65,445
+     - 65,832
      - 6,995
      - 16
    * - of which the integer ALU
@@ -1683,7 +1682,7 @@ columns and figures are still those of 6653b0e.
      - 4,172
      - 1
      - 7,183.4
-     - 33,089
+     - 33,372
      - 4,172
      - 1
    * - Egress
@@ -1715,7 +1714,7 @@ columns and figures are still those of 6653b0e.
      - 65,857
      - 70
      - 101,563.7
-     - 402,556
+     - 401,104
      - 50,858
      - 38
 
@@ -1723,9 +1722,9 @@ The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is +417.7 ps in variant F and was +477.9 ps in
-variant I at 6653b0e, so both meet 2.5 ns before placement with more than
-the 250 ps we set aside for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
+The worst setup slack is +417.7 ps in variant F and +414.4 ps in variant I,
+so both meet 2.5 ns before placement with more than the 250 ps we set aside
+for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
 slot lines through its victim choice into its holds, and none of those
 paths is among the ten worst now.
 
@@ -1781,14 +1780,14 @@ so it reaches only flops, its own and, through one gate, the age matrix of
 the recall and eviction drains. No path from it is among the ten worst of
 the whole-block run of variant F.
 
-At 6653b0e the worst paths of variant I start at the tracker valids, its
-ordered predecessor pointers and slot index and at the barrier unit's ready.
-They run into the acquire table of the home interface (+477.9 ps and
-+542.8 ps), the line buffer's EX register (+629.2 ps), its slot busy and
-in-flight counts (+647.0 ps) and the recall acknowledge order of the home
-interface (+648.4 ps).
+The worst paths of variant I start at the tracker valids and its ordered
+predecessor pointers. They run into the acquire table of the home interface
+(+414.4 ps and +584.7 ps), the line buffer's slot busy and in-flight counts
+(+508.5 ps and +516.3 ps), the home interface's ``slot_first_q``
+(+517.0 ps), the tracker's own issue and slot records (+527.5 to +607.5 ps)
+and egress (+633.5 ps).
 
-Hold at the fast corner is -1.9 ps in variant F (and -2 ps in variant I at 6653b0e), on
+Hold at the fast corner is -1.9 ps in both variants, on
 flops that drive a RAM macro pin with no gate between. In variant F these
 are the ingress allocation flops (``ing_trk_alloc_o``) into the write data
 of the tracker's operand RAM, which arrive at 48.1 ps against the macro's
