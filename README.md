@@ -146,13 +146,14 @@ buffer proof, and in that run passed all 14.
 at the slow corner and hold at the fast one. It maps with ABC's area script,
 because the speed script did not finish in 64 minutes. Both variants meet
 2.5 ns with more than the 250 ps set aside for wires. The Architecture
-document's Area and timing section gives the figures by unit, the worst
-paths, and the proof that the variant F run's merge has the RTL of 6653b0e.
+document's Area and timing section gives the figures by unit and the worst
+paths. Both runs have the current RTL and shared the machine with layout
+runs.
 
 | variant | RTL | cells | flops | macros | area | worst setup slack at 2.5 ns | run time | target |
 |---|---|---|---|---|---|---|---|---|
-| F | 6653b0e | 651,068 | 64,879 | 70 | 101,168 µm² | +324.6 ps | 61 min | `make synth SYN_VARIANT=F` |
-| I | 6653b0e | 402,556 | 50,858 | 38 | 66,320 µm² | +477.9 ps | 26 min | `make synth SYN_VARIANT=I` |
+| F | f9938c8 | 652,163 | 65,857 | 70 | 101,564 µm² | +417.7 ps | 41 min | `make synth SYN_VARIANT=F` |
+| I | 257d5ec | 401,104 | 50,858 | 38 | 66,180 µm² | +414.4 ps | 50 min | `make synth SYN_VARIANT=I` |
 
 ## Layout
 
@@ -178,7 +179,7 @@ antenna violation, an unrouted net, or a report it cannot read.
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 261484c | 6,174 | +572.0 ps | +20.6 ps | 0 | 0 | pass |
 | `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 261484c | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 4ecde7c | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 261484c | | | | | | INGRESS_RESULT |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 261484c | 18,583 | +349.2 ps | +35.6 ps | 0 | 0 | pass |
 | `make pnr-tracker` | fl_tracker (reduced) | 4ecde7c | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | d10f878 | 18,643 | +27.3 ps | +18.5 ps | 0 | 0 | pass |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 4ecde7c | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass |
@@ -210,11 +211,13 @@ top under Verilator, once Yosys has rebuilt it from the Liberty cell functions.
 
 | netlist | target | RTL | result |
 |---|---|---|---|
-| fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 8964b5b | 4, 8 and 14 control outputs known |
+| fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 261484c, the current RTL of these units | 4, 8 and 14 control outputs known |
 | fl_barrier, fl_egress and fl_tracker, routed | `make gls-routed-barrier gls-routed-egress`, and `gls-routed-tracker` with `GLS_NETLIST=` | their layout runs | 4, 8 and 14 control outputs known. The tracker netlist was taken from its run's work folder before `make pnr-check` read the run |
-| reduced top of variant I, 180,131 cells | `make gls-top` | 8964b5b | 13 control outputs known |
-| reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | 1161010 or earlier | `int_scalar` and `apb_regs` pass. Of the 74 rows listed then, run without their plusargs, 68 pass and 6 fail as on RTL at the same sizes, with the same summary lines |
-| reduced top of variant F, 359,898 cells | `make gls-top gls-top-test GLS_VARIANT=F`, also with `GLS_TEST="acc_recall_eight fp_corner"` | e80c68b | 13 control outputs known. `int_scalar`, `fp_ops_sweep`, `acc_recall_sweep`, `acc_recall_eight` and `fp_corner` pass with the summary and result lines of RTL at the same sizes |
+| reduced top of variant I, 180,131 cells | `make gls-top` | 261484c | 13 control outputs known |
+| reduced top of variant I | `make gls-top-test` | 261484c | `int_scalar` and `apb_regs` pass. `make gls-top-test-all` last ran on 1161010 or earlier, without the rows' plusargs: of 74 rows, 68 passed and 6 failed as on RTL at the same sizes |
+| reduced top of variant F, 360,251 cells | `make gls-top GLS_VARIANT=F` | f9938c8 | 13 control outputs known |
+| reduced top of variant F, 360,251 cells | `make gls-top-test GLS_VARIANT=F` | f9938c8 | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass against the reference model (300, 1,208 and 804 responses replayed). Their summary lines were not compared with RTL at the same sizes this time |
+| reduced top of variant F, 359,898 cells | `make gls-top-test GLS_VARIANT=F GLS_TEST="acc_recall_eight fp_corner"` | e80c68b | `acc_recall_eight` and `fp_corner` pass with the summary and result lines of RTL at the same sizes |
 
 ## Known issues
 
@@ -237,8 +240,8 @@ top under Verilator, once Yosys has rebuilt it from the Liberty cell functions.
 | The pipeline model still grants the accumulate pick's action in the cycle of its request, one cycle earlier than the RTL, and `make model` was not run on the current RTL. The Murphi models are cut down and still come close to the five-minute limit under heavy load (288 s and 237 s at a load near 28). The message model cannot show that a recall acknowledge always finds a place in the shared C queue, and the pipeline model has no READ or error ops, accumulates on one line only and has no top-level test for its counterexamples P11 and P12 | Larger models ran past five minutes. P11 and P12 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The pipeline model keeps every partial row at 0 at rest, so it cannot catch an add that reads the wrong partial row or another partial's value | Six such faults planted in the RTL were each caught by the accumulate tests and `unit.acc_manager`, one by only 14 of 39 runs. The partial-row tests were run against two of the six only |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start, with its nets named by hand in `dv/mutants/proofs.txt` | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass. `line_buffer` and `acc_manager` have never finished a run, so the line buffer's own logic and the accumulate manager's own wiring between its two blocks have no routed layout, and `acc_datapath`, the manager's new block, has not finished either. `ingress` has not finished on this machine (INGRESS_NOTE). The top level, whose own logic is the reset synchronizer, ties and buffers, has no run. The `acc_manager` parent has no flops of its own, so its port delays are timed from the blocks' clock pins, which may cost hold slack at its inputs | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here with other runs beside it, and a parent waits for its blocks. Every earlier run of these parents was on a machine whose results were not kept. A top-level parent needs every unit laid out first |
+| `make pnr` does not pass. `line_buffer` and `acc_manager` have never finished a run, so the line buffer's own logic and the accumulate manager's own wiring between its two blocks have no routed layout that passes, and `acc_datapath`, the manager's new block, has not finished either. The top level, whose own logic is the reset synchronizer, ties and buffers, has no run. The `acc_manager` parent has no flops of its own, so its port delays are timed from the blocks' clock pins, which may cost hold slack at its inputs | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here with other runs beside it, and a parent waits for its blocks. Every earlier run of these parents was on a machine whose results were not kept. A top-level parent needs every unit laid out first |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | Left to clock tree and hold repair, because the clocks are still ideal there. Every finished layout run with RAM macros ends with positive hold slack |
-| The gate-level checks of the reduced tops predate the per-lane FP control and the registered accumulate pick requests (GLS_NOTE) | The variant F reduced top takes about an hour to synthesize and build under Verilator, and did not fit beside the layout runs |
+| The variant I reduced top was checked on 261484c, before the per-lane FP control, whose only trace in variant I is unused input bits of the line buffer (Yosys proves the logic equal). On the current RTL the variant F reduced top ran three top-level tests, not the five of its earlier check, and `make gls-routed` was not run on this machine | The variant F reduced top takes about an hour to synthesize and build under Verilator, and ran beside the layout runs |
 | Six runs fail on the reduced top of variant I, on gates and RTL alike: `dr06_distinct_rate`, `r2_5_retry_no_lock`, `reg_reset_values`, `reg_err_codes` and `reg_counters` (seeds 1 and 2). `make gls-top-test-all` ran there only before it passed the rows' plusargs, and has not run on variant F | The six assume the full sizes: 64 trackers for their rates, the 256-cycle barrier clear and the 8-bit barrier field. The product is built at full size only. The Verilator build of the variant F netlist takes 7.8 GB |
 | `.ci/run` has not been timed on a quiet machine. Its last run (commit 257d5ec) took 42.2 minutes on eight cores against the aim of 30, and the last two-core run (commit a306485) took 100.9 minutes against the Test Plan's aim of 90 | Both runs shared the machine with layout runs and synthesis, with memory full and swapping. The eight-core run spent 15.6 minutes in `make bins`, 10.9 in `make test` and 10.9 in `make mutants` |
