@@ -50,6 +50,15 @@ endif
 # missed setup from that block and hold at the partial RAMs after global
 # routing. pnr_cts.tcl puts the RAMs among the flops while CTS runs. The
 # manager now has its RAMs inside the datapath block.
+# The accumulate datapath's 32 RAM macros have their 208 pins on the M4 of
+# one edge and block M1 to M4. Its first run, at 25% with four rows 10 um
+# apart, was still removing overflow in global routing after two hours, most
+# of it horizontal and in the lower rows, where cells sat in the channels
+# between macros. It now runs at 20% with three rows 45 um apart and no
+# cells in those channels (pnr_macros.tcl).
+ifeq ($(DESIGN_NAME),fl_acc_datapath)
+export FL_MACRO_ROW_GAP = 45
+endif
 ifeq ($(DESIGN_NAME),fl_line_buffer)
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl
 endif

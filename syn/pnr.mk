@@ -16,8 +16,8 @@ PNR_CORES ?= 4
 # manager places its slot logic and its datapath as blocks, so that the
 # partial RAMs get their clocks inside the datapath's own run, and the line
 # buffer places its ALU, WB, slot state and response logic. The datapath's
-# 32 RAM macros are 7,340 of its 10,361 um2, and at 25% their four rows
-# leave a strip above them and most of the last row for its logic.
+# 32 RAM macros are 7,340 of its 10,361 um2. At 20% they fill three rows of
+# eleven, 45 um apart, with the logic between and above the rows.
 PNR_RUNS ?= barrier:fl_barrier:full:30 \
             csr:fl_csr:full:40 \
             egress:fl_egress:full:40 \
@@ -37,7 +37,7 @@ PNR_RUNS ?= barrier:fl_barrier:full:30 \
             lb_response:fl_lb_response:full:40 \
             line_buffer:fl_line_buffer:full:40:I:int_alu+lb_wb+lb_slot_state+lb_response \
             acc_slots:fl_acc_slots:full:40 \
-            acc_datapath:fl_acc_datapath:full:25 \
+            acc_datapath:fl_acc_datapath:full:20 \
             acc_manager:fl_acc_manager:full:40:F:acc_slots+acc_datapath \
             monitor:fl_monitor:reduced:40
 
