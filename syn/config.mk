@@ -54,10 +54,13 @@ endif
 # one edge and block M1 to M4. Its first run, at 25% with four rows 10 um
 # apart, was still removing overflow in global routing after two hours, most
 # of it horizontal and in the lower rows, where cells sat in the channels
-# between macros. It now runs at 20% with three rows 45 um apart and no
-# cells in those channels (pnr_macros.tcl).
+# between macros. It now runs at 20% with three rows 45 um apart, and the
+# rows of cells stop 5.5 um short of each macro's sides, so that the 10 um
+# channels between macros keep no cells and carry only the pins' nets up and
+# down to the gaps between the rows.
 ifeq ($(DESIGN_NAME),fl_acc_datapath)
 export FL_MACRO_ROW_GAP = 45
+export MACRO_ROWS_HALO_X = 5.5
 endif
 ifeq ($(DESIGN_NAME),fl_line_buffer)
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl

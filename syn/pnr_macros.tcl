@@ -12,9 +12,7 @@ set core_right [expr { [$core xMax] / $dbu }]
 set core_bottom [expr { [$core yMin] / $dbu }]
 set channel 10.0
 # FL_MACRO_ROW_GAP widens the space between two rows of macros, so that the
-# logic can sit between the rows instead of all above them. The channel left
-# of each macro then gets a placement blockage and carries only the nets of
-# the macro's pins up and down to the rows' gaps, where they can turn.
+# logic can sit between the rows instead of all above them.
 set row_gap $channel
 if { [info exists ::env(FL_MACRO_ROW_GAP)] } {
   set row_gap $::env(FL_MACRO_ROW_GAP)
@@ -40,10 +38,6 @@ foreach inst [lsort -command fl_by_height [find_macros]] {
     set row_height 0.0
   }
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
-  if { [info exists ::env(FL_MACRO_ROW_GAP)] } {
-    odb::dbBlockage_create $block [expr { int(($x - $channel) * $dbu) }] \
-      [expr { int($y * $dbu) }] [expr { int($x * $dbu) }] [expr { int(($y + $height) * $dbu) }]
-  }
   set x [expr { $x + $width + $channel }]
   set row_height [expr { max($row_height, $height) }]
 }
