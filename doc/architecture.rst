@@ -1577,13 +1577,15 @@ Area and timing
 
 ``make synth SYN_VARIANT=F`` and ``SYN_VARIANT=I`` synthesize the whole block
 at the ASAP7 slow corner with ideal clocks and no wires, and map with ABC's
-area script. The units keep their boundaries in synthesis, and so do the
+area script, because the speed script had not finished after 64 minutes. The
+units keep their boundaries in synthesis, and so do the
 tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces. The variant F figures below come from a clean
 clone of f9938c8, which has the RTL of main, because the commits after it
 change only tests and documents. That run took 41 minutes and 3.4 GiB of
-memory at its peak. The variant I figures come from a clean clone of 257d5ec, whose RTL is that
-of f9938c8, which took 50 minutes beside layout runs.
+memory at its peak. The variant I figures come from a clean clone of 257d5ec,
+whose RTL is that of f9938c8, and that run took 50 minutes. Both runs shared
+the machine with layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -1891,6 +1893,9 @@ hold by more than repair can fix, as the first ``egress`` run showed. With
 the reference pin the current ``egress`` run found 303 endpoints below the
 20 ps hold margin after clock tree synthesis and fixed them with 364
 buffers. A unit without flops (``int_alu``) is timed from the virtual clock.
+The ``acc_manager`` parent has no flops of its own either, so its port delays
+count from the clock pins of its blocks, which may cost hold slack at its
+inputs.
 Every unit gets its reset from the synchronizer at the top, so a unit run
 times ``rst_ni`` as an input with the same delays as the data ports, and the
 recovery and removal checks of every flop count towards its slacks.
@@ -2025,7 +2030,9 @@ match only its mean latency to the flop tree, so the blocks' own clock
 latency would stay nearly unoffset and the RAM clocks, on the long wires of
 that tree, would come late at the fast corner. ``syn/pnr_cts.tcl`` therefore
 shows the RAM macros to clock tree synthesis as flops. The figures of both
-runs predate this.
+runs predate this. The partial RAMs now sit inside the ``acc_datapath``
+block, whose own run balances their clocks, so ``line_buffer`` is the one run
+left that puts RAM macros in the flop clock tree.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -2167,7 +2174,8 @@ synthesis and ended with +522.3 ps after routing, so the paths that failed
 the fourth and fifth runs are gone. ``fp_datapath``, with one copy of the
 valid and control per lane (DR-36), is the first parent run to pass its
 check, so the power connection and pin access of a placed block work at
-least there.
+least there. Every earlier run of the ``line_buffer`` and ``acc_manager``
+parents was made on a machine whose results were not kept.
 
 Changes since the runs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2235,7 +2243,9 @@ before placement. The worst paths into the round-robin pointer went from
 ABC mapping the pick differently, so we read these figures as no loss, not
 as a gain. The fifth ``acc_slots`` run was the first with the change.
 
-Figures made on older RTL stand for the current RTL where Yosys proves the
+The runs on 261484c, 3ac9f7c and 3ab6599 differ from the current RTL of their
+unit only in a new constant in ``fl_pkg``. Figures made on older RTL stand
+for the current RTL where Yosys proves the
 unit unchanged. The RTL of every unit in the README's Layout table is that of
 4ecde7c, apart from the ``home_if`` run (commit d10f878), whose
 ``fl_home_release.sv`` Yosys proves equal to the later form. After 4ecde7c
