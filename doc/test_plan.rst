@@ -26,6 +26,22 @@ the FP datapath, the accumulate manager, the barrier unit and the monitor
 unit with its table. They share the rules of the top-level tests and run several seeds
 each, and all but the integer ALU's bind the units' checkers.
 
+To run one test by hand, make the venv of ``.ci/run`` once (``make clean``
+removes it), build the top level of a variant and give ``dv/run_tests.py
+--only`` part of a run label (``<test>.<variant>.s<seed>`` or
+``unit.<unit>.s<seed>``). ``JOBS`` should be kept small on a shared machine.
+
+.. code-block:: sh
+
+   python3 -m venv build/fpref_venv
+   build/fpref_venv/bin/pip install softfloatpy==1.2.3.post1
+   make JOBS=2 build/top_f/Vfl_tb      # top level of variant F, top_i for I
+   python3 dv/run_tests.py --only int_scalar.F --jobs 1
+
+The script prints ``PASS``, ``FAIL`` or ``KNOWN`` (listed in
+``dv/tests/known_failures.txt``) for each check, each ``TARGET`` line with
+its verdict and ``N passed, N failed``, and fails on any failure not listed.
+
 Checks in every test
 ====================
 
@@ -646,6 +662,14 @@ Targets
      - 0.55 per cycle
      - ``mix_distinct_rate``
 
+Two kinds of traffic lower these rates and are left out of the target
+tests. Integer fetches to a hot accumulate line take two issue cycles each,
+so ``acc_target_hot_line`` measured 0.908 with one fetch every 22.8 cycles.
+Accumulate adds mixed into the distinct-line traffic gave 0.555 at 2% and
+0.523 at 5% of requests (``mix_distinct_rate +acc_pct=2`` and ``5``, run by
+hand). With more than eight lines accumulating, one opening in a run of
+``acc_rand_mix`` waited 586 cycles, which the test does not print.
+
 Design review cases
 ===================
 
@@ -1079,6 +1103,7 @@ and has no cover task. Its twin is ``a_stop_is_drain`` in the home interface
 checker. It took 24 s (11 s of CPU time) in one ``make formal-home_stop`` run
 at a load average of about 14. A copy of ``fl_home_if.sv`` whose stop flop
 was loaded from the current slot state instead of the next one failed it.
+A stop flop without reset was not tried against the proof.
 
 The fields proof (``ingress_fields``) puts two decoders of each variant side
 by side. The two requests share their opcode, ``acc``, ``ordered``, ``rid``
@@ -1348,7 +1373,10 @@ breaks the property. The tracker and home interface proofs are bounded
 because abc pdr ran 10 to 15 minutes on each without an answer, and
 k-induction fails without invariants on their chains and queues. The
 egress proof is bounded because abc pdr had proved 6 of its 15 assertions
-after 10 minutes. Their depths are what fits in the run time of CI.
+after 10 minutes. Their depths are what fits in the run time of CI, and each
+further step costs two to three times the one before. At depth 12 the
+``home_if`` proof never has two messages in the C queue, so simulation
+assertions check the C queue order.
 
 The cover runs show how far each depth gets. The table gives the step at
 which each cover is first reached, counted from the reset cycle as step 0,
@@ -2259,6 +2287,7 @@ cycles, because the specification states each rule only there. Whether a
 recall held on B was held because the queue of not-held acknowledges was
 full cannot be seen at the ports, which is why the check of every test
 (see Recall edges) asks only that some not-held acknowledge be outstanding.
+The specification gives no depth for that queue.
 
 The accumulate recall tests place a recall against request headers, not
 against the cycle in which the manager takes the stop, picks a victim or
@@ -2450,6 +2479,10 @@ under ``taskset -c 0,1`` behaves as on a 2-core machine. The 8-core column is
 an estimate and was not measured, because the machine was shared. It takes
 the 2-core CPU time divided by eight, or the step's longest serial part where
 that is longer (a Verilator run of a top, the BF16 accuracy run, one proof).
+The later full run on commit 257d5ec used all eight cores of the shared
+machine, beside layout runs and synthesis, and took 42.2 minutes, of which
+15.6 went to ``make bins``, 10.9 to ``make test`` and 10.9 to ``make
+mutants``.
 
 .. list-table::
    :header-rows: 1
