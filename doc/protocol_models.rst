@@ -456,6 +456,8 @@ Left out of the pipeline model
   minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
+* The registered requests of the accumulate pick. The model grants the
+  pick's action in the cycle of its request, one cycle earlier than the RTL.
 * The split of IS into pick and issue. The RTL starts the line RAM read from
   the pick and lets the bank block stop only the issue, so a stopped pick
   asks for the bank that the release read holds, and the release read's row
@@ -630,7 +632,9 @@ false, error "drain starts within four cycles of the last add").
 With the rule, the drain waits for the hold, which is up at cycle 2, and A
 is then in RD, so the drain is decided at cycle 3.
 
-None of P11 to P13 has a directed test in the top-level testbench yet.
+None of P11 to P13 has a directed test in the top-level testbench yet. P11
+and P12 need cycles inside the manager that the ports do not show, and
+``unit.acc_manager`` drives P11.
 ``unit.acc_manager`` issues adds to a victim in the cycle after its choice.
 
 Results
