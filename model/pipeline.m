@@ -35,12 +35,14 @@ const
   -- register of its own, its release hold covers a pending request of the
   -- trackers, and a drain is decided only with no add of its line in RD.
   -- Its holds are registered from the state before the action of their
-  -- cycle, and a victim is drained only once its line is held.
+  -- cycle, and a victim is drained only once its line is held. The pick
+  -- registers the request of the line and grants it in the next cycle.
   STOP_REGISTERED: true;
   HOLD_COVERS_REQUEST: true;
   DRAIN_AFTER_RD: true;
   HOLD_BEFORE_ACTION: true;
   VICTIM_WAITS_HOLD: true;
+  PICK_REGISTERED: true;
 
   -- Accumulate adds of one line go round this many partials. Below four,
   -- an add meets the last add of its partial before that one's F4.
@@ -156,6 +158,11 @@ var
   acc_victim: boolean;
   prep: prep_t;
   stop_q: boolean;
+
+  -- Request of line 0 in the pick register, and whether it was made under
+  -- the stop, which a stop raised since does not drop
+  want_q: action_t;
+  want_stopped_q: boolean;
 
   -- The manager's holds on line 0 towards the trackers and the release
   -- read, as their registers hold them
@@ -582,6 +589,7 @@ begin
   acc_state := ACC_FREE;
   prep := PREP_NONE;
   stop_q := false;
+  want_q := ACT_NONE;
   trk_hold_q := false;
   release_hold_q := false;
   for l: line_t do
@@ -615,7 +623,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     (other -> arrival = 0 & !burst)
     & (burst -> arrival = 0)
     & (victim -> acc_state = ACC_RUN & !acc_victim & prep = PREP_NONE & !stop_seen()
-                 & !add_in_rd())
+                 & !add_in_rd() & want_q = ACT_NONE)
     & (event = 0 | slot_state[event - 1] = SLOT_OPEN
        | slot_state[event - 1] = SLOT_RELEASED)
     & (arrival != 0 & arrival < 13 & (arrival - 1) % 2 = 0 -> acc_state = ACC_FREE)
@@ -643,6 +651,7 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     moved: boolean;
     settled: boolean;
     action: action_t;
+    want: action_t;
     request: prep_t;
     head: 0..TRACKERS;
     read_line0: boolean;
@@ -653,36 +662,61 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       next_state[m] := slot_state[m];
     end;
 
-    -- Manager decision, from the state at the start of the cycle. A drain
+    -- Manager request, from the state at the start of the cycle. A drain
     -- needs its line settled, with no add in RD.
     stop_now := slot_state[0] = SLOT_STOPPED;
     rd_add := add_in_rd();
     settled := acc_state = ACC_RUN & (!DRAIN_AFTER_RD | !rd_add);
-    action := ACT_NONE;
+    want := ACT_NONE;
     if stop_seen() then
       if settled then
-        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+        want := acc_live ? ACT_COMBINE : ACT_DISCARD;
       elsif prep != PREP_NONE then
-        action := ACT_CLEAR;
+        want := ACT_CLEAR;
       end;
     elsif acc_state = ACC_RUN & acc_victim then
       if settled & (!VICTIM_WAITS_HOLD | trackers_held()) then
-        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+        want := acc_live ? ACT_COMBINE : ACT_DISCARD;
       end;
     elsif prep = PREP_OPEN then
       if acc_state != ACC_FREE then
-        action := ACT_CLEAR;
+        want := ACT_CLEAR;
       elsif !busy[0] then
-        action := ACT_OPEN;
+        want := ACT_OPEN;
       end;
     elsif prep = PREP_DRAIN then
       if acc_state = ACC_FREE then
-        action := ACT_CLEAR;
+        want := ACT_CLEAR;
       elsif settled then
-        action := acc_live ? ACT_COMBINE : ACT_DISCARD;
+        want := acc_live ? ACT_COMBINE : ACT_DISCARD;
       end;
-    elsif victim then
-      action := ACT_VICTIM;
+    end;
+
+    -- Grant of last cycle's request. A drain is dropped when an add is in
+    -- RD now, and a request made without the stop when the stop has come
+    -- up since. A dropped request is asked for again from this cycle's
+    -- state, but a granted one is not, because the state does not show the
+    -- action yet. The victim choice stands for the grant of another line's
+    -- request, so it needs an empty register here.
+    if PICK_REGISTERED then
+      action := want_q;
+      if (action = ACT_COMBINE | action = ACT_DISCARD) & DRAIN_AFTER_RD & rd_add then
+        action := ACT_NONE;
+      elsif action != ACT_NONE & !want_stopped_q & stop_seen() then
+        action := ACT_NONE;
+        cover "request dropped for a stop raised after it" true;
+      end;
+      if action != ACT_NONE then
+        want := ACT_NONE;
+      elsif want_q = ACT_NONE & victim then
+        action := ACT_VICTIM;
+      end;
+    else
+      action := want;
+      want := ACT_NONE;
+      if action = ACT_NONE & victim then
+        action := ACT_VICTIM;
+      end;
     end;
     if action = ACT_OPEN & slot_state[0] = SLOT_STOPPED then
       cover "line opened in the cycle its stop is raised" true;
@@ -706,8 +740,8 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
           error "drain starts within four cycles of the last add";
         end;
       end;
-      if pipe[4].valid & pipe[4].class = OP_ACC then
-        cover "drain starts four cycles after the last add" true;
+      if pipe[5].valid & pipe[5].class = OP_ACC then
+        cover "drain starts five cycles after the last add" true;
       end;
     end;
 
@@ -1074,9 +1108,9 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
       waiting_count := waiting_count + 1;
     end;
 
-    -- Manager state. Frames run out first, then the request and the action
-    -- of this cycle, which goes last and wins. An add sets the live bit in
-    -- RD.
+    -- Manager state. Frames run out first, then the request of the trackers
+    -- and the action granted in this cycle, which goes last and wins. An add
+    -- sets the live bit in RD.
     if rd_add then
       acc_live := true;
     end;
@@ -1095,6 +1129,12 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     end;
     if request != PREP_NONE then
       prep := request;
+    end;
+    want_q := want;
+    if want = ACT_NONE then
+      undefine want_stopped_q;
+    else
+      want_stopped_q := stop_seen();
     end;
     if HOLD_BEFORE_ACTION then
       trk_hold_q := trackers_held_now();
@@ -1135,7 +1175,8 @@ ruleset arrival: 0..13; event: 0..LINES; other: boolean; victim: boolean do
     -- The manager can act on the stop only while line 0 is running or a
     -- request waits, so we keep the register low otherwise to avoid a state
     -- apart for the first stopped cycle
-    stop_q := STOP_REGISTERED & stop_now & (acc_state = ACC_RUN | prep != PREP_NONE);
+    stop_q := STOP_REGISTERED & stop_now
+              & (acc_state = ACC_RUN | prep != PREP_NONE | want_q != ACT_NONE);
 
     -- Progress. A released slot waits for its grant, which the home may
     -- delay for any time, so the count is cleared while one is out. A
