@@ -446,7 +446,7 @@ design, and the test or run that covers it.
        drops in *T* + 12, the last of the eight stops in cycle 71, adds to a
        victim in the cycle after its choice), ``a_drain_held`` in every
        test with the manager, the pipeline model with
-       ``VICTIM_WAITS_HOLD``. The layout run has not been made again.
+       ``VICTIM_WAITS_HOLD`` and ``DRAIN_AFTER_RD``. The layout run has not been made again.
    * - DR-33
      - A BAR_INIT of barrier 9 for three participants is sent with ``vec``
        1, mask 0 and ``size`` 6, fields that a barrier request ignores.

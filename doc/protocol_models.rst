@@ -273,17 +273,19 @@ waits on an open slot.
 Line 0 also takes accumulate adds, and the model keeps the accumulate
 manager's record of that line: whether it is in accumulate mode, the frame
 under way and its age, the live and victim bits, the request of the trackers,
-and the stop as the manager's own register holds it. An add at the head of
-line 0 asks for an opening when the line is not in accumulate mode, and any
-other op asks for a drain when it is. The manager decides at most one action
-per cycle, from the state at the start of the cycle, in the order the
-architecture gives: the stop first, then a victim, then the request. An
-opening lets adds issue seven cycles after its decision and leaves the line
-running at ten. A drain issues its first inner pass two cycles after its
-decision and ends at fourteen, the cycle after its outer pass is in WB, and a
-line with no live add leaves accumulate mode at once. In any cycle in which
-line 0 can be a victim, the model may choose it, which stands for the
-opening of a line outside the model.
+the stop as the manager's own register holds it and the request of the line
+in the pick register. An add at the head of line 0 asks for an opening when
+the line is not in accumulate mode, and any other op asks for a drain when
+it is. In every cycle the pick works out what line 0 wants from the state at
+the start of the cycle, in the order the architecture gives (the stop first,
+then a victim, then the request of the trackers), and registers it. The
+action is granted in the next cycle, as in ``fl_acc_pick``. An opening lets
+adds issue seven cycles after its grant and leaves the line running at ten.
+A drain issues its first inner pass two cycles after its grant and ends at
+fourteen, the cycle after its outer pass is in WB, and a line with no live
+add leaves accumulate mode at once. In any cycle in which line 0 can be a
+victim and has no request in the pick register, the model may choose it,
+which stands for the grant of an opening of a line outside the model.
 
 An op that issues in cycle 0 reads the line at cycle 1 (RD). An integer op
 executes at cycle 2 (EX) and writes back at cycle 3. An FP op goes through F1
@@ -325,11 +327,16 @@ Recall                            The slot stops taking issues from the cycle af
                                   is read one cycle later. The block acts after the pick, so
                                   when the op picked needs the bank, nothing issues in that
                                   cycle.
+Registered pick                   The request of line 0 is registered and granted in the next
+                                  cycle (``PICK_REGISTERED``). A line granted in a cycle asks
+                                  for nothing in that cycle. The grant drops a drain when an
+                                  add of the line is in RD, and a request made without the
+                                  stop when the stop has been seen since. A dropped request is
+                                  asked for again from the state of its grant cycle.
 Stop in the manager               The manager acts on a stop from the cycle after the slot is
                                   stopped (``STOP_REGISTERED``). In the first stopped cycle it
-                                  may still open the line for a request sent in the recall
-                                  cycle, choose the line as a victim or start a drain for a
-                                  request.
+                                  may still grant an opening or a drain asked for in the
+                                  recall cycle, and the line may be chosen as a victim.
 Release hold                      The manager holds the release while line 0 is in accumulate
                                   mode or a request of the trackers waits
                                   (``HOLD_COVERS_REQUEST``). In the first stopped cycle the hold
@@ -339,10 +346,12 @@ Holds before the action           Both holds are registers, loaded from the stat
                                   victim is drained only once the trackers' hold on its line is
                                   up (``VICTIM_WAITS_HOLD``).
 Opening and drain                 The trackers ask for an opening or a drain only while the slot
-                                  is open and not held. An opening is decided only when the
-                                  busy bit is clear, and a drain only when the line is running
-                                  with no add in RD (``DRAIN_AFTER_RD``). Nothing issues to the
-                                  line from a request until the frame lets it.
+                                  is open and not held. The pick asks for an opening only when
+                                  the busy bit is clear, and for a drain only when the line is
+                                  running with no add in RD. Its grant drops a drain that finds
+                                  an add in RD. ``DRAIN_AFTER_RD`` switches off both checks.
+                                  Nothing issues to the line from a request until the frame
+                                  lets it.
 Partial forwarding                An accumulate add reads its partial in RD and gets the row at
                                   F1. F1 takes the WB result when the add of the same partial is
                                   in WB, and the WB result of the previous cycle when that add
@@ -399,8 +408,9 @@ accumulate adds back to back on one line, an add taking the last add of its
 partial from WB and from the landed register at F1, and release reads, also
 while an op waits. For the manager they show an opening decided in the first
 stopped cycle, a stopped line chosen as a victim before the manager sees the
-stop, the drain of a stopped line, a drain for an op that is not an add, and
-a drain whose first inner pass comes exactly four cycles after the last add.
+stop, the drain of a stopped line, a drain for an op that is not an add, a
+request dropped because the stop was seen after it, and a drain whose first
+inner pass comes exactly five cycles after the last add.
 
 Besides the relative values, we keep the state small in five ways, none of
 which changes what is checked. The partials of line 0 take turns, so they
@@ -410,8 +420,9 @@ into one state. The landed register is cleared in any cycle after which no
 accumulate add is at F1, because nothing else reads it. While a drain runs,
 the live and victim bits are dropped, because the drain ends the same way
 whatever they were. The manager's stop register is kept low unless line 0 is
-running in accumulate mode or a request of the trackers waits, because the
-manager cannot act on the stop otherwise. Finally, the short-turn cover
+running in accumulate mode, a request of the trackers waits or the pick
+register holds a request, because the manager cannot act on the stop
+otherwise. Finally, the short-turn cover
 point is taken in the rule rather than from a bit of the state.
 
 Nothing in this model can be a scalarset as the trackers of the message
@@ -442,11 +453,19 @@ Left out of the pipeline model
   first inner pass from the last add rather than by its sums. Frames of other
   lines, the frame spacing and the eight accumulate slots are left out, so an
   opening never waits for a free slot or a frame slot.
+* Other lines in the pick. The request of line 0 is granted in the next
+  cycle unless the grant drops it. In the RTL a request of the last class
+  can lose the round robin to another line, and every request waits while
+  a stop or recall of another line is granted, so an action can come later
+  than in the model.
 * READ with its snapshot, DRAIN with its carried drain and kept flags,
   changes of format or rounding mode, poison and err_home pass-through ops.
   READ follows the same rules as an integer op that leaves the line alone.
 * Two-pass adds. Their half 1 pass is in RD one cycle after the first, so a
   line stopped right after one settles a cycle later than the model shows.
+  Without them the grant never drops a drain for an add in RD when every
+  rule is on. A cover point on that drop was not hit in a run of the whole
+  model, so the model does not check the drop on its own.
 * Light FP traffic on other lines. Other-line FP ops come only in bursts
   that fill every free issue cycle. A burst starts only while an integer op
   waits, both slots are open and the previous burst is out of reach of the
@@ -586,76 +605,92 @@ was read").
 
 1. An accumulate add to X, which is not in accumulate mode, arrives at
    cycle 0.
-2. At cycle 1 the trackers ask for an opening of X, and a recall stops X in
-   the same cycle.
-3. At cycle 2 the slot is stopped and idle, and the manager's hold is low
+2. At cycle 1 the trackers ask for an opening of X.
+3. At cycle 2 the pick registers the opening, and a recall stops X in the
+   same cycle.
+4. At cycle 3 the slot is stopped and idle, and the manager's hold is low
    because X is not yet in accumulate mode. The release read is accepted.
-   The manager has not seen the stop yet and opens X in the same cycle.
+   The manager has not seen the stop yet and grants the opening in the same
+   cycle.
 
-With the request in the hold, the release read waits. The opening runs, X is
-left with no live add at cycle 12 and leaves accumulate mode, and the release
-read is accepted at cycle 13. A hold forced high in the first stopped cycle
-would also prevent the fault, because the manager sees the stop in the next
-cycle and drops the request, but the architecture does not force it.
+With the request in the hold, the release read waits until the opening has
+run and X has left accumulate mode with no live add.
 
-**P12. Drain decided with the last add in RD** (``DRAIN_AFTER_RD`` false,
-error "drain starts within four cycles of the last add").
+**P12. Drain asked for with the first add in RD** (``DRAIN_AFTER_RD`` and
+``STOP_REGISTERED`` false, error "partial written after its line left
+accumulate mode").
 
-1. X is in accumulate mode, and an add A to X waits to issue.
-2. At cycle 0 the manager chooses X as the victim of another line's opening,
-   and A issues in the same cycle.
-3. At cycle 1 A is in RD. Without the rule the manager decides the drain at
-   once.
-4. The first inner pass issues at cycle 3, three cycles behind A. At its F1
-   the sum of A is still in F4, so the drain loses A.
+1. X is running in accumulate mode and has no live add yet.
+2. The first add A to X issues at cycle 0, and a recall of X arrives in the
+   same cycle. X is stopped from cycle 1.
+3. At cycle 1 A is in RD and has not set the live bit yet. With the stop
+   taken straight from the home interface the pick sees the stop, and
+   without the rule it asks for a discard.
+4. The discard is granted at cycle 2 and X leaves accumulate mode. A writes
+   its partial at cycle 6, after the line has left accumulate mode.
 
-With the stop taken straight from the home interface (``STOP_REGISTERED``
-false as well) a recall gives the same fault. A issues in the cycle the
-recall stops X, the manager sees the stop at cycle 1 while A is in RD, and
-the first inner pass again comes at cycle 3. With the stop registered in the
-manager, the stop is seen at cycle 2 at the earliest, so the rule is no
-longer needed for a stopped line, but it is still needed for a victim.
+With ``DRAIN_AFTER_RD`` false alone the model passes. The registered stop
+is seen at cycle 2, when A has set the live bit, and the combine that the
+pick then asks for issues its first inner pass at cycle 5. A victim is
+drained only once its hold is up, so no add issues in the cycle of the
+request either. Before the pick was registered this switch alone failed,
+with a victim drain decided while its last add was in RD.
 
-**P13. Victim drained before its hold is up** (``VICTIM_WAITS_HOLD``
-false, error "drain starts within four cycles of the last add").
+**P13. Victim drained before its hold is up** (``VICTIM_WAITS_HOLD`` and
+``DRAIN_AFTER_RD`` false, error "drain starts within four cycles of the last
+add").
 
-1. X is in accumulate mode. At cycle 0 an add A to X arrives, and the
-   manager chooses X as the victim of another line's opening. The holds
-   leave that action out, so X is not held at cycle 1.
-2. A issues at cycle 1. The manager sees the victim bit at cycle 1 with no
-   add in RD and decides the drain.
-3. The first inner pass issues at cycle 3, two cycles behind A, and the
+1. X is in accumulate mode with a live add. At cycle 0 an add A to X
+   arrives, and X is chosen as the victim of another line's opening. The
+   holds leave that action out, so X is not held at cycle 1.
+2. A issues at cycle 1. The pick sees the victim bit with no add in RD and
+   asks for the drain without waiting for the hold.
+3. The drain is granted at cycle 2 while A is in RD.
+4. The first inner pass issues at cycle 4, three cycles behind A, and the
    drain loses A.
 
-With the rule, the drain waits for the hold, which is up at cycle 2, and A
-is then in RD, so the drain is decided at cycle 3.
+Either rule alone is enough here, and each switch alone passes. With the
+hold rule the drain is asked for at cycle 2, when the hold is up, and its
+first inner pass comes four cycles behind A. With the RD rule the grant at
+cycle 2 is dropped because A is in RD, and the drain is asked for again at
+cycle 3.
 
 None of P11 to P13 has a directed test in the top-level testbench yet.
+The RTL has every rule that these cases switch off.
 ``unit.acc_manager`` issues adds to a victim in the cycle after its choice.
 
 Results
 -------
 
 Neither model found a fault in the specified rules, nor in the accumulate
-manager with the stop taken from its own register. Every counterexample
-below comes from switching one rule off. Both models were run with two
+manager with the stop taken from its own register and its requests granted
+a cycle late. Every counterexample below comes from switching one or two
+rules off. Both models were run with two
 verifier threads on the shared build machine while other jobs ran, so run
 times vary by up to a factor of four.
 
 ================= ============ ============== ============ ======== ========
 Model             States       Rules fired    Time         Memory   Result
 ================= ============ ============== ============ ======== ========
-``messages.m``    771,625      3,590,914      58 to 288 s  47 MB    pass
-``pipeline.m``    335,114      1,961,836      237 s        --       pass
+``messages.m``    771,625      3,590,914      39 to 288 s  47 MB    pass
+``pipeline.m``    351,417      2,044,565      31 to 35 s   27 MB    pass
 ================= ============ ============== ============ ======== ========
 
-The pipeline figures are those of the model with its holds registered
-before the manager's action, which added 11,011 states to the 324,103 of
-the model before. ``make model`` passed both models at a load of about 28,
-``messages.m`` in 288 s and ``pipeline.m`` in 237 s, so on a machine that
-busy the five-minute limit has little margin. The verifier's memory was not
-measured in that run. With ``VICTIM_WAITS_HOLD`` false the pipeline model
-stops after 16 cycles and 295,804 states with counterexample P13.
+The pipeline figures are those of the model with the registered pick, which
+added 16,303 states to the 335,114 of the model before. With
+``PICK_REGISTERED`` false the model has those 335,114 states again, and
+only the cover point of a request dropped for the stop is missed.
+``make model`` passed both models at a load of about 15, ``messages.m`` in
+39 s and ``pipeline.m`` in 31 s. A second run of the two verifiers at the
+same load took 40 s and 35 s and peaked at 47 MB and 27 MB. The last run of
+the model before took 288 s and 237 s at a load of about 28, so on a
+machine that busy the five-minute limit has little margin.
+
+With the pick registered, every drain issues its first inner pass at least
+five cycles after the last add of its line, one cycle more than the
+property needs. The cover point of a first inner pass exactly four cycles
+after the last add, which the model before hit, was not hit, so it was
+replaced by one for five cycles. The property still requires four.
 
 The message model had 4,156,150 states and took from 60 s to 301 s
 depending on the load of the eight cores, and ``make model`` stopped it at
@@ -745,13 +780,16 @@ with 316,421 states (542,584 before the reduction), and only the two cover
 points that need the registered stop were missed. Before the reduction, the
 model with the release hold also forced high in the first stopped cycle, as
 an earlier draft of the architecture had it, passed with 661,852 states.
-That variant was not run again.
+Neither variant was run again on the model with the registered pick.
 
 The counterexample runs use one thread and stop at the first error. Both
 sets were run again after the state reductions. Each case gave the same
 error and a trace of the same length as before its reduction, when the
 counts ranged from 8,114 (M1) to 967,518 (M6) for the message cases and
-from 3,991 (P7) to 635,318 (P10) for the pipeline cases.
+from 3,991 (P7) to 635,318 (P10) for the pipeline cases. The pipeline cases
+below were run again on the model with the registered pick, and P1 to P10
+gave the same errors as before it. The message cases were not run again,
+because the message model did not change.
 
 ==== ============================================== ======= =====================================================
 Case Switch                                         States  Error
@@ -763,23 +801,25 @@ M4   ``RETRY_ORDERED_WHILE_UNSENT``                 125,944 ordered stream commi
 M5   ``C_LINE_ORDER``                               30,531  not-held ack overtakes the release of the line
 M6   ``RETRY_IN_ORDER``                             335,416 ordered stream commits out of order
 M7   ``CREDIT_TO_OWNER``                            15,191  credits never exceed retried requests
-P1   ``RD_TAKES_WB``                                257,604 op result differs from the sequential reference
-P2   ``EX_FORWARD``                                 137,510 op result differs from the sequential reference
-P3   ``FP_GAP`` set to 3                            400,906 op result differs from the sequential reference
-P4   ``WB_RESERVE``                                 233,251 two writebacks in one cycle
-P5   ``ORDERED_WB_RULE``                            151,853 ordered ops commit out of order
-P6   ``BUSY_COUNTS_ISSUE``                          42,588  release read while an issued op has not committed
+P1   ``RD_TAKES_WB``                                258,915 op result differs from the sequential reference
+P2   ``EX_FORWARD``                                 138,208 op result differs from the sequential reference
+P3   ``FP_GAP`` set to 3                            401,891 op result differs from the sequential reference
+P4   ``WB_RESERVE``                                 234,310 two writebacks in one cycle
+P5   ``ORDERED_WB_RULE``                            152,606 ordered ops commit out of order
+P6   ``BUSY_COUNTS_ISSUE``                          42,694  release read while an issued op has not committed
 P7   ``BANK_BLOCK``                                 3,911   release read and RD share a bank read port
-P8   ``INT_BEHIND_FP_ANY_BYTES``                    144,807 ops on one line commit out of acceptance order
-P9   ``INT_WAIT_STOPS_FP``                          243,217 a short op issues within the bound of its first hold
-P10  ``F1_TAKES_LANDED``                            319,462 partial sum differs from the sequential reference
-P11  ``HOLD_COVERS_REQUEST``                        24,554  manager acts on a line whose release was read
-P12  ``DRAIN_AFTER_RD``                             290,222 drain starts within four cycles of the last add
-P12  ``DRAIN_AFTER_RD``, ``STOP_REGISTERED``        271,535 drain starts within four cycles of the last add
+P8   ``INT_BEHIND_FP_ANY_BYTES``                    145,560 ops on one line commit out of acceptance order
+P9   ``INT_WAIT_STOPS_FP``                          244,296 a short op issues within the bound of its first hold
+P10  ``F1_TAKES_LANDED``                            348,824 partial sum differs from the sequential reference
+P11  ``HOLD_COVERS_REQUEST``                        75,305  manager acts on a line whose release was read
+P12  ``DRAIN_AFTER_RD``, ``STOP_REGISTERED``        322,742 partial written after its line left accumulate mode
+P13  ``VICTIM_WAITS_HOLD``, ``DRAIN_AFTER_RD``      319,946 drain starts within four cycles of the last add
 ==== ============================================== ======= =====================================================
 
-The pipeline counterexamples took between 0.2 s (P7) and 265 s (P3) each
-on the loaded machine. P10 needs most of the state space, because every add
+The pipeline counterexamples took between 0.1 s (P7) and 44 s (P3) each
+at a load of about 14 to 16, against up to 265 s (P3) on the model before
+at a higher load. With ``DRAIN_AFTER_RD`` false alone the model passed with
+356,758 states, and with ``VICTIM_WAITS_HOLD`` false alone with 348,973. P10 needs most of the state space, because every add
 first waits for its line to open. P8 now stops at the order check, which comes before
 the data check at WB, on the same sequence as its step list. No
 counterexample run is recorded for ``SHORT_TURN`` or ``ACC_HOLDS_OTHERS``.
@@ -880,9 +920,13 @@ one.
    bank in the cycle it is accepted (counterexample P7).
 #. A grant fills its slot only in a cycle with no writeback to that bank.
 #. The accumulate manager takes the stop from a register of its own, so it
-   acts on a stop from the cycle after the slot is stopped. The release
+   acts on a stop from the cycle after the slot is stopped. Its pick
+   registers each request and grants it in the next cycle, and the grant
+   drops a request made without the stop once the stop is seen. The release
    read waits while the line is in accumulate mode or a request of the
    trackers waits (counterexample P11). A drain, including that of a victim,
-   is decided only when no add of its line is in RD (counterexample P12).
-   The manager's holds are registered from the state before its action, and
-   a victim is drained only once its line is held (counterexample P13).
+   is asked for only when no add of its line is in RD, and its grant is
+   dropped when one is. The manager's holds are registered from the state
+   before its action, and a victim is drained only once its line is held.
+   With the pick registered, the model fails on these last rules only with
+   a second rule switched off (counterexamples P12 and P13).

@@ -790,8 +790,9 @@ Design review cases
        ``a_drain_held`` runs in every test with the manager. With the hold
        check of the victim drain removed in a copy of the pick,
        ``a_drain_held`` fails in all three seeds, and with that assertion
-       also removed the data checks fail seeds 1 and 3. The pipeline model fails with ``VICTIM_WAITS_HOLD`` false
-       (see Protocol models).
+       also removed the data checks fail seeds 1 and 3. The pipeline model fails with ``VICTIM_WAITS_HOLD`` and
+       ``DRAIN_AFTER_RD`` both false, and passes with either alone (see
+       Protocol models).
    * - DR-34
      - ``unit.acc_manager`` runs the two cases of the Recall bound table of
        the architecture at the manager's ports, a late opening ahead of
