@@ -475,8 +475,6 @@ Left out of the pipeline model
   minutes.
 * The grant-first-op priority at IS, the egress slot reservation and the
   operand RAM.
-* The registered requests of the accumulate pick. The model grants the
-  pick's action in the cycle of its request, one cycle earlier than the RTL.
 * The split of IS into pick and issue. The RTL starts the line RAM read from
   the pick and lets the bank block stop only the issue, so a stopped pick
   asks for the bank that the release read holds, and the release read's row
