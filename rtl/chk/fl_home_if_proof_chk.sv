@@ -38,12 +38,20 @@ module fl_home_if_proof_chk
   // be busy only with ops that touched it at most FP_WB_DEPTH cycles ago.
   localparam int unsigned RECALL_CLEAR_LIMIT = 24;
 
+  // Each recall ack of another line taken on C during the wait adds one
+  // cycle, as in the specification's recall bound. The two-slot proof sees
+  // few acks ahead, but at full size two dozen can wait behind a drain that
+  // ended just before the recall, and they leave one per cycle.
+  localparam int unsigned RECALL_CLEAR_PER_ACK = 1;
+
   // Lines the home has granted and not yet seen released, and open recalls
-  // with their age and whether any cycle of their wait was held up
+  // with their age, the acks of other lines taken since, and whether any
+  // cycle of their wait was held up
   line_addr_t acq_line_q[NUM_TRK];
   bit granted_q[line_addr_t];
   bit recall_q[line_addr_t];
   int recall_age_q[line_addr_t];
+  int recall_ahead_q[line_addr_t];
   bit recall_held_q[line_addr_t];
 
   logic d_fire;
@@ -97,13 +105,18 @@ module fl_home_if_proof_chk
       granted_q.delete();
       recall_q.delete();
       recall_age_q.delete();
+      recall_ahead_q.delete();
       recall_held_q.delete();
       recall_late = 1'b0;
     end else begin
       recall_late = 1'b0;
       foreach (recall_age_q[line]) begin
         recall_held_q[line] = recall_held_q[line] || !clear;
-        if (!recall_held_q[line] && (recall_age_q[line] > RECALL_CLEAR_LIMIT)) begin
+        if (c_rack && (hif_home_c_o.line != line)) begin
+          recall_ahead_q[line] = recall_ahead_q[line] + RECALL_CLEAR_PER_ACK;
+        end
+        if (!recall_held_q[line] &&
+            (recall_age_q[line] > RECALL_CLEAR_LIMIT + recall_ahead_q[line])) begin
           recall_late = 1'b1;
         end
         recall_age_q[line] = recall_age_q[line] + 1;
@@ -120,11 +133,13 @@ module fl_home_if_proof_chk
       if (c_rack) begin
         recall_q.delete(hif_home_c_o.line);
         recall_age_q.delete(hif_home_c_o.line);
+        recall_ahead_q.delete(hif_home_c_o.line);
         recall_held_q.delete(hif_home_c_o.line);
       end
       if (b_recall) begin
         recall_q[home_hif_b_i.line] = 1'b1;
         recall_age_q[home_hif_b_i.line] = 0;
+        recall_ahead_q[home_hif_b_i.line] = 0;
         recall_held_q[home_hif_b_i.line] = !clear;
       end
     end
@@ -153,7 +168,7 @@ module fl_home_if_proof_chk
   a_home_held_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !stray_holder);
 
-  // Recall bound while nothing holds the interface up
+  // Recall bound while nothing holds the interface up, plus acks ahead
   a_home_recall_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !recall_late);
 
