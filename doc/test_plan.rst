@@ -546,6 +546,31 @@ stopped the run in the cycle after the 24th acknowledge, before that of the
 last line recalled, an integer line granted in round 13 before C was held. The other new tests passed there,
 with recalls up to one cycle longer than on commit 261484c.
 
+The fault was in the assertion, not in the design. We traced seed 1 of
+``acc_edge_eight_held`` on the current RTL, where ``acc_edge_eight_releases``
+stops in the same sweep. Its 25 recalls are taken in cycles 11609 to 11633,
+the two accumulate lines first. Recall acknowledges leave in the order in
+which their lines were stopped, so the 23 integer lines wait in that order
+behind the two drains. The drain hold of the second accumulate line ends in
+cycle 11633, its acknowledge is valid on C in 11637, and the others follow
+one per cycle with C ready. The last line recalled saw no hold, busy slot or
+stalled C in any cycle of its own wait, and its acknowledge left in 11660,
+27 cycles after its recall with 23 acknowledges ahead of it. The
+specification's Recall bound gives one cycle for each acknowledge ahead, and
+the assertion gave none, so it now adds one cycle for each recall
+acknowledge of another line taken on C during the wait (see Formal proofs).
+We did not rebuild commit 261484c to trace why its run stayed within 24
+cycles.
+
+With that change, the four runs of ``acc_edge_eight_held`` and
+``acc_edge_eight_releases`` passed and were taken off the known failures,
+and ``check_log.py`` found no mismatch in their 163,154 FP checks. Both tests
+saw a worst recall of 60 cycles with RSP credits withheld (bound 80). The
+other runs whose names contain ``acc_edge_`` or ``recall``, and
+``dr12_recall_vs_evict`` and ``dr22_first_add_recall``, passed as well (42
+in variant F and 24 in variant I), as did ``unit.acc_manager`` (three
+seeds). The rest of the list was not run with this change.
+
 Partial rows of accumulate lines
 --------------------------------
 
@@ -1227,7 +1252,8 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - (same run)
      - ``a_home_c_ack_first``
    * - A recall is acknowledged within 24 cycles when C is ready and no
-       accumulate drain holds a slot, with ops still in flight
+       accumulate drain holds a slot, with ops still in flight (the twin
+       adds one cycle per recall acknowledge ahead)
      - ``fl_home_if``
      - abc bmc3
      - depth 32
@@ -1430,11 +1456,17 @@ waits and is not shown to be tight. RECALL_BOUND (80 cycles) also has to
 cover accumulate drains. An op in flight keeps its slot busy from the cycle
 after it touched the slot until its WB, so the harness lets a slot be busy
 only within FP_WB_DEPTH (6) cycles of a touch. The twin
-``a_home_recall_clear`` applies the 24 cycles to every recall whose wait saw
+``a_home_recall_clear`` applies the limit to every recall whose wait saw
 C and the release read ready, no slot held, and every busy slot touched by
-an op at most FP_WB_DEPTH cycles earlier, as the proof assumes. The full
-bound is checked by the home model and ``a_recall_bound``. With the twin in
-this form, ``rand_backpressure``, ``rand_dato_starved``, ``rand_traffic``,
+an op at most FP_WB_DEPTH cycles earlier. The proof assumes this from reset
+on with two slots, so few acknowledges can ever wait ahead of the watched
+recall. The twin looks only at the recall's own wait, and at full size two
+dozen acknowledges can be queued ahead of it by a drain that ended just
+before. The twin therefore allows 24 cycles plus one for each recall
+acknowledge of another line taken on C during the wait, as the
+specification's Recall bound does. The full bound is checked by the home
+model and ``a_recall_bound``. With the twin in its first form, without that
+allowance, ``rand_backpressure``, ``rand_dato_starved``, ``rand_traffic``,
 ``rand_home100``, ``rand_hot_lines``, ``fp_rand_backpressure``,
 ``acc_rand_mix``, ``recall_mid_chain``, ``recall_not_held``,
 ``dr12_recall_vs_evict``, ``acc_recall_sweep``, ``acc_recall_eight``,
