@@ -547,7 +547,7 @@ last line recalled, an integer line granted in round 13 before C was held. The o
 with recalls up to one cycle longer than on commit 261484c.
 
 The fault was in the assertion, not in the design. We traced seed 1 of
-``acc_edge_eight_held`` on the current RTL, where ``acc_edge_eight_releases``
+``acc_edge_eight_held`` on commit ea1bb76, where ``acc_edge_eight_releases``
 stops in the same sweep. Its 25 recalls are taken in cycles 11609 to 11633,
 the two accumulate lines first. Recall acknowledges leave in the order in
 which their lines were stopped, so the 23 integer lines wait in that order
@@ -555,8 +555,9 @@ behind the two drains. The drain hold of the second accumulate line ends in
 cycle 11633, its acknowledge is valid on C in 11637, and the others follow
 one per cycle with C ready. The last line recalled saw no hold, busy slot or
 stalled C in any cycle of its own wait, and its acknowledge left in 11660,
-27 cycles after its recall with 23 acknowledges ahead of it. The
-specification's Recall bound gives one cycle for each acknowledge ahead, and
+27 cycles after its recall with 23 acknowledges ahead of it. The Recall
+bound of the Interface Specification gives one cycle for each acknowledge
+ahead, and
 the assertion gave none, so it now adds one cycle for each recall
 acknowledge of another line taken on C during the wait (see Formal proofs).
 We did not rebuild commit 261484c to trace why its run stayed within 24
@@ -1463,8 +1464,8 @@ on with two slots, so few acknowledges can ever wait ahead of the watched
 recall. The twin looks only at the recall's own wait, and at full size two
 dozen acknowledges can be queued ahead of it by a drain that ended just
 before. The twin therefore allows 24 cycles plus one for each recall
-acknowledge of another line taken on C during the wait, as the
-specification's Recall bound does. The full bound is checked by the home
+acknowledge of another line taken on C during the wait, as the Recall
+bound of the Interface Specification does. The full bound is checked by the home
 model and ``a_recall_bound``. With the twin in its first form, without that
 allowance, ``rand_backpressure``, ``rand_dato_starved``, ``rand_traffic``,
 ``rand_home100``, ``rand_hot_lines``, ``fp_rand_backpressure``,
