@@ -61,7 +61,7 @@ endif
 ifeq ($(DESIGN_NAME),fl_acc_datapath)
 export FL_MACRO_ROW_GAP = 45
 export MACRO_ROWS_HALO_X = 5.5
-export FASTROUTE_TCL = $(FL_SYN_DIR)/pnr_fastroute.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(FL_SYN_DIR)/pnr_fastroute.tcl
 endif
 ifeq ($(DESIGN_NAME),fl_line_buffer)
 export PRE_CTS_TCL = $(FL_SYN_DIR)/pnr_cts.tcl

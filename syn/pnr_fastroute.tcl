@@ -1,4 +1,4 @@
-# Global routing layers of the accumulate datapath
+# Global routing layers of the accumulate datapath, set again before global routing
 
 # The platform keeps 25% of every layer back in global routing. The
 # datapath's second run ended global routing with 4 overflows (2 on M2, 2 on
