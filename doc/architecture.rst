@@ -2246,9 +2246,10 @@ as a gain. The fifth ``acc_slots`` run was the first with the change.
 The runs on 261484c, 3ac9f7c and 3ab6599 differ from the current RTL of their
 unit only in a new constant in ``fl_pkg``. Figures made on older RTL stand
 for the current RTL where Yosys proves the
-unit unchanged. The RTL of every unit in the README's Layout table is that of
-4ecde7c, apart from the ``home_if`` run (commit d10f878), whose
-``fl_home_release.sv`` Yosys proves equal to the later form. After 4ecde7c
+unit unchanged. The README's Layout table names the commit of each run.
+The runs on 4ecde7c and the ``home_if`` run (commit d10f878, whose
+``fl_home_release.sv`` Yosys proves equal to the later form) rest on these
+proofs. After 4ecde7c
 the RTL had a clean-up that keeps its logic: named widths in place of
 literal ones, one statement per line in the FP lane, an explicit enable on
 the ``late_q`` stages of the accumulate datapath and an elaboration check in
