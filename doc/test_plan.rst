@@ -3093,6 +3093,124 @@ list over seeds 3001 to 3010, on the testbench with those fixes, passed all
 lists that hold every use of the changed testbench code passed again, with
 no mismatch in 277,688 FP results.
 
+Gate-level checks
+-----------------
+
+The reduced top (the sizes of ``FL_REDUCED_SIZES``) is synthesized as a
+whole and checked in two ways. ``make gls-top`` starts the netlist from
+unknown state in Icarus and requires its 13 control outputs to be known for
+2,000 cycles after reset. ``make gls-top-test`` runs top-level tests on the
+netlist under Verilator, once Yosys has rebuilt it from the Liberty cell
+functions. Each gate-level run is compared with the RTL at the same sizes.
+We build that testbench by hand with the flags of the ordinary top-level
+build, the bound checkers included and coverage left out, and add
+``-DFL_REDUCED_SIZES`` (and ``-GHAS_FP=0`` in variant I). Each test then
+runs with the seed and plusargs that ``gls-top-test`` gives it,
+``+verilator+rand+reset+2 +verilator+seed+1`` included. A run matches when
+every line the testbench prints is the same on gates and RTL, which covers
+the TEST line and the counts of responses, commits, retries, acquires,
+grants, recalls and evictions.
+
+The RTL of commit f9938c8 is unchanged up to ea1bb76, and these runs were
+made on it. The variant I netlist was synthesized in a checkout of ea1bb76.
+The variant F netlist was synthesized from f9938c8 in another checkout, and
+its Verilator binary was built there by ``make gls-top-test GLS_VARIANT=F``
+with the testbench of f9938c8, whose three tests and test lists are those
+of ea1bb76 apart from eleven ``acc_edge_`` rows that came later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 26 22
+
+   * - Netlist
+     - Target
+     - Result on gates
+     - Against RTL
+   * - Variant I, 179,204 cells
+     - ``make gls-top``
+     - 13 control outputs known
+     - Not compared
+   * - Variant I
+     - ``make gls-top-test`` (``int_scalar`` and ``apb_regs``, seed 1)
+     - Both pass, 300 and 0 responses replayed
+     - Every line the same
+   * - Variant I
+     - ``make gls-top-test-all`` (94 rows)
+     - 83 pass, 11 fail
+     - The same 11 fail, and every line of all 94 runs is the same
+   * - Variant F, 360,251 cells
+     - ``make gls-top-test GLS_VARIANT=F`` (``int_scalar``,
+       ``fp_ops_sweep`` and ``acc_recall_sweep``, seed 1)
+     - All pass, 300, 1,208 and 804 responses replayed
+     - Every line the same, and the FP logs (``+fplog=``) of the two FP
+       tests, 4,815 and 2,335 results, are equal byte for byte
+   * - Variant F
+     - The 168 rows of the variant F lists of f9938c8, run one by one on
+       the binary above with the commands of ``gls-top-test-run``
+     - 148 pass, 20 fail
+     - The same 20 fail on the RTL of ea1bb76, and every line of all 168
+       runs is the same
+
+The failing rows fail because the tests assume the full sizes, and none of
+them is in ``dv/tests/known_failures.txt``, since CI runs them at full size
+only. Variant I fails these eleven runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Reason at the reduced sizes
+   * - ``dr06_distinct_rate`` and ``r2_5_retry_no_lock``, seed 1
+     - 8 trackers carry 0.069 requests per cycle, against the target of
+       0.55, which needs the 64 trackers of the full size.
+   * - ``recall_first_op_egress_held`` seed 2, ``release_clean`` seed 1,
+       ``recall_edge_storm_c_held`` seed 1
+     - Cover goals that the traffic of 8 trackers and 4 line slots does not
+       reach (7 recalls ahead of a held first op against 8, READ lines
+       never both evicted and recalled, no acknowledge passed by three
+       releases).
+   * - ``recall_edge_b_hold``, seeds 1 and 2
+     - Each round owns 24 lines, but the reduced top holds 4, so most of
+       the recalls of "owned" lines are answered RACK_NOTHELD and fill the
+       not-held queue, which may hold B.
+   * - ``reg_reset_values`` seed 1
+     - A BAR_INIT is answered 103 cycles after reset, and the test expects
+       the 256-cycle clear of 256 barriers.
+   * - ``reg_err_codes`` seed 1 and ``reg_counters``, seeds 1 and 2
+     - The tests build barrier arguments with the 8-bit barrier field of
+       the full size, where the reduced sizes have a 4-bit field, and
+       ``reg_counters`` uses barrier 40, beyond the 16 of the reduced
+       sizes.
+
+Variant F fails the same runs apart from ``reg_reset_values``, which
+passes there, and fails ten more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Reason at the reduced sizes
+   * - ``acc_recall_lru_victim``, ``acc_recall_slot_taken``,
+       ``acc_recall_eight_ninth``, ``acc_nine_lines``, ``dr25_lru_victim``
+       and ``recall_edge_acc_eight`` (seed 1), ``acc_rows_slots`` (seeds 1
+       and 2)
+     - The tests are built around the eight accumulate slots of the full
+       size, and the reduced top has 2.
+   * - ``reg_sticky`` seed 1
+     - It reads the STICKY flags of requester 204, beyond the 16 requesters
+       of the reduced sizes.
+   * - ``fp_dr17_int_beside_fp`` seed 1
+     - 112 integer fetches are passed over by younger FP ops to other
+       lines. Why this happens at 8 trackers and 4 line slots has not been
+       analyzed.
+
+The FP results of the 168 variant F runs were not logged, so only the three
+runs above were compared with ``+fplog=``. ``make gls-top GLS_VARIANT=F``
+was not run again on this netlist, nor were ``make gls-routed`` and the
+unit reset checks.
+
 Recall edges
 ============
 
