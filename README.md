@@ -146,9 +146,9 @@ net, or an unreadable report.
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 261484c | 18,583 | +349.2 ps | +35.6 ps | 0 | 0 | pass |
 | `make pnr-tracker` | fl_tracker (reduced) | 4ecde7c | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | d10f878 | 18,643 | +27.3 ps | +18.5 ps | 0 | 0 | pass |
-| `make pnr-lb_wb` | fl_lb_wb (full, block) | 4ecde7c | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass |
-| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 4ecde7c | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
-| `make pnr-lb_response` | fl_lb_response (full, block) | 4ecde7c | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) | 261484c | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | ea1bb76 | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
+| `make pnr-lb_response` | fl_lb_response (full, block) | ea1bb76 | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) | | | | | | | never finished. Its blocks `lb_wb`, `lb_slot_state` and `lb_response` were being made again when this was written |
 | `make pnr-acc_slots` | fl_acc_slots (full, block) | 3ab6599 | 27,315 | +522.3 ps | +22.0 ps | 0 | 0 | pass, sixth run, with the registered pick requests |
 | `make pnr-acc_datapath` | fl_acc_datapath (full, block) | 9110b8d | | | | | | not finished, in global routing when this was written |
@@ -172,11 +172,10 @@ rebuilt by Yosys from the Liberty cell functions.
 |---|---|---|---|
 | fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 261484c, the current RTL of these units | 4, 8 and 14 control outputs known |
 | fl_barrier, fl_egress and fl_tracker, routed | `make gls-routed-barrier gls-routed-egress`, and `gls-routed-tracker` with `GLS_NETLIST=` | their layout runs | 4, 8 and 14 control outputs known. The tracker netlist was taken from its run's work folder before `make pnr-check` read the run |
-| reduced top of variant I, 180,131 cells | `make gls-top` | 261484c | 13 control outputs known |
-| reduced top of variant I | `make gls-top-test` | 261484c | `int_scalar` and `apb_regs` pass. `make gls-top-test-all` last ran on 1161010 or earlier, without the rows' plusargs: of 74 rows, 68 passed and 6 failed as on RTL at the same sizes |
+| reduced top of variant I, 179,204 cells | `make gls-top` | ea1bb76 | 13 control outputs known |
+| reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | ea1bb76 | `int_scalar` and `apb_regs` pass. Of the 94 rows of `gls-top-test-all`, 83 pass and 11 fail, each printing the same lines as RTL at the same sizes |
 | reduced top of variant F, 360,251 cells | `make gls-top GLS_VARIANT=F` | f9938c8 | 13 control outputs known |
-| reduced top of variant F, 360,251 cells | `make gls-top-test GLS_VARIANT=F` | f9938c8 | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass against the reference model (300, 1,208 and 804 responses replayed). Their summary lines were not compared with RTL at the same sizes this time |
-| reduced top of variant F, 359,898 cells | `make gls-top-test GLS_VARIANT=F GLS_TEST="acc_recall_eight fp_corner"` | e80c68b | `acc_recall_eight` and `fp_corner` pass with the summary and result lines of RTL at the same sizes |
+| reduced top of variant F, 360,251 cells | `make gls-top-test GLS_VARIANT=F`, and the 168 variant F rows run by hand on its build | f9938c8 | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass with the lines and FP results of RTL at the same sizes. Of the 168 rows, 148 pass and 20 fail, each printing the same lines as RTL at the same sizes |
 
 ## Known issues
 
@@ -188,13 +187,12 @@ rebuilt by Yosys from the Liberty cell functions.
 | A recall waits up to 8 cycles for the first operation after a grant, so while RSP credits are withheld that operation can lose the line and acquire it again. In a recall storm with C held, each acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits | The cap keeps the recall bound independent of the fabric. Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage |
 | A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
 | The count behind RECALL_BOUND covers cases found by hand, not a proof. Its worst is 78 cycles against 80, it assumes that each stop comes up when its first-op wait ends although the home interface picks among ready stops round robin, and no test builds its cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles). `recall_edge_acc_eight` sees 69 at worst, because no opening add landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports |
-| `acc_edge_eight_releases` and `acc_edge_eight_held` (seeds 1 and 2) stop on the bound checker assertion `a_home_recall_clear`, in a sweep of about 25 recalls in consecutive cycles with C ready after a round with C held. They are listed known failures | The assertion allows 24 cycles with nothing for acknowledges queued ahead, while the Interface Specification's bound, checked by `a_recall_bound` and the home model, had not run out when it fired. Whether the assertion's limit or the design is at fault has not been settled |
 | Some rules have no check at the ports: ERR_COUNT saturation, the wrap of the event counters and the epoch, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and B held only while the not-held acknowledge queue is full (checked in part). A home interface stop flop loaded from the current drain state instead of the next is caught only by `a_stop_is_drain` and its unbounded proof (`home_stop`) | The wraps need 2^32 events or 2^24 grants, and the rest cannot be seen at the ports. Such a stop delays a drain by a cycle, within RECALL_BOUND, and the specification fixes no exact recall time |
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release or a response's full 3-cycle wait. The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
-| The pipeline model still grants the accumulate pick's action in the cycle of its request, one cycle earlier than the RTL, and `make model` was not run on the current RTL. Both Murphi models are cut down and still come close to the five-minute limit under heavy load (288 s and 237 s at a load near 28), and counterexamples P11 and P12 have no top-level test. The pipeline model keeps every partial row at 0 at rest, so it cannot catch an add that reads the wrong partial row | Larger models ran past five minutes, and the Protocol models document lists what they leave out. P11 and P12 need the manager's internal cycles (P11 is driven in `unit.acc_manager`), and six wrong-row faults planted in the RTL were each caught by the accumulate tests |
+| The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
 | `make pnr` does not pass. `line_buffer` and `acc_manager` have never finished a run and `acc_datapath`, the manager's new block, has not finished either, so the line buffer's own logic and the wiring between the manager's blocks have no passing layout. The top level (reset synchronizer, ties and buffers) has no run | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here with other runs beside it, and a parent waits for its blocks. A top-level parent needs every unit laid out first |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
-| The variant I reduced top was checked on 261484c, before the per-lane FP control, whose only trace in variant I is unused input bits of the line buffer (Yosys proves the logic equal). On the current RTL the variant F reduced top ran three top-level tests, not the five of its earlier check, and `make gls-routed` was not run on this machine | The variant F reduced top takes about an hour to synthesize and build under Verilator, and ran beside the layout runs |
-| Six runs fail on the reduced top of variant I, on gates and RTL alike: `dr06_distinct_rate`, `r2_5_retry_no_lock`, `reg_reset_values`, `reg_err_codes` and `reg_counters` (seeds 1 and 2). `make gls-top-test-all` ran there only before it passed the rows' plusargs, and has not run on variant F | The six assume the full sizes (64 trackers for their rates, the 256-cycle barrier clear and the 8-bit barrier field), and the product is built at full size only. The Verilator build of the variant F netlist takes 7.8 GB |
+| `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
+| Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
 | `.ci/run` has not been timed on a quiet machine. Its last run (commit 257d5ec) took 42.2 minutes on eight cores against the aim of 30, and the last two-core run (commit a306485) took 100.9 minutes against the Test Plan's aim of 90 | Both runs shared the machine with layout runs and synthesis, with memory full and swapping. The Test Plan's CI run time section gives the time of each step |
