@@ -10,6 +10,7 @@ dv/tests/fl_mix_tests.sv
 dv/tests/fl_acc_review_tests.sv
 dv/tests/fl_acc_recall_tests.sv
 dv/tests/fl_recall_edge_tests.sv
+dv/tests/fl_recall_worst_tests.sv
 dv/tests/fl_acc_rows_tests.sv
 dv/tests/fl_acc_edge_tests.sv
 dv/tests/fl_port_tests.sv

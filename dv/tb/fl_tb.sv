@@ -10,6 +10,7 @@ module fl_tb;
   import fl_acc_review_tests_pkg::*;
   import fl_acc_recall_tests_pkg::*;
   import fl_recall_edge_tests_pkg::*;
+  import fl_recall_worst_tests_pkg::*;
   import fl_acc_rows_tests_pkg::*;
   import fl_acc_edge_tests_pkg::*;
   import fl_port_tests_pkg::*;
@@ -263,7 +264,11 @@ module fl_tb;
     void'($urandom(seed));
     $display("fl_tb: test %s seed %0d variant %s", test_name, seed, HAS_FP ? "F" : "I");
     // Test classes by name prefix
-    if (test_name.substr(0, 11) == "recall_edge_") begin
+    if (test_name.substr(0, 12) == "recall_worst_") begin
+      fl_recall_worst_tests worst_tests;
+      worst_tests = new(tbif, HAS_FP, test_name, max_cycles);
+      tests = worst_tests;
+    end else if (test_name.substr(0, 11) == "recall_edge_") begin
       fl_recall_edge_tests edge_tests;
       edge_tests = new(tbif, HAS_FP, test_name, max_cycles);
       tests = edge_tests;
