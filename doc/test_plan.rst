@@ -266,8 +266,14 @@ as well and are not repeated there.
        flagged)
      -
    * - Grant-first-op rule while egress holds the first op
-     - ``recall_first_op_egress_held``
+     - ``recall_first_op_egress_held``, ``recall_worst_first_op``,
+       ``recall_worst_acc_first_op``
      - ``fl_home_if_chk.sv``, ``fl_egress_chk.sv``
+   * - Recall bound near the worst cases of the Architecture's count
+     - ``recall_worst_acc_first_op``, ``recall_worst_acc_frame_ahead``,
+       ``recall_worst_first_op`` (see Worst recall waits)
+     - ``fl_home_if_chk.sv``, ``fl_acc_manager_chk.sv``,
+       ``fl_egress_chk.sv``
    * - Recall between the issue and WB of FP ops
      - ``fp_recall_at_issue``
      - ``fl_home_if_chk.sv``, ``fl_lb_long_pipe_chk.sv``
@@ -3191,6 +3197,135 @@ after the first were passed by exactly three. With the new check on B,
 variants and ``acc_recall_eight`` in variant F. In ``recall_storm_c_held``
 the held cycles had four to six not-held acknowledges outstanding. ``make
 test`` was not run.
+
+Worst recall waits
+==================
+
+The Recall bound section of the Architecture counts by hand the longest wait
+from a recall to its acknowledge. Its worst accumulate cases come to 76 and
+78 cycles against RECALL_BOUND = 80, and both take every recalled line to be
+stopped only when its grant-first-op wait ends, ten cycles after its recall.
+The tests in ``dv/tests/fl_recall_worst_tests.sv`` build those conditions at
+the ports as far as the ports let us. For every test line, each trial takes
+the first recall after its start, from the cycle it is taken on B to the
+cycle its acknowledge is valid on C, and counts the acknowledges of other
+lines taken on C in between. A trial fails when the time is above
+RECALL_BOUND plus that count. A recall taken while C was held is only
+counted, because the specification bounds none there, and the home model
+still checks it with the held cycles taken off. Each trial prints its worst
+recall with the acknowledges ahead, and each test prints its worst over all
+trials, where it was seen, and the worst less the acknowledges ahead. Grants
+take 20 cycles. The replay, STICKY and DRAIN_FLAGS checks end each test as
+usual. The stimulus does not depend on the seed, so the seeds differ only
+in operand values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``recall_worst_acc_first_op``
+     - Egress is filled first (the unit spends its 63 RSP credits and 16
+       more responses wait), so no operation can issue. Eight new lines
+       each get one lane-wise accumulate add over both halves, which is
+       their first operation. Once all eight are granted, the home recalls
+       them in consecutive cycles, so each recall waits out the
+       grant-first-op rule, and RSP credits come back one a cycle from a
+       chosen cycle. Forms 0 and 1 recall the lines in acquire order and in
+       reverse, with credits from 0 to 16 cycles after the recalls are
+       queued. In form 2, line 7 accumulates before egress is filled and a
+       READ of it, recalled last, is sent 6 cycles before to 14 cycles after
+       the recalls. In form 3, the grant of line 7 is let go in that range
+       and the home recalls it at its grant, so its opening meets the other
+       drains. Forms 2 and 3 return credits 9 to 11 cycles after the
+       recalls. A new line counts as drained when its recall is answered
+       RACK_DATA, which means that its add landed in the epoch. The test
+       fails when no trial of form 0 drains two or more lines.
+   * - ``recall_worst_acc_frame_ahead``
+     - Eight lines accumulate with both halves touched (two lane-wise adds
+       each) and are recalled in consecutive cycles. A two-pass add to line
+       0 is sent from 1 cycle before to 1 cycle after the recalls are
+       queued, so the first line recalled settles late, and a frame of
+       another kind is asked for beside the recalls, its header from 8
+       cycles before to 6 after: a snapshot for a READ of line 7, recalled
+       last (form 0), snapshots for READs of lines 6 and 7 (form 1), or the
+       victim drain and opening of a ninth line (form 2).
+   * - ``recall_worst_first_op``
+     - Egress is filled as above and eight new lines each get one fetch
+       add, a direct FP64 add in variant F, whose result takes longest to
+       reach WB, and an integer add in variant I. The grants land one a
+       cycle, the home recalls each line at its grant, and RSP credits come
+       back from 4 cycles before to 16 cycles after the grants are let go.
+       In form 1 the 32 line slots are full and C is held when the grants
+       are let go, so releases wait in the C queue, and C opens with the
+       credits. The test fails when no first operation landed before its
+       recall.
+
+The three tests were run on the RTL of commit ea1bb76. We built both
+top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
+--jobs 2 --only <test>`` for each (seeds 1 and 2, six runs), which passed
+with no assertion firing. The two seeds gave the same time in every trial.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 14 14 32
+
+   * - Test
+     - Variant
+     - Worst recall (cycles)
+     - Acknowledges ahead
+     - Trial
+   * - ``recall_worst_acc_first_op``
+     - F
+     - 51
+     - 1
+     - Form 2, READ 4 cycles before the recalls, credits at 9
+   * - ``recall_worst_acc_frame_ahead``
+     - F
+     - 65
+     - 7
+     - Form 0, READ 2 cycles before the recalls
+   * - ``recall_worst_first_op``
+     - F
+     - 20
+     - 6
+     - Form 0, credits 4 cycles after the grants
+   * - ``recall_worst_first_op``
+     - I
+     - 17
+     - 0
+     - Form 0, credits 7 cycles after the grants
+
+None came near the 78 cycles of the count, and we found no recall over the
+bound. The count needs all eight recalled lines to be accumulating when
+their first-op waits end. In ``recall_worst_acc_first_op`` at most three of
+the eight lines had their add issue before the wait ran out (credits back 0
+to 8 cycles after the recalls), two at 9 and 10, one at 11 and 12 and none
+later, and no trial drained all eight. The other lines were answered
+RACK_CLEAN and their adds acquired the lines again. Once credits come back,
+each held add waits for a free egress entry and its own issue, so the adds
+land too far apart to fill waits that end in consecutive cycles, and the
+chain of drains stays short (42 cycles at worst in forms 0 and 1). Without
+the wait, an accumulating line is stopped a few cycles after its recall, so
+the drains start about eight cycles earlier than in the count. Eight such
+lines recalled in consecutive cycles give 60 cycles for the last one, and a
+snapshot asked for 2 cycles before the recalls adds 5 more (65). That is
+the shape of the count's first case without its first-op wait, which the
+count would put at 68. A second snapshot added nothing, the two-pass add to
+line 0 changed no time, and a ninth opening gave at most 60, probably
+because its victim is then drained early and needs no drain at its recall.
+All of these stay below the 69 cycles that ``recall_edge_acc_eight`` (not
+run here) has reached. Over every recall of a run, the sweeps between
+trials included, the home model's worst less the acknowledges ahead was 53
+cycles in ``recall_worst_acc_first_op`` and 58 in
+``recall_worst_acc_frame_ahead``. ``recall_worst_first_op`` comes within a
+cycle of the count for a line without a drain (21 cycles with an FP op, 18
+with an integer op). With
+C held and releases queued (form 1) its worst was 16 cycles in variant F
+and 13 in variant I, and the recalls taken while C was held, one per trial
+from 3 cycles on, were left to the home model's check. ``make test`` was
+not run.
 
 Single rules at the ports
 =========================
