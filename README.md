@@ -186,7 +186,7 @@ rebuilt by Yosys from the Liberty cell functions.
 | The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late and BAR_ARRIVE requests wait for room (about 1,400 cycles in `meet_bar_timeout_wakes_held`) instead of being answered at once | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. No barrier throughput is specified, and the Interface Specification says only that timeouts wait for room, so the test accepts either behaviour |
 | A recall waits up to 8 cycles for the first operation after a grant, so while RSP credits are withheld that operation can lose the line and acquire it again. In a recall storm with C held, each acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits | The cap keeps the recall bound independent of the fabric. Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage |
 | A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
-| The count behind RECALL_BOUND covers cases found by hand, not a proof. Its worst is 78 cycles against 80, it assumes that each stop comes up when its first-op wait ends although the home interface picks among ready stops round robin, and no test builds its cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles). `recall_edge_acc_eight` sees 69 at worst, because no opening add landed in the epoch of a line recalled right after its grant, so the cases may not be reachable at the ports |
+| The count behind RECALL_BOUND covers cases found by hand, not a proof. Its worst is 78 cycles against 80. It assumes that all eight recalled lines are accumulating when their first-op waits end and that each stop comes up when its wait ends, although the home interface picks among ready stops round robin. No test reaches those cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles) at the manager's ports. At the top, at most three of eight lines held in the first-op wait got their first add in before the wait ended (`recall_worst_acc_first_op`), eight drains with a snapshot ahead reach 65 cycles (`recall_worst_acc_frame_ahead`), and `recall_edge_acc_eight` has reached 69 |
 | Some rules have no check at the ports: ERR_COUNT saturation, the wrap of the event counters and the epoch, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and B held only while the not-held acknowledge queue is full (checked in part). A home interface stop flop loaded from the current drain state instead of the next is caught only by `a_stop_is_drain` and its unbounded proof (`home_stop`) | The wraps need 2^32 events or 2^24 grants, and the rest cannot be seen at the ports. Such a stop delays a drain by a cycle, within RECALL_BOUND, and the specification fixes no exact recall time |
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release or a response's full 3-cycle wait. The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
