@@ -7,6 +7,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
@@ -62,19 +63,39 @@ def jobs(build):
     return runs
 
 
+def read_durations(log_dir):
+    return {row[0]: float(row[1]) for row in read_list(log_dir / "durations.txt")}
+
+
+def longest_first(runs, log_dir):
+    """Orders the runs so that the long ones start first and none is left to finish alone."""
+    # Times of an earlier run in this build folder are used where there are
+    # any. Otherwise a raised +max_cycles marks a long test, and the rest keep
+    # their list order.
+    earlier = read_durations(log_dir)
+
+    def cycles(args):
+        limits = [int(arg.split("=", 1)[1]) for arg in args if arg.startswith("+max_cycles=")]
+        return max(limits, default=0)
+
+    return sorted(runs, key=lambda run: (-earlier.get(run[0], 0.0), -cycles(run[2])))
+
+
 def run_one(job):
     label, binary, args, cov_dir = job
     if not binary.exists():
-        return label, [], [], f"missing binary {binary}", ""
+        return label, [], [], f"missing binary {binary}", "", 0.0
     # Each run writes its own coverage file, and a run that dies leaves none behind
     cov_file = cov_dir / f"{label}.dat"
     cov_file.unlink(missing_ok=True)
     cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1",
            f"+verilator+coverage+file+{cov_file}"] + args
+    begin = time.monotonic()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
-        return label, [], [], f"wall-clock time-out after {TIMEOUT_S} s", ""
+        return label, [], [], f"wall-clock time-out after {TIMEOUT_S} s", "", TIMEOUT_S
+    seconds = time.monotonic() - begin
     output = proc.stdout + proc.stderr
     results = []
     targets = []
@@ -90,7 +111,7 @@ def run_one(job):
         error = f"exit code {proc.returncode}"
     if not results and not error:
         error = "no TEST line printed"
-    return label, results, targets, error, output
+    return label, results, targets, error, output, seconds
 
 
 def main():
@@ -103,16 +124,19 @@ def main():
     known = known_failures()
     cov_dir = build / "cov"
     cov_dir.mkdir(parents=True, exist_ok=True)
-    todo = [(*j, cov_dir) for j in jobs(build) if args.only in j[0]]
     log_dir = build / "logs"
+    runs = longest_first([j for j in jobs(build) if args.only in j[0]], log_dir)
+    todo = [(*j, cov_dir) for j in runs]
     log_dir.mkdir(parents=True, exist_ok=True)
     (build / "fplog").mkdir(exist_ok=True)
 
     passed = failed = known_failed = 0
     all_targets = []
+    durations = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for label, results, targets, error, output in pool.map(run_one, todo):
+        for label, results, targets, error, output, seconds in pool.map(run_one, todo):
             (log_dir / f"{label}.log").write_text(output)
+            durations.append((seconds, label))
             all_targets += targets
             base = label.split(".")[0] if not label.startswith("unit.") else label
             outcomes = [(f"{label}:{r[0]}", r[1], r[2]) for r in results]
@@ -140,6 +164,12 @@ def main():
             print(line)
         else:
             print(line)
+    # Runs left out by --only keep their earlier times
+    times = read_durations(log_dir)
+    times.update((label, seconds) for seconds, label in durations)
+    rows = sorted(times.items(), key=lambda item: -item[1])
+    text = "".join(f"{label} {seconds:.1f}\n" for label, seconds in rows)
+    (log_dir / "durations.txt").write_text(text)
     print(f"known failures: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
