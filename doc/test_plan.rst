@@ -2273,21 +2273,36 @@ few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 What was run
 ============
 
-The last run of ``.ci/run`` was made on a clean clone of commit a306485
-with an empty HOME, under ``taskset -c 0,1`` on the shared 8-core machine
-while two layout runs were kept on cores 2 to 7. Its later commits change
-documents and the slew margin of the ``fp_datapath`` layout run, and give
-every FP lane its own copy of the pass valid and control (DR-36), which has
-been run only with the tests named in that row. It
-passed ``make lint`` (36 s), ``make fpref`` (86 s), ``make -j2 bins``
-(1,351 s), ``make test`` (1,123 s, 519 runs passed, none failed, no known
-failure listed), ``make elab`` (48 s), ``make coverage`` (9 s, 99.1% of
-lines and 99.6% of branches, every cover point at its minimum) and ``make
-formal`` (187 s, all twelve runs) and ``make mutants`` (3,202 s, 33 rows
-killed and M32 proved equivalent with eqy, none waived), 100 minutes 53 s
-in all, against the 90 minutes this section aims at for 2 cores. Memory was
-full and swapping through the run, because of the layout runs. The 8-core
-time of a whole run on this RTL was not measured here.
+The last run of ``.ci/run`` was made on a clean clone of commit ea1bb76,
+on 2 cores as described under "CI run time". It passed ``make lint``,
+``make fpref``, ``make -j2 bins``, ``make test`` (596 results passed, none
+failed, and the four known failures of ``acc_edge_eight_held`` and
+``acc_edge_eight_releases``), ``make elab``, ``make coverage`` (99.2% of
+lines and 99.6% of branches, no cover point below its minimum), ``make
+formal`` (all 14 runs) and ``make mutants`` (33 rows killed and M32 proved
+equivalent with eqy, none waived) in 51 minutes 43 s. ``check_log.py``
+found no mismatch in 2,048,789 checks from 441 logs.
+
+The 2-core run before it, on commit a306485, passed every step in 100
+minutes 53 s while memory was full and swapping because of the layout runs.
+Its ``make mutants`` took 3,202 s.
+
+The changes to ``.ci/run`` and ``dv/run_tests.py`` made after ea1bb76 were
+tested without a whole run. The ``.ci/run`` logic was run with a stand-in
+for ``make`` that passes, or fails in ``make lint``, ``make formal`` or
+``make -j8 bins``. The run passed in the first case and failed in the
+others, and the background steps finished and printed their output each
+time. In a checkout of these changes, with the testbenches built by ``make -j2
+JOBS=2 bins``, ``make lint``, ``make elab`` and ``make formal`` (``JOBS=2``)
+ran beside ``make test JOBS=2``, all under ``nice`` on the loaded machine
+without a CPU mask. Lint and elaboration were clean, all 14 proofs passed,
+and ``dv/run_tests.py`` gave 596 results passed, none failed and the same
+four known failures as the run on ea1bb76. Inside ``make test`` the log
+check stopped at once, because that checkout's python3 had no softfloatpy,
+so ``check_log.py`` was then run with a venv that has it. It found no
+mismatch in 2,048,789 checks from 441 logs, the same count as the run on
+ea1bb76. The times of this run are not comparable with the pinned run,
+because its processes were not held to two cores.
 
 Before that, the registered accumulate stop and the reordering C queue were
 checked by three runs of ``.ci/run`` steps on clean clones with an empty HOME. The
@@ -2444,61 +2459,96 @@ CI run time
 
 ``.ci/run`` should finish within 30 minutes on 8 cores and within 90 minutes
 on 2 cores. It prints one ``time:`` line per step with the elapsed seconds
-and the CPU seconds of the step's processes, and the figures below come from
-those lines of the run above. Every job count follows ``nproc``, so a run
-under ``taskset -c 0,1`` behaves as on a 2-core machine. The 8-core column is
-an estimate and was not measured, because the machine was shared. It takes
-the 2-core CPU time divided by eight, or the step's longest serial part where
-that is longer (a Verilator run of a top, the BF16 accuracy run, one proof).
+and the CPU seconds of the step's processes. Every job count follows
+``nproc``, which honours the CPU affinity, so a run under ``taskset -c 6,7``
+behaves as on a 2-core machine.
+
+The last 2-core run was made on a clean clone of commit ea1bb76 with an
+empty HOME, under ``taskset -c 6,7`` and without ``nice``, on the shared
+8-core machine while layout runs used the other cores and were not kept off
+6 and 7 (load average 5 to 16). Memory did not swap. It passed every step in
+51 minutes 43 s. Its steps still ran one after another, as in the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Step
-     - 2 cores, elapsed (s)
-     - 2 cores, CPU (s)
-     - 8 cores, estimate (min)
+     - Elapsed (s)
+     - CPU (s)
    * - Installs and venv
-     - 10
-     - 10
-     - 0.2
+     - 9
+     - not printed
    * - ``make lint``
-     - 23
-     - 23
-     - 0.4
+     - 17
+     - 16
    * - ``make fpref``
-     - 43
-     - 84
-     - 0.3
-   * - ``make -j2 bins``
-     - 656
-     - 1,235
-     - 3
-   * - ``make test``
-     - 526
-     - 1,012
-     - 3
-   * - ``make elab``
      - 34
-     - 33
-     - 0.6
+     - 68
+   * - ``make -j2 bins``
+     - 814
+     - 1,563
+   * - ``make test``
+     - 1,008
+     - 1,423
+   * - ``make elab``
+     - 25
+     - 24
    * - ``make coverage``
+     - 7
      - 5
-     - 5
-     - 0.1
    * - ``make formal``
-     - 108
-     - 208
-     - 1.2
+     - 193
+     - 230
    * - ``make mutants``
-     - 802
-     - 1,549
-     - 3.5
+     - 996
+     - 1,429
    * - Total
-     - 2,207
-     - 4,159
-     - 12
+     - 3,103
+     - 4,758
+
+``make test`` and ``make mutants`` used about 70% of the two cores, because
+other jobs of the machine shared them. In ``make test`` the longest run was
+``bar_generation_wrap`` in variant F (138 s), and the 462 runs that reached
+``$finish`` took 1,908 s in all (the four known failures stop early).
+
+In ``make mutants`` ccache served 3,975 of 4,378 compiles. Row M37 changes
+Verilator's output for the variant I top so widely that almost none of its
+C++ came from the cache, and its build took 523 s, of which 489 s were C++.
+The other 33 rows took 6 to 88 s each from the start of Verilator to the
+linked binary. Because the two cores were busy for the whole step, the
+order of the rows did not lengthen it. On 8 cores M37 starts with the
+second group of rows and will likely be the last to finish.
+
+Since that run, two things changed, and neither changes a check:
+
+* ``make lint``, ``make elab`` and ``make formal`` read only the RTL, so
+  ``.ci/run`` starts them in the background before ``make fpref`` and
+  prints their output and ``time:`` lines after ``make test``. A failure
+  among them fails the run there. When a foreground step fails first, the
+  run waits for them before it exits, so no proof is left running.
+* ``dv/run_tests.py`` records the time of every run in
+  ``build/logs/durations.txt`` and starts the longest runs first: by the
+  times of an earlier run in the same build folder, or else the runs that
+  raise ``+max_cycles``. The set of runs, their seeds and arguments, and the
+  summary are unchanged, and only the order of the printed lines differs.
+
+These were tested as described in "What was run". A whole ``.ci/run`` has
+not been timed with them. The background steps took 235 s of elapsed time
+and 270 CPU seconds in the run above, and ``make formal`` left the second
+core idle for part of its 193 s, so on 2 cores we expect a run about 100 s
+shorter. On 8 cores they overlap the C++ compiles of ``make bins``.
+
+We replayed the measured run times on 8 workers in list order and in the
+new order.
+With the times of the run above, starting the long runs first shortens the
+runs of ``make test`` from 269 s to 265 s with ``+max_cycles`` alone and to
+239 s with the times of an earlier run. With the times of the unpinned run
+described in "What was run", in which ``bar_generation_wrap`` took 192 s,
+the figures are 274 s, 199 s and 193 s. On 2 workers the order makes no
+difference. The last 8-core run, of commit 257d5ec on the machine loaded
+with layout runs, took 42.2 minutes, 15.6 of them in ``make bins``, 10.9 in
+``make test`` and 10.9 in ``make mutants``.
 
 The line buffer testbench used to call its per-cycle checks and drives
 through ``step()`` from 64 places, and Verilator inlines a task at every
