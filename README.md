@@ -195,4 +195,4 @@ rebuilt by Yosys from the Liberty cell functions.
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
-| `.ci/run` has not been timed on a quiet machine. Its last run (commit 257d5ec) took 42.2 minutes on eight cores against the aim of 30, and the last two-core run (commit a306485) took 100.9 minutes against the Test Plan's aim of 90 | Both runs shared the machine with layout runs and synthesis, with memory full and swapping. The Test Plan's CI run time section gives the time of each step |
+| `.ci/run` has not been timed on a quiet machine. Its last two-core run (commit ea1bb76) passed in 51.7 minutes against the Test Plan's aim of 90, and the eight-core figure is in the CI paragraph above, against the aim of 30 | Both runs shared the machine with layout runs. In the two-core run `make bins` took 13.6 minutes, `make test` 16.8 and `make mutants` 16.6, 8.7 of them building row M37, which recompiles the whole variant I testbench |
