@@ -1881,9 +1881,10 @@ split of its own, because the manager's slot pick and holds took over 2 ns
 after it. No split made ``acc_slots`` meet timing after routing (see Earlier
 runs). The manager now registers the stop and the recall bit (see Stops in
 the manager), so the stop port has the same 500 ps split as every other port
-and only a flop behind it. The registered stop still drove the pick and the
-holds in one cycle, and that is the path the current ``acc_slots`` run fails
-on. The holds now leave out the action of the pick (see Holds).
+and only a flop behind it. The registered stop then still drove the pick
+and the holds in one cycle, which the fifth ``acc_slots`` run failed on. The
+holds now leave out the action of the pick (see Holds), and the pick
+registers its requests (see Frames).
 
 The port delays count from the clock as it reaches the unit's first flop by
 name (``-reference_pin``), because the neighbours of a unit sit on the same
@@ -1974,9 +1975,25 @@ coming late against the flops around them. The datapath is now a block of
 its own (``acc_datapath``), so CTS balances the RAM clocks against its flops
 in a small run, and the manager's run only places and wires its two blocks.
 Synthesized alone, the datapath is 27,757 cells (1,940 flops) with its 32
-RAM macros. The macros take 7,340 of its 10,361 µm², and at 25%
-utilization their four rows leave a strip above them and most of the last
-row for the logic.
+RAM macros. The macros take 7,340 of its 10,361 µm².
+
+Each fakeregfile macro (8.36 by 28 µm) has its 208 signal pins on the M4 of
+its left edge and blocks M1 to M4 over its whole area, so a block run, which
+routes no higher than M5, can only cross a macro on M5. The first datapath
+run placed the macros at 25% in four rows 10 µm apart, and the placer put
+cells in the channels between the macros. Global routing was still removing
+overflow after two hours (10,904 congested cells after 5 iterations, 10,619
+after 25), most of it horizontal and in the lower rows, where the nets of
+those cells had to cross macros that leave no horizontal layer. The run
+now uses 20% (a core about 228 µm wide), three rows of eleven macros 45 µm
+apart (``FL_MACRO_ROW_GAP``), and rows of cells that stop 5.5 µm short of
+each macro's sides (``MACRO_ROWS_HALO_X``), so that the 10 µm channels keep
+no cells and carry only the pins' nets up and down to the gaps where the
+logic sits. With this floorplan global routing had 126 congested cells after
+5 iterations and ended with 4 overflows (2 on M2 and 2 on M4) at 30.8% usage.
+With 20% of each layer held back instead of the platform's 25%
+(``syn/pnr_fastroute.tcl``, loaded just before global routing), it ended
+with none at 28.9%.
 
 A run names its blocks in a sixth field of its entry in ``PNR_RUNS``, for
 example ``acc_manager:fl_acc_manager:full:40:F:acc_slots+acc_datapath``. The
