@@ -337,7 +337,11 @@ package fl_recall_edge_tests_pkg;
       env.home_latency_min = 20;
       env.home_latency_max = 40;
       env.recall_bound_c_ready_only = 1'b1;
-      for (int round = 0; round < int'(rounds); round++) begin
+      // Three releases passing a later acknowledge is rare, so a seed that has not shown it
+      // after the planned rounds goes on for up to as many again.
+      for (int round = 0;
+           round < int'(rounds) || (full_passes == 0 && round < 2 * int'(rounds));
+           round++) begin
         int unsigned base = 30000 + 64 * round;
         int unsigned count = 2 + round % 7;
         bit storm_c_ready = round % 8 == 7;
@@ -396,8 +400,8 @@ package fl_recall_edge_tests_pkg;
       foreach (rank_ahead[key])
         $display("fl_tb: acknowledge %0d after the stall (4 counts every later one) with %0d releases ahead: %0d",
                  key / 10 + 1, key % 10, rank_ahead[key]);
-      $display("fl_tb: %0d releases followed by RACK_NOTHELD, %0d stretches checked, %0d storms, %0d releases right behind the acknowledges, recall bound checked on %0d recalls",
-               release_then_not_held, stretches, storms, behind, env.cnt_bound_ready);
+      $display("fl_tb: %0d releases followed by RACK_NOTHELD, %0d stretches checked, %0d storms, %0d releases right behind the acknowledges, recall bound checked on %0d recalls, %0d rounds",
+               release_then_not_held, stretches, storms, behind, env.cnt_bound_ready, never);
       if (storms < rounds / 2)
         env.error($sformatf("cover: only %0d stretches of C held ended with several recalls open",
                             storms));
