@@ -2652,7 +2652,7 @@ only, so the long list runs with ``REGRESS_FP_CHECK=0``. A run fails on any
 check of the testbench, at its cycle watchdog, and after 900 seconds of
 wall-clock time.
 
-Five more lists run the random tests at settings that stress ingress, the
+Seven more lists run the random and seeded tests at settings that stress ingress, the
 home interface and the accumulate drains, through the plusargs the tests
 already take. ``dv/regress/stress_credits.txt`` returns RSP and DAT out
 credits in 2 to 8% of cycles while headers or operand beats lag, and
@@ -2660,11 +2660,125 @@ credits in 2 to 8% of cycles while headers or operand beats lag, and
 well ahead of or behind their headers. ``stress_acc.txt`` keeps accumulate
 lines draining through recalls, evictions and slot rotation, and
 ``stress_recalls.txt`` recalls lines at up to 600 per 1,000 cycles beside
-accumulate and FP traffic. A list names each test once, because a run is
+accumulate and FP traffic. ``stress_held.txt`` runs the seeded directed
+tests that hold C, withhold output credits, pin the trackers or retry in
+number (the recall storms, ``meet_rand_blackouts``, the retry rotation and
+order tests, and the accumulate edge and row tests) over new seeds.
+``stress_combined.txt`` puts the random tests under several of these at
+once: recalls at 300 to 800 per 1,000 cycles, C ready in 10 to 25% of
+cycles, scarce output credits and grant errors. A list names each test once, because a run is
 labelled by its test, variant and seed alone. When the fabric returns RSP or
 DAT out credits in fewer than 10% of cycles, the tests multiply their idle
 waits by ten over that percentage (by five at 2%), because every response
 then waits for its credit.
+
+Runs on commit ea1bb76
+~~~~~~~~~~~~~~~~~~~~~~
+
+Commit ea1bb76 has the RTL of f9938c8, in which the accumulate pick
+registers its requests (DR-35) and the FP datapath takes its valid and
+control as one copy per lane (DR-36). Both top-level binaries were built
+with ``make JOBS=2 build/top_f/Vfl_tb`` and ``make JOBS=2
+build/top_i/Vfl_tb`` side by side under ``nice -n 10`` in 9 minutes. Every list was run
+with ``make regress JOBS=2 REGRESS_JOBS=2`` under ``nice -n 10``, one list
+at a time, while layout runs kept the 8-core machine at a load of 8 to 15.
+The seeds 9001 and up had not been used before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 8 8 16 12
+
+   * - List
+     - Seeds
+     - Runs
+     - Failed
+     - FP results
+     - Wall time
+   * - ``random_tests.txt``
+     - 9001 to 9020
+     - 600
+     - 0
+     - 1,623,955
+     - 20.1 min
+   * - ``stress_acc.txt``
+     - 9001 to 9020
+     - 240
+     - 0
+     - 2,845,041
+     - 5.5 min
+   * - ``stress_held.txt``
+     - 9001 to 9010
+     - 280
+     - 2
+     - 4,667,520
+     - 9.3 min
+   * - ``stress_recalls.txt``
+     - 9001 to 9016
+     - 112
+     - 0
+     - 920,369
+     - 4.7 min
+   * - ``stress_combined.txt``
+     - 9001 to 9006
+     - 102
+     - 0
+     - 375,731
+     - 4.2 min
+   * - ``stress_beats.txt``
+     - 9001 to 9003
+     - 48
+     - 0
+     - 338,940
+     - 2.9 min
+   * - ``stress_credits.txt``
+     - 9001 and 9002
+     - 30
+     - 0
+     - 105,385
+     - 6.0 min
+   * - ``stress_credits_slow.txt``
+     - 9001 and 9002
+     - 30
+     - 0
+     - 103,350
+     - 8.1 min, with the run stopped for 11.8 min more
+
+Of the 1,442 runs, 1,440 passed. ``check_log.py`` found no mismatch in the
+10,980,291 FP results. The model replayed 3,285,571 commits, the home model
+sent 758,932 recalls, and the worst recall took 53 cycles
+(``acc_recall_eight`` seed 9001 and ``acc_dr05_slot_rotation`` seed 9009,
+variant F) against the bound of 80. The longest run lasted 263,864 cycles
+(``mix_random_all`` variant F, seed 9002, with output credits in 3% of
+cycles). In ``stress_combined.txt`` every test took the settings of its row
+except ``rand_recall_storm``, which draws its own recall rate. The long
+list was not run.
+
+The one failure was a fault of the test, not of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Run
+     - Failure
+     - Cause and fix
+   * - ``recall_edge_storm_c_held`` seed 9007, F and I
+     - Cover check at cycle 11,153: no acknowledge after the first was
+       passed by three releases after a stall
+     - The order and bound checks passed. At most two releases left ahead
+       of any acknowledge after the first, which the Interface
+       Specification (Recalls) allows, because three is a limit and not a
+       required outcome. The 18 other runs of seeds 9001 to 9010 each
+       showed such an acknowledge, so reaching the case depends on the
+       seed. The test now
+       runs up to 24 more rounds until it sees the case. Seed 9007 then
+       passes after 29 rounds in both variants, and is a line of
+       ``dv/tests/top_tests.txt``.
+
+The fixed test passed seeds 1, 2 and 9007 in both variants and seeds 9001
+to 9010 in variant F on a build of the fixed testbench, and every seed but
+9007 ended after its 24 rounds. The other lists were not rerun on it, and
+``make test`` was not run.
 
 Runs on commit 4ecde7c
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3158,8 +3272,10 @@ most acknowledges outstanding over its held cycles.
        storm, so the recall bound applies there. The per-line order and the
        three limits of the Interface Specification (Recalls) are checked as
        in ``recall_storm_c_held``. The test also counts, by the place of
-       each acknowledge after the stall, how many releases left ahead of it,
-       and fails when no acknowledge after the first was passed by three.
+       each acknowledge after the stall, how many releases left ahead of it.
+       A seed in which no acknowledge after the first was passed by three
+       goes on for up to as many rounds again, and the test fails when none
+       was by then.
 
 The three tests were run on the RTL of commit 4ecde7c. We built both
 top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
