@@ -932,6 +932,7 @@ package fl_fp_tests_pkg;
       longint stream_start;
       int unsigned samples = 0;
       int unsigned passed = 0;
+      int unsigned acquired = 0;
       real fp_rate;
       real bound;
       fl_req stream[$];
@@ -962,20 +963,29 @@ package fl_fp_tests_pkg;
 
       // An FP op accepted after a probe and answered well before it was issued ahead of it.
       // Eight cycles cover the difference in depth and the data beat.
-      foreach (probes[p])
+      // When the line slots cannot hold the hot line beside the eight FP lines, a probe whose
+      // line was granted after it was sent waited for an acquire, and it is not counted.
+      foreach (probes[p]) begin
+        longint key = fl_ref_model::epoch_key(probes[p].era, probes[p].rsp.epoch);
+        if (NUM_SLOT < 9 && env.model.epochs.exists(key) &&
+            env.model.epochs[key].t_grant > probes[p].t_sent) begin
+          acquired++;
+          continue;
+        end
         foreach (stream[i])
           if (stream[i].port_seq > probes[p].port_seq && stream[i].t_done + 8 < probes[p].t_done) begin
             passed++;
             break;
           end
+      end
 
       // With oldest-first issue a probe waits for the FP ops already in trackers, up to 32 of
       // them at the rate the stream runs. A starved probe waits for the whole stream.
       fp_rate = real'(stream.size()) / real'(stream[$].t_done - stream_start);
       bound = 32.0 / fp_rate + 20.0;
-      $display("fl_tb: %0d integer fetches beside %0.2f FP ops per cycle, mean %0.1f, worst %0d cycles, bound %0.0f, %0d passed over",
+      $display("fl_tb: %0d integer fetches beside %0.2f FP ops per cycle, mean %0.1f, worst %0d cycles, bound %0.0f, %0d passed over, %0d waited for an acquire",
                samples, fp_rate, samples ? real'(total) / real'(samples) : 0.0, worst, bound,
-               passed);
+               passed, acquired);
       if (samples < 50) env.error($sformatf("only %0d integer fetches met the FP stream", samples));
       if (real'(worst) > bound)
         env.error($sformatf("an integer fetch waited %0d cycles beside FP traffic", worst));
