@@ -3270,8 +3270,27 @@ passes there, and fails ten more.
        of the reduced sizes.
    * - ``fp_dr17_int_beside_fp`` seed 1
      - 112 integer fetches are passed over by younger FP ops to other
-       lines. Why this happens at 8 trackers and 4 line slots has not been
-       analyzed.
+       lines. Four line slots cannot hold the hot line beside the eight FP
+       lines, so the probes wait for acquires of their line while FP ops to
+       owned lines go ahead. The test now allows for this, see below.
+
+``fp_dr17_int_beside_fp`` sends integer fetches (probes) to one hot line
+while four requesters stream FP adds to eight other lines, and a probe is
+passed over when an FP op sent after it is answered more than 8 cycles
+before it. No probe may be passed over while its line stays owned, because
+the pick is oldest ready first. With fewer than 9 line slots the unit keeps
+evicting the hot line between probes, as the eviction policy allows for a
+line with requests waiting, and a probe then waits for an acquire. Unordered
+requests to different lines have no order in the Interface Specification
+(Ordering), so at those sizes a probe whose epoch was granted after it was
+sent is left out of the count. At the full size every probe is counted. In
+an RTL run of 395809d at the reduced sizes, seed 1, 135 of the 136 probes
+found the hot line not owned when they were accepted, and each of the 112
+probes passed over waited for a grant of its line. With the rule, every
+probe of seeds 1 to 3 at the reduced sizes waited for an acquire, so there
+the count covers no probe and only the bound on the worst wait is checked.
+The stream reaches only 0.19 FP ops per cycle at those sizes, so the
+reduced top never meets the case of DR-17 in this test.
 
 The FP results of the 168 variant F runs were not logged, so only the three
 runs above were compared with ``+fplog=``. ``make gls-top GLS_VARIANT=F``
