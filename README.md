@@ -194,5 +194,5 @@ rebuilt by Yosys from the Liberty cell functions.
 | `make pnr` does not pass. `line_buffer` and `acc_manager` have never finished a run and `acc_datapath`, the manager's new block, has not finished either, so the line buffer's own logic and the wiring between the manager's blocks have no passing layout. The top level (reset synchronizer, ties and buffers) has no run | A detailed route of 10,000 to 26,000 cells takes 6 to 9 GB and 40 to 90 minutes here with other runs beside it, and a parent waits for its blocks. A top-level parent needs every unit laid out first |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
-| Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
+| Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test now checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
 | `.ci/run` has not been timed on a quiet machine. Its last two-core run (commit ea1bb76) passed in 51.7 minutes against the Test Plan's aim of 90, and the eight-core figure is in the CI paragraph above, against the aim of 30 | Both runs shared the machine with layout runs. In the two-core run `make bins` took 13.6 minutes, `make test` 16.8 and `make mutants` 16.6, 8.7 of them building row M37, which recompiles the whole variant I testbench |
