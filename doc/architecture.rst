@@ -2332,6 +2332,44 @@ after routing.
 Four later changes alter logic: the holds without the pick's action, the
 recall order of the drains and the registered pick requests in the
 accumulate manager, the per-lane FP control, and the cleared fields of
-ingress decode. The ``acc_slots``, ``fp_datapath`` and ``ingress_decode``
-runs of the README were made with them. ``acc_manager``, ``acc_datapath``,
-``line_buffer`` and ``ingress`` have no finished run on the current RTL.
+ingress decode. The ``acc_slots``, ``fp_datapath``, ``ingress_decode`` and
+``ingress`` runs of the README were made with them. ``acc_manager``,
+``acc_datapath`` and ``line_buffer`` have no finished run on the current
+RTL.
+
+Runs that do not pass
+~~~~~~~~~~~~~~~~~~~~~
+
+The second ``acc_datapath`` run (see Blocks for its floorplan) ended global
+routing with no overflow and 28.9% of the tracks in use. Its detailed route
+needed 17 to 20 GB and left 15,651 violations after its first pass, and it
+was still in its second pass when these figures were written, an hour after
+it started. ``acc_manager`` waits for it.
+
+The first ``line_buffer`` run to reach global routing placed its four blocks
+and 16 RAM macros at 40% (31,084 µm² of cells and macros). After five
+iterations global routing reported more than 20,000 congested gcells (the
+report stops at 10,000 per direction), 9,626 of them over ``lb_wb``, about
+3,100 each over ``lb_slot_state`` and ``int_alu``, and the rest around them.
+Over a block only M6 and M7 are left, and ``lb_wb`` alone has 7,901 pins on
+its edges (about 17 per µm of its outline), most of them eight 512-bit line
+buses. The run was stopped in its sixth extra iteration, at about 12 minutes
+per iteration.
+
+We have not tried the following fixes. They are listed in the order we
+would try them.
+
+* ``line_buffer``: lay out the write-back stage flat in the parent, which
+  routes up to M7 over it, instead of as a block. The parent then has about
+  48,000 cells, which this machine can route with the other runs stopped.
+  Failing that, the RTL can keep each line bus inside one block by giving
+  the write-back stage the line RAM's write port and the line images of the
+  integer ALU, so that the buses no longer cross block edges.
+* ``acc_datapath``: let the block route up to M7 and carry the parent's
+  straps across it on M8, so that its detailed route is no longer held to
+  four layers around 6,656 macro pins. In RTL, the RAM write data and
+  address can be registered next to the macros, which lets the RAMs go back
+  into the ``acc_manager`` parent (routed up to M7) without the 251 ps of
+  hold that its earlier run missed at the RAM write data pins.
+* ``acc_manager``: runs once ``acc_datapath`` passes. It has no flops of its
+  own, so its hold slack at the inputs is the first figure to read.
