@@ -2352,8 +2352,8 @@ iterations global routing reported more than 20,000 congested gcells (the
 report stops at 10,000 per direction), 9,626 of them over ``lb_wb``, about
 3,100 each over ``lb_slot_state`` and ``int_alu``, and the rest around them.
 Over a block only M6 and M7 are left, and ``lb_wb`` alone has 7,901 pins on
-its edges (about 17 per µm of its outline), most of them eight 512-bit line
-buses. The run was stopped in its sixth extra iteration, at about 12 minutes
+its edges (about 17 per µm of its outline), 3,584 of them in seven 512-bit
+line buses. The run was stopped in its sixth extra iteration, at about 12 minutes
 per iteration.
 
 We have not tried the following fixes. They are listed in the order we
