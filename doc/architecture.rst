@@ -2361,15 +2361,17 @@ would try them.
 
 * ``line_buffer``: lay out the write-back stage flat in the parent, which
   routes up to M7 over it, instead of as a block. The parent then has about
-  48,000 cells, which this machine can route with the other runs stopped.
+  48,000 cells, which should fit this machine's 24 GB with the other runs
+  stopped (a run of 60,000 cells takes about 18 GB).
   Failing that, the RTL can keep each line bus inside one block by giving
   the write-back stage the line RAM's write port and the line images of the
   integer ALU, so that the buses no longer cross block edges.
 * ``acc_datapath``: let the block route up to M7 and carry the parent's
   straps across it on M8, so that its detailed route is no longer held to
   four layers around 6,656 macro pins. In RTL, the RAM write data and
-  address can be registered next to the macros, which lets the RAMs go back
-  into the ``acc_manager`` parent (routed up to M7) without the 251 ps of
-  hold that its earlier run missed at the RAM write data pins.
+  address can be registered next to the macros, so that the RAMs can go
+  back into the ``acc_manager`` parent (routed up to M7). That is meant to
+  remove the 251 ps of hold that its earlier run missed at the RAM write
+  data pins.
 * ``acc_manager``: runs once ``acc_datapath`` passes. It has no flops of its
   own, so its hold slack at the inputs is the first figure to read.
