@@ -2342,7 +2342,20 @@ few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 What was run
 ============
 
-The last run of ``.ci/run`` was made on a clean clone of commit ea1bb76,
+The last run of ``.ci/run`` was made on a clean clone of commit 01a544a
+with an empty HOME, under ``taskset -c 0,1`` and without ``nice``, beside
+two layout runs that filled memory and used about 12 GB of swap. It has
+lint, elaboration and the proofs beside the builds and tests, and it passed
+every step in 43 minutes 21 s: ``make fpref`` 57 s, ``make -j2 bins`` 958
+s, ``make test`` 758 s (610 results passed, none failed, no known failure
+left), ``make lint`` 31 s, ``make elab`` 43 s and ``make formal`` 274 s
+(all 14 runs) beside them, ``make coverage`` 5 s (99.2% of lines and 99.6%
+of branches, no cover point below its minimum) and ``make mutants`` 814 s
+(33 rows killed and M32 proved equivalent with eqy, none waived).
+``check_log.py`` found no mismatch in 2,777,105 checks from 455 logs. Later
+commits change documents only.
+
+The run before it was made on a clean clone of commit ea1bb76,
 on 2 cores as described under "CI run time". It passed ``make lint``,
 ``make fpref``, ``make -j2 bins``, ``make test`` (596 results passed, none
 failed, and the four known failures of ``acc_edge_eight_held`` and
@@ -2532,7 +2545,9 @@ and the CPU seconds of the step's processes. Every job count follows
 ``nproc``, which honours the CPU affinity, so a run under ``taskset -c 6,7``
 behaves as on a 2-core machine.
 
-The last 2-core run was made on a clean clone of commit ea1bb76 with an
+The last 2-core run, on commit 01a544a with lint, elaboration and the
+proofs beside the builds, took 43 minutes 21 s (see "What was run"). The
+2-core run before it was made on a clean clone of commit ea1bb76 with an
 empty HOME, under ``taskset -c 6,7`` and without ``nice``, on the shared
 8-core machine while layout runs used the other cores and were not kept off
 6 and 7 (load average 5 to 16). Memory did not swap. It passed every step in
