@@ -2342,9 +2342,16 @@ Runs that do not pass
 
 The second ``acc_datapath`` run (see Blocks for its floorplan) ended global
 routing with no overflow and 28.9% of the tracks in use. Its detailed route
-needed 17 to 20 GB and left 15,651 violations after its first pass, and it
-was still in its second pass when these figures were written, an hour after
-it started. ``acc_manager`` waits for it.
+needed 17 to 20 GB, left 15,651 violations after its first pass and 3,899
+after its second, and ended its 64 passes with one: an M4 short between the
+read data net ``g_bank[1].u_partial_ram.rd_data_o[101]`` and the obstruction
+of its own macro, within 0.3 µm of the macro's right edge. After routing
+the run has 36,547 cells, +133.0 ps of setup slack at WC and +15.4 ps of
+hold slack at BC, and 109 pins over the 320 ps slew limit, the worst by
+54.3 ps on buffers that repair placed on the long nets between the logic
+and the macro rows. ``make pnr-check`` fails it on the slew and the short.
+``acc_manager`` was started on its abstract and had not finished when these
+figures were written.
 
 The first ``line_buffer`` run to reach global routing placed its four blocks
 and 16 RAM macros at 40% (31,084 µm² of cells and macros). After five
@@ -2366,7 +2373,10 @@ would try them.
   Failing that, the RTL can keep each line bus inside one block by giving
   the write-back stage the line RAM's write port and the line images of the
   integer ALU, so that the buses no longer cross block edges.
-* ``acc_datapath``: let the block route up to M7 and carry the parent's
+* ``acc_datapath``: repair with the 20% slew margin that ``fp_datapath``
+  uses, and keep the 5.5 µm row halo on the right side of each macro only
+  or widen it past the macro's edge, so that no route runs along the edge
+  that the short sits on. If the route stays hard, let the block route up to M7 and carry the parent's
   straps across it on M8, so that its detailed route is no longer held to
   four layers around 6,656 macro pins. In RTL, the RAM write data and
   address can be registered next to the macros, so that the RAMs can go

@@ -151,8 +151,8 @@ net, or an unreadable report.
 | `make pnr-lb_response` | fl_lb_response (full, block) | ea1bb76 | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
 | `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) | 8b5aec7 | 24,965 before placement | | | | | fails: global routing still congested at its sixth extra iteration (over 20,000 congested gcells after five, half of them over `lb_wb`), stopped |
 | `make pnr-acc_slots` | fl_acc_slots (full, block) | 3ab6599 | 27,315 | +522.3 ps | +22.0 ps | 0 | 0 | pass, sixth run, with the registered pick requests |
-| `make pnr-acc_datapath` | fl_acc_datapath (full, block) | 05be1a0 | 27,757 before placement | | | | | not finished: global routing clean, detailed routing at 15,651 violations after its first pass when this was written |
-| `make pnr-acc_manager` | fl_acc_manager (full, 2 blocks) | | | | | | | not made: waits for `acc_datapath` |
+| `make pnr-acc_datapath` | fl_acc_datapath (full, block) | 05be1a0 | 36,547 | +133.0 ps | +15.4 ps | 1 | 0 | fails: 109 max-slew violations (worst 54.3 ps over) and one M4 short at a RAM macro's edge, second run |
+| `make pnr-acc_manager` | fl_acc_manager (full, 2 blocks) | | | | | | | not finished: started on the failing `acc_datapath` abstract when this was written |
 | `make pnr-monitor` | fl_monitor (reduced) | 4ecde7c | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
 The RTL column gives the commit of the unit's RTL. Runs on 261484c, 3ac9f7c
@@ -191,7 +191,7 @@ rebuilt by Yosys from the Liberty cell functions.
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release or a response's full 3-cycle wait. The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass, so release 1.0 is not named. `acc_datapath` (two runs), `line_buffer` (one run to global routing) and `acc_manager` (no run with its current blocks) have no passing layout, and the top level (reset synchronizer, ties and buffers) has no run | Blocks route only up to M5. The datapath's 32 RAM macros block M1 to M4 and bring 6,656 pins into a run with M2 to M5 only, and the line buffer's parent must reach the 7,901 pins of `lb_wb` over blocks that leave it M6 and M7. The fixes not yet tried are in the Architecture document's Layout section |
+| `make pnr` does not pass, so release 1.0 is not named. `acc_datapath` (two runs, the second routed with setup and hold met but 109 slew violations and one short), `line_buffer` (one run to global routing) and `acc_manager` (no finished run with its current blocks) have no passing layout, and the top level (reset synchronizer, ties and buffers) has no run | Blocks route only up to M5. The datapath's 32 RAM macros block M1 to M4 and bring 6,656 pins into a run with M2 to M5 only, and the line buffer's parent must reach the 7,901 pins of `lb_wb` over blocks that leave it M6 and M7. The fixes not yet tried are in the Architecture document's Layout section |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test now checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
