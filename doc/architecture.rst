@@ -2374,9 +2374,9 @@ would try them.
   the write-back stage the line RAM's write port and the line images of the
   integer ALU, so that the buses no longer cross block edges.
 * ``acc_datapath``: repair with the 20% slew margin that ``fp_datapath``
-  uses, and keep the 5.5 µm row halo on the right side of each macro only
-  or widen it past the macro's edge, so that no route runs along the edge
-  that the short sits on. If the route stays hard, let the block route up to M7 and carry the parent's
+  uses, and find why the router ran the read data net along the obstruction
+  at the macro's far edge before the next run. If the route stays hard, let
+  the block route up to M7 and carry the parent's
   straps across it on M8, so that its detailed route is no longer held to
   four layers around 6,656 macro pins. In RTL, the RAM write data and
   address can be registered next to the macros, so that the RAMs can go
