@@ -2348,8 +2348,7 @@ read data net ``g_bank[1].u_partial_ram.rd_data_o[101]`` and the obstruction
 of its own macro, within 0.3 µm of the macro's right edge. After routing
 the run has 36,547 cells, +133.0 ps of setup slack at WC and +15.4 ps of
 hold slack at BC, and 109 pins over the 320 ps slew limit, the worst by
-54.3 ps on buffers that repair placed on the long nets between the logic
-and the macro rows. ``make pnr-check`` fails it on the slew and the short.
+54.3 ps at the inputs of buffers that repair inserted during placement. ``make pnr-check`` fails it on the slew and the short.
 ``acc_manager`` was started on its abstract and had not finished when these
 figures were written.
 
