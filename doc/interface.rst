@@ -764,8 +764,9 @@ queue is decided by the first of these rules that matches.
    retried.
 5. An ordered request with ``credit`` 0 from a requester whose
    ``unsent[R]`` is nonzero gets RETRY at once.
-6. A request with ``credit`` 0 while any requester is owed a credit gets
-   RETRY at once.
+6. A request with ``credit`` 0 while any requester is owed a credit takes
+   no tracker. It is held as under rule 7 and takes a tracker once no
+   credit is owed, or gets RETRY when the hold window ends first.
 7. Otherwise the request takes an available tracker. If none is available,
    it is held at the head of the queue for up to the hold window (CTRL),
    and the headers behind it wait too. If a tracker becomes available in
@@ -781,7 +782,9 @@ owed queue if it was not in it.
 
 In every cycle in which the owed queue is not empty and a free unreserved
 tracker exists, ingress grants one credit to the requester at the head of the
-queue. This happens whether or not a tracker has just freed. The grant
+queue. A held request with ``credit`` 0 can take a tracker only from the
+cycle after the owed queue has emptied, so a grant and a newcomer never
+compete for the last free tracker. This happens whether or not a tracker has just freed. The grant
 decrements ``owed[R]``, reserves a tracker, and sends R to the tail of the
 queue if it is still owed. Requesters are therefore served in the order they
 first got RETRY, one credit per turn, and a requester owed several credits
@@ -805,10 +808,17 @@ the unit sent them.
 
 
 For example, with all trackers busy, requester 5 sends ordered r1 and gets
-RETRY after the hold window. Requester 9 then sends a request and gets RETRY
-at once because 5 is owed. When a tracker frees, 5 is granted first and 9
-next. If 5 sends ordered r2 before it resends r1, r2 gets RETRY at once, so
-r1 and r2 keep their order when both are resent.
+RETRY after the hold window. Requester 9 then sends a request, which is held
+because 5 is owed. When a tracker frees, it is reserved for 5 by a grant, and
+9's request takes the next one that frees within its window. If 5 sends
+ordered r2 before it resends r1, r2 gets RETRY at once, so r1 and r2 keep
+their order when both are resent.
+
+Because a newcomer waits at the head instead of being retried at once, the
+unit leaves retry as soon as the owed credits are granted. Retrying every
+newcomer while a credit is owed would cost each accepted request a second
+header and two more RSP flits, which RSP has no room for at one request per
+cycle, so the owed queue would never empty.
 
 Floating point
 ==============
