@@ -241,7 +241,8 @@ REQ flit
      - Requester, 0 to 255
    * - ``txn``
      - [153:144]
-     - Transaction id, returned in the response
+     - Transaction id, returned in the response and logged in ERR_INFO.
+       Nothing else depends on it, so requests in flight may share one.
    * - ``addr``
      - [143:96]
      - Byte address. The line is ``addr[47:6]`` and the offset ``addr[5:0]``
@@ -252,9 +253,10 @@ REQ flit
      - [31:0]
      - Argument of barrier requests
 
-Fields that an opcode does not use are ignored. In particular ``fmt`` and
-``rm`` are ignored for integer operations, ``mask`` for scalar operations,
-and ``fetch`` for READ, DRAIN, barrier and monitor requests.
+Fields that an opcode does not use are ignored, apart from ``acc``, which is
+refused on anything but an FADD store form (see Errors). In particular
+``fmt`` and ``rm`` are ignored for integer operations, ``mask`` for scalar
+operations, and ``fetch`` for READ, DRAIN, barrier and monitor requests.
 
 DAT in flit
 -----------
@@ -322,9 +324,9 @@ RSP flit
      - [31:0]
      - Barrier outcome (``bar_info_t``) for barrier responses, else 0
 
-A RETRY flit has status ST_OK, beats 0, flags 0 and a zero commit sequence
-number. A CREDIT flit has txn 0, ``credit_grant`` 1 and every other field 0
-apart from ``kind`` and ``rid``.
+A RETRY flit has status ST_OK, beats 0, flags 0, ``sync_info`` 0 and a zero
+commit sequence number. A CREDIT flit has txn 0, ``credit_grant`` 1 and
+every other field 0 apart from ``kind`` and ``rid``.
 
 .. list-table:: ``bar_info_t`` in ``sync_info``
    :header-rows: 1
@@ -613,9 +615,10 @@ requests) carry (0, 0).
 
 The epoch counts from 1 and skips 0 when it wraps (after 0xFFFFFF comes 1),
 so epoch 0 always means the request never reached a line. ``cidx`` wraps
-modulo 2^16. The testbench can
-unwrap ``cidx`` because far fewer than 2^15 operations of one line are in
-flight at once.
+modulo 2^16. The testbench can unwrap ``cidx`` because far fewer than 2^15
+operations of one line are in flight at once. Because the responses of one
+line leave RSP in commit order, a consumer unwraps the epoch in arrival
+order, like ``cidx``.
 
 For example, line L is granted with epoch 7. Two adds commit as (7, 0) and
 (7, 1), a READ as (7, 2), an accumulate add opens accumulate mode as (7, 3),
@@ -861,7 +864,7 @@ and the Number forms ignore ``rm`` and can raise only invalid.
 
 Note that an add of two values of one format whose result is tiny is always
 exact, so a direct FADD never raises underflow unless flush-to-zero is on.
-Underflow does come up in the final rounding of accumulate mode.
+The same holds for the final rounding of accumulate mode.
 
 Flush-to-zero
 -------------
@@ -878,8 +881,9 @@ Flags
 
 The flags of a lane-wise operation are the OR over its target elements. A
 fetch form returns them in ``flags``. A store form returns 0 in ``flags`` and
-ORs them into the sticky flags of its requester (register STICKY). A request
-that ends with an error status raises no flag.
+ORs them into the sticky flags of its requester (register STICKY). STICKY
+holds a store form's flags from the cycle its response is valid on RSP. A
+request that ends with an error status raises no flag.
 
 Reference arithmetic
 --------------------
@@ -1037,7 +1041,8 @@ What ends accumulate mode
      - The least recently used accumulate line is drained and stays owned
        in normal mode
    * - Accumulate add of another format or rounding mode
-     - Drains, then the add opens accumulate mode again
+     - Drains, then the add opens accumulate mode again. An add answered
+       ST_ERR_POISON still drains the line, which is then in normal mode.
    * - Any other operation on the line
      - Drains, then the operation takes the next ``cidx``, whatever its
        outcome
@@ -1064,10 +1069,11 @@ format, so results keep the documented order but lose accuracy.
 
 The line that gives up its slot is the least recently used accumulate line
 that is not already being drained. Use counts from the opening and from
-every add. A line whose recall or eviction starts within a few cycles of
-the choice can be taken either way: either its drain frees the slot, or
-the next least recently used line is drained instead and stays owned in
-normal mode. Both outcomes keep every result in the documented order.
+every add, one answered ST_ERR_POISON included. A line whose recall or
+eviction starts within a few cycles of the choice can be taken either way:
+either its drain frees the slot, or the next least recently used line is
+drained instead and stays owned in normal mode. Both outcomes keep every
+result in the documented order.
 
 Barriers
 ========
@@ -1106,9 +1112,9 @@ reset.
 BAR_INIT sets the participant count and timeout. If the current generation
 has arrivals, it is closed as timed out (with its wake) and the generation
 advances. The response carries in ``sync_info`` the generation arrivals must
-now name, with ``timed_out`` 1 when INIT closed one. An INIT that closes
-nothing answers ``timed_out`` 0 and leaves the record of how the previous
-generation ended as it was.
+now name, arrival 0, and ``timed_out`` 1 when INIT closed one. An INIT that
+closes nothing answers ``timed_out`` 0 and leaves the record of how the
+previous generation ended as it was.
 
 BAR_ARRIVE naming the current generation counts the arrival and answers at
 once with ST_OK, the generation and the arrival index. A requester may
@@ -1391,7 +1397,7 @@ Errors
      - Status
      - Outcome
    * - Unknown opcode, illegal size or alignment, ``addr[5:0]`` nonzero on a
-       lane-wise request, empty or non-uniform mask, lane-wise CAS
+       lane-wise request, empty or non-uniform mask, lane-wise CAS or READ
      - ST_ERR_UNSUPPORTED
      - Nothing executed, logged ERRC_UNSUPPORTED
    * - FP opcode with a size other than the format's, or ``rm`` above 4
@@ -1610,6 +1616,9 @@ that add's flags.
      - CNT_BROADCAST
      - RO
      - Broadcast wakes sent on SNP, wraps
+
+A counter can trail the ports by one cycle. For example, an acquire taken on
+A at the end of cycle t first shows in CNT_ACQUIRE in cycle t + 2.
 
 The first error reported while ERR_STATUS.valid is 0 is captured in ERR_INFO
 and ERR_LINE. If several units report in the same cycle, ingress wins over
