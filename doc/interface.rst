@@ -705,10 +705,10 @@ Where requests meet
        which is acceptance order within one ordered stream and free
        otherwise
    * - MON_ARM and an atomic or home write to the watched line
-     - A wake is certain for the first atomic whose header arrives after
-       the ARM's response left RSP, or the first notice transferred on B
-       after it. Its lookup frees the entry, so one ARM gives one wake.
-       Earlier ones may wake or not.
+     - A wake is certain no later than the lookup of the first atomic
+       whose header arrives after the ARM's response left RSP, or of the
+       first notice transferred on B after it. One ARM gives one wake,
+       which an earlier atomic or notice can send instead (see Monitors).
    * - A wake and a MON_DISARM of the same entry
      - Free. A wake that was already looked up is still sent.
    * - MON_ARM and an earlier MON_DISARM of the same requester and line
@@ -1185,10 +1185,14 @@ sent as soon as the queue has room. It clears no entry.
 Wakes may be spurious but are never missed. A requester must recheck its
 condition after any wake and arm again if it still wants to wait. A DISARM
 of the same line that it sent before the ARM can still remove the entry (see
-Where requests meet). The wake
-that the guarantee promises is a monitor wake for L, or a broadcast wake,
-sent after the first such atomic committed or notice was transferred. Later
-atomics and notices find no entry and wake nobody until R arms again. A broadcast sent earlier does not count for it. A wake can
+Where requests meet). The wake that the guarantee promises is a monitor wake
+for L or a broadcast wake. An earlier atomic or notice whose lookup reaches
+the table after the ARM can send that one wake instead, even before the
+ARM's response, and so can a lookup of any line of the set while the set is
+overflowed. A requester therefore takes any monitor wake for L, or
+broadcast, seen after it sent the ARM as its wake. A broadcast sent before
+the ARM's header does not count for it. Once a lookup has freed the entry,
+later atomics and notices wake nobody for it until R arms again. A wake can
 be seen before or after the response of the atomic that caused it. Monitor
 and barrier requests never take ownership of a line.
 
