@@ -3,7 +3,8 @@
 // (cycle 0). In cycle 1 the registered request gets a tracker, an error
 // response or a RETRY, or waits up to the hold window for a tracker.
 // Retried requesters are owed credits, which we grant in first-come order
-// whenever a tracker is free beyond those already reserved.
+// whenever a tracker is free beyond those already reserved, and a newcomer
+// waits at the head until no credit is owed.
 module fl_fabric_ingress
   import fl_pkg::*;
 #(
@@ -83,6 +84,7 @@ module fl_fabric_ingress
   logic failed;
   logic retry_at_once;
   logic tracker_free;
+  logic newcomer_room;
   logic window_done;
   logic want_alloc;
   logic want_retry;
@@ -239,14 +241,18 @@ module fl_fabric_ingress
   assign resend = dec_credit_q && lookup_granted;
   assign refuse = dec_unsupported_q || bad_credit;
   assign failed = refuse || dec_poisoned_q;
-  assign retry_at_once = !dec_credit_q &&
-                         (owed_any || (dec_alloc_q.desc.ordered && lookup_retried));
+  assign retry_at_once = !dec_credit_q && dec_alloc_q.desc.ordered && lookup_retried;
   assign tracker_free = (trk_ing_free_count_i > reserved);
   assign window_done = (dec_hold_q >= csr_ing_cfg_i.hold_window);
 
-  assign want_alloc = !failed && (resend || (!retry_at_once && tracker_free));
-  assign want_retry = !failed && !resend && (retry_at_once || (!tracker_free && window_done));
-  assign waiting = dec_valid_q && !failed && !resend && !retry_at_once && !tracker_free &&
+  // owed_any is the registered grant candidate, so a newcomer takes a tracker
+  // only from the cycle after the last owed credit was granted. A grant and a
+  // newcomer therefore never meet on the last free tracker.
+  assign newcomer_room = !owed_any && tracker_free;
+
+  assign want_alloc = !failed && (resend || (!retry_at_once && newcomer_room));
+  assign want_retry = !failed && !resend && (retry_at_once || (!newcomer_room && window_done));
+  assign waiting = dec_valid_q && !failed && !resend && !retry_at_once && !newcomer_room &&
                    !window_done;
 
   assign alloc_fire = dec_valid_q && want_alloc;

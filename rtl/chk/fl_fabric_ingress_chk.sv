@@ -72,6 +72,7 @@ module fl_fabric_ingress_chk
   logic model_owed_any;
   logic model_ordered_block;
   logic model_consume;
+  logic model_window_done;
 
   assign dec_rid = dec_alloc_q.desc.rid;
   assign dec_ordered = dec_alloc_q.desc.ordered;
@@ -82,6 +83,7 @@ module fl_fabric_ingress_chk
   assign model_ordered_block = dec_ordered && (unsent_lookup != 0);
   assign model_consume = dec_valid_q && dec_credit_q && model_granted &&
                          (ing_trk_alloc_valid_o || rsp_fire);
+  assign model_window_done = (dec_hold_q >= csr_ing_cfg_i.hold_window);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,11 +227,11 @@ module fl_fabric_ingress_chk
                    !model_ordered_block && (trk_ing_free_count_i > reserved) |->
                    ing_trk_alloc_valid_o);
 
+  // A newcomer behind an owed credit is held like one that finds no tracker
   a_retry_after_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retry_fire && !model_owed_any && !model_ordered_block |->
-                   (dec_hold_q >= csr_ing_cfg_i.hold_window) &&
-                   (trk_ing_free_count_i <= reserved));
+                   retry_fire && !model_ordered_block |->
+                   model_window_done && (model_owed_any || (trk_ing_free_count_i <= reserved)));
 
   a_retry_count_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -306,7 +308,13 @@ module fl_fabric_ingress_chk
                   retry_fire && !model_owed_any && !model_ordered_block);
 
   c_retry_behind_owed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) retry_fire && model_owed_any);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  retry_fire && model_owed_any && !model_ordered_block);
+
+  c_held_behind_owed_takes_tracker :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  dec_valid_q && !dec_credit_q && model_owed_any && !ing_trk_alloc_valid_o &&
+                  !rsp_fire ##1 ing_trk_alloc_valid_o && !dec_credit_q);
 
   c_ordered_retry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
