@@ -36,6 +36,9 @@ module fl_fabric_ingress_fv
   logic [MODEL_W-1:0] req_total;
   logic [MODEL_W-1:0] dat_total;
   logic [MODEL_W-1:0] headers_inside;
+  logic newcomer_alloc;
+  logic early_retry;
+  logic window_stuck;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -91,6 +94,14 @@ module fl_fabric_ingress_fv
   assign dat_total = dat_held_q + MODEL_W'(u_dut.beat_count) + MODEL_W'(u_dut.u_dat_credit.pending_q);
   assign headers_inside = MODEL_W'(u_dut.hdr_count) + MODEL_W'(u_dut.dec_valid_q);
 
+  // Header outcomes under the retry rules
+  assign newcomer_alloc = alloc_valid && !u_dut.dec_credit_q;
+  assign early_retry = u_dut.retry_fire &&
+                       (u_dut.dec_hold_q < csr_ing_cfg_i.hold_window) &&
+                       !(u_dut.dec_alloc_q.desc.ordered && u_dut.lookup_retried);
+  assign window_stuck = u_dut.dec_valid_q && (u_dut.dec_hold_q >= csr_ing_cfg_i.hold_window) &&
+                        !u_dut.rsp_full && !alloc_valid && !u_dut.rsp_fire;
+
   // Properties
   always_comb begin
     if (rst_ni) begin
@@ -100,6 +111,10 @@ module fl_fabric_ingress_fv
       ingress_dat_credits : assert (dat_total == MODEL_W'(DAT_CREDITS));
       ingress_headers : assert (headers_q == headers_inside);
       ingress_one_outcome : assert (!(alloc_valid && u_dut.rsp_fire));
+      ingress_newcomer_room :
+      assert (!newcomer_alloc || (!u_dut.owed_any && (trk_ing_free_count_i > u_dut.reserved)));
+      ingress_held_until_window : assert (!early_retry);
+      ingress_window_end : assert (!window_stuck);
       ingress_head_bytes :
       assert (u_dut.hdr_empty || u_dut.dec_unsupported || (u_dut.dec_alloc.operand.mask != '0));
     end

@@ -10,7 +10,10 @@ module fl_ingress_retry_fv
     input logic consume_i,
     input logic [TRK_W:0] free_count_i,
     input logic grant_room_i,
-    input req_id_t watch_rid_i
+    input req_id_t watch_rid_i,
+    input logic newcomer_alloc_i,
+    input logic resend_alloc_i,
+    input logic release_i
 );
 
   // Owed counts of the model stay below this, which keeps the state small.
@@ -36,6 +39,9 @@ module fl_ingress_retry_fv
   req_id_t watch_q;
   logic [OTHERS_W-1:0] others_q;
   logic owed_model_any;
+  logic [TRK_W:0] free_model_q;
+  logic counted_q;
+  logic counted;
 
   // Reset in the first cycle only
   always_ff @(posedge clk_i) begin
@@ -69,6 +75,10 @@ module fl_ingress_retry_fv
     assume (!retry_i || (owed_model_q[lookup_rid_i] < GHOST_W'(OWED_LIMIT)));
     assume (free_count_i <= (TRK_W + 1)'(NUM_TRK));
     assume (init_q || (watch_rid_i == watch_q));
+    assume (!resend_alloc_i || consume_i);
+    assume (!newcomer_alloc_i || !(retry_i || consume_i));
+    assume (!newcomer_alloc_i || (!owed_any && (free_count_i > reserved)));
+    assume (!release_i || (free_model_q < (TRK_W + 1)'(NUM_TRK)));
   end
 
   // Model of the owed counts and reservations
@@ -112,6 +122,22 @@ module fl_ingress_retry_fv
     end
   end
 
+  // Free tracker count as the tracker keeps it. The reservation property
+  // holds only while the free count input has followed this model, so the
+  // other properties keep a free count that can do anything.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_model_q <= (TRK_W + 1)'(NUM_TRK);
+      counted_q <= 1'b1;
+    end else begin
+      free_model_q <= free_model_q - (TRK_W + 1)'(newcomer_alloc_i || resend_alloc_i) +
+          (TRK_W + 1)'(release_i);
+      counted_q <= counted;
+    end
+  end
+
+  assign counted = counted_q && (free_count_i == free_model_q);
+
   // Properties
   always_comb begin
     if (rst_ni) begin
@@ -121,6 +147,7 @@ module fl_ingress_retry_fv
       retry_grant_now :
       assert (grant_valid || !owed_model_any || !grant_room_i || (free_count_i <= reserved));
       retry_grant_fair : assert (others_q <= OTHERS_W'(NUM_REQ - 1));
+      retry_reserved_free : assert (!counted || (reserved <= free_count_i));
     end
   end
 

@@ -1,4 +1,4 @@
-// Concurrent twins of the ingress link credit proofs
+// Concurrent twins of the ingress link credit and header outcome proofs
 module fl_fabric_ingress_proof_chk
   import fl_pkg::*;
 #(
@@ -12,8 +12,18 @@ module fl_fabric_ingress_proof_chk
     input logic fab_ing_dat_valid_i,
     input logic ing_fab_dat_credit_o,
     input logic ing_trk_alloc_valid_o,
+    input logic [TRK_W:0] trk_ing_free_count_i,
+    input logic [HOLD_W-1:0] hold_window,
     input logic rsp_fire,
+    input logic retry_fire,
+    input logic rsp_full,
     input logic dec_valid_q,
+    input logic dec_credit_q,
+    input logic dec_ordered,
+    input logic [HOLD_W-1:0] dec_hold_q,
+    input logic lookup_retried,
+    input logic owed_any,
+    input logic [TRK_W:0] reserved,
     input logic [HDR_CNT_W-1:0] hdr_count,
     input logic [BEAT_CNT_W-1:0] beat_count,
     input logic [HDR_CNT_W-1:0] req_pending,
@@ -61,7 +71,22 @@ module fl_fabric_ingress_proof_chk
                    headers_q == int'(hdr_count) + int'(dec_valid_q));
 
   a_ingress_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_trk_alloc_valid_o |-> !rsp_fire);
+
+  // Retry rules
+  a_ingress_newcomer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ing_trk_alloc_valid_o |-> !rsp_fire);
+                   ing_trk_alloc_valid_o && !dec_credit_q |->
+                   !owed_any && (trk_ing_free_count_i > reserved));
+
+  a_ingress_held_until_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retry_fire && !(dec_ordered && lookup_retried) |->
+                   dec_hold_q >= hold_window);
+
+  a_ingress_window_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_valid_q && (dec_hold_q >= hold_window) && !rsp_full |->
+                   ing_trk_alloc_valid_o || rsp_fire);
 
 endmodule

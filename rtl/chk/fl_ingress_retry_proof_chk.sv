@@ -82,4 +82,8 @@ module fl_ingress_retry_proof_chk
   a_retry_grant_fair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !unfair);
 
+  // Every granted credit keeps a tracker
+  a_retry_reserved_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_o <= free_count_i);
+
 endmodule
