@@ -619,8 +619,23 @@ Retry
 Ingress holds headers in an 8-entry FIFO. A header at the head that finds no
 available tracker waits up to the hold window, because at high load a tracker
 usually frees within a few cycles and a RETRY costs two extra RSP flits and a
-resend. Once any requester is owed a credit, newcomers without the credit bit
-are retried at once so that they cannot jump the queue.
+resend. While any requester is owed a credit, a newcomer without the credit
+bit waits at the head in the same way and takes no tracker, because it must
+not jump the owed queue. It takes a tracker from the cycle after the last
+owed credit was granted, or gets RETRY when its window ends first. We take
+"credit owed" from the valid bit of the registered grant candidate, so the
+rule adds no path from the owed queue into the allocation, and a grant and a
+newcomer never compete for the last free tracker. An ordered
+newcomer whose requester still has retried requests not yet resent is the
+one case that gets RETRY at once.
+
+For example, a recall has kept hot line L away for 200 cycles, the 64
+trackers are full, and the header at the head gets RETRY when its window
+ends. The next header waits. Once L is granted again its trackers free about
+one per cycle. The first free tracker is reserved by the grant of the owed
+credit, and the waiting header takes the next one that frees. The retried
+request comes back later through the queue with the credit bit and takes the
+reserved tracker at once.
 
 Ingress keeps ``owed`` and ``unsent`` per requester and an owed queue of
 requester ids. Each cycle in which the queue is not empty and the tracker
@@ -1562,11 +1577,17 @@ operations) and 1.1 reads (operations and evictions) per cycle between them,
 within their two writes and two reads.
 
 RSP carries at most one flit per cycle, and it carries every COMP, RETRY and
-standalone CREDIT flit. With a fraction *f* of requests retried at 0.55
-accepted requests per cycle, the load is about 0.55 x (1 + 2 *f*) flits per
-cycle, so the hold window has to keep *f* below about 0.4. Lane-wise fetches
-need two DAT out beats each, so a hot line of them runs at 0.5 per cycle at
-most.
+standalone CREDIT flit. With a fraction *f* of requests retried at *r*
+accepted requests per cycle, the load is about *r* x (1 + 2 *f*) flits per
+cycle. At 0.55 on distinct lines the hold window has to keep *f* below about
+0.4. A hot line at 0.9 leaves room for an *f* of about 0.05, which is why
+retries have to stop once the owed credits are granted. If every newcomer
+were retried while a credit is owed, each add would cost three RSP flits and
+the rate would fall to a third. Grants would then wait for RSP, the owed
+queue would never empty and the unit would stay in retry. Holding the
+newcomer stops new RETRY flits while trackers free, and the owed queue
+drains. Lane-wise fetches need two DAT out beats each, so a hot line
+of them runs at 0.5 per cycle at most.
 
 The EX path was estimated at 2.1 to 2.4 ns against 2.5 ns, so the integer
 ALU with its forwarding mux was synthesized on its own early and met the

@@ -85,12 +85,16 @@ design, and the test or run that covers it.
      - At 0.55 offered load on distinct lines the trackers fill in bursts.
        After the first RETRY every newcomer is retried, each accepted op
        costs two headers and three RSP flits, and throughput falls to 0.33
-       per cycle with no way out of retry.
+       per cycle with no way out of retry. One hot line falls the same way
+       after a recall, with a home of 140 to 200 cycles.
      - High
      - Headers wait a hold window before RETRY, and grants ride on RSP flits
-       to the same requester
+       to the same requester. A newcomer behind an owed credit is held like
+       one that finds no tracker, and takes a tracker from the cycle after
+       the owed queue has emptied.
      - ``dr06_distinct_rate`` at a 100-cycle home with saturating
-       requesters, reporting rate and retries
+       requesters, reporting rate and retries, and ``hot_line_recall_rate``
+       at several home latencies up to 200 cycles
    * - DR-7
      - Ordered r1 from B is retried and B is granted a credit. Ordered r2
        arrives while nothing is owed and takes a free tracker, so r2
