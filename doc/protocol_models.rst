@@ -59,11 +59,11 @@ line the unit does not hold gets RACK_NOTHELD behind any release already sent.
 Notices are accepted in any state.
 
 Ingress follows the specified retry rules. An accepted request takes any free
-tracker. A newcomer is retried at once when
-any requester is owed a credit, or when it is ordered and its requester has
-retried requests not yet resent. A newcomer that finds no free unreserved
-tracker may wait or be retried at any step, which stands for every length of
-the hold window. A credit is granted to the head of the owed queue whenever a
+tracker. A newcomer is retried at once when it is ordered and its requester
+has retried requests not yet resent. A newcomer takes a tracker only while no
+requester is owed a credit and a free unreserved tracker exists. Otherwise it
+may wait or be retried at any step, which stands for every length of the hold
+window. A credit is granted to the head of the owed queue whenever a
 free unreserved tracker exists, and it reaches that requester only. A
 requester resends its oldest retried request when it holds a credit.
 
