@@ -1197,6 +1197,13 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - unbounded
      - (same run)
      - ``a_retry_grant_fair``
+   * - Trackers reserved for granted credits never outnumber the free
+       trackers, while the free count follows the allocations and releases
+     - ``fl_ingress_retry``
+     - abc pdr
+     - unbounded
+     - 51 s
+     - ``a_retry_reserved_free``
    * - REQ and DAT credits with the fabric, in the buffers and waiting to be
        returned always add up to 8 and 16
      - ``fl_fabric_ingress``
@@ -1211,6 +1218,16 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - unbounded (k-induction, k = 4)
      - (same run)
      - ``a_ingress_headers``, ``a_ingress_one_outcome``
+   * - A newcomer takes a tracker only while no credit is owed and a tracker
+       is free beyond those reserved. It gets RETRY only at the end of its
+       hold window, unless rule 5 retries it at once, and at the end of the
+       window it leaves in that cycle when RSP has room
+     - ``fl_fabric_ingress``
+     - smtbmc yices
+     - unbounded (k-induction, k = 4)
+     - (same run)
+     - ``a_ingress_newcomer_room``, ``a_ingress_held_until_window``,
+       ``a_ingress_window_end``
    * - A header that ingress does not refuse has at least one target byte
      - ``fl_fabric_ingress``
      - smtbmc yices
@@ -1522,7 +1539,11 @@ The harnesses assume the following of their environment.
        A resend consumes only a credit that was granted. The model's owed
        count of a requester stays at most 3 (the design's counters are 8
        bits wide and move the same way at any value). The free tracker count
-       is at most the number of trackers.
+       is at most the number of trackers. A newcomer is allocated only while
+       no credit is owed and a tracker is free beyond those reserved, never
+       in a cycle with a retry or a resend. The reservation property is
+       checked only while the free count has followed a model that counts
+       allocations and releases.
    * - ``fl_fabric_ingress_fv``
      - The fabric sends a header or a beat only with a credit it holds.
        Everything else is free, including operand data, poison, the hold
