@@ -1202,7 +1202,7 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - ``fl_ingress_retry``
      - abc pdr
      - unbounded
-     - 51 s
+     - (same run)
      - ``a_retry_reserved_free``
    * - REQ and DAT credits with the fabric, in the buffers and waiting to be
        returned always add up to 8 and 16
