@@ -58,6 +58,10 @@ adds its own checks and cover points on top of them.
      - REQ and DAT credits never exceed 8 and 16 and all come back at rest.
        No flit leaves without a credit. RETRY and CREDIT flits have the
        specified fields. RETRY flits of one requester leave in request order.
+       A header with ``credit`` 0 gets RETRY no sooner than the hold window
+       after it arrived, unless it is ordered and its requester still has a
+       retried request unsent. The window is read from the CTRL writes seen
+       on APB, and the shortest one in force while the header waited is used.
        A credit grant goes only to a requester that was retried, and grants
        equal RETRY flits at the end. Fetch beats follow their responses in
        order with the right ``last`` bits.

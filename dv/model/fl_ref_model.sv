@@ -183,6 +183,10 @@ package fl_ref_pkg;
     fp_flags_t sticky_base[int];
     fp_flags_t drain_base = '0;
 
+    // Hold windows in CTRL, each from the cycle it was seen on APB or in reset
+    longint hold_log_time[$];
+    int unsigned hold_log_value[$];
+
     function void error(string msg);
       errors++;
       if (first_error == "") first_error = msg;
@@ -231,6 +235,23 @@ package fl_ref_pkg;
         sticky_base[rid] = sticky_expected(rid) & ~fp_flags_t'(value[4:0]);
         sticky_gen[rid] = current_sticky_gen(rid) + 1;
       end
+    endfunction
+
+    function void note_hold_window(longint t, int unsigned window);
+      if (hold_log_value.size() > 0 && hold_log_value[$] == window) return;
+      hold_log_time.push_back(t);
+      hold_log_value.push_back(window);
+    endfunction
+
+    // Shortest hold window in force at any cycle from one cycle to another
+    function int unsigned shortest_hold_window(longint from, longint to);
+      int unsigned shortest = '1;
+      foreach (hold_log_time[i]) begin
+        bit ends_before = i + 1 < hold_log_time.size() && hold_log_time[i+1] <= from;
+        if (hold_log_time[i] > to) break;
+        if (!ends_before && hold_log_value[i] < shortest) shortest = hold_log_value[i];
+      end
+      return shortest == '1 ? 0 : shortest;
     endfunction
 
     function int unsigned current_sticky_gen(int rid);

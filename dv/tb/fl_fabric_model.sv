@@ -44,6 +44,29 @@ module fl_fabric_model
   fl_req beat_wait[$];
   dato_flit_t beat_queue[$];
 
+  // A header with credit 0 gets RETRY at once only when it is ordered and its requester
+  // has a retried request unsent. Any other RETRY comes after the hold window. Ingress
+  // decides in header order, so the unsent count it used is the RETRY flits already seen
+  // less the real resends sent ahead of this header.
+  function automatic void check_retry_time(fl_requester q, fl_req r);
+    int unsent;
+    longint waited = env.now - r.t_sent;
+    int unsigned window;
+    while (q.resend_seq.size() > 0 && q.resend_seq[0] < r.port_seq) begin
+      void'(q.resend_seq.pop_front());
+      q.resends_counted++;
+    end
+    unsent = int'(q.retries_seen) - int'(q.resends_counted);
+    q.retries_seen++;
+    if (r.flit.ordered && unsent > 0) return;
+
+    // A CTRL write near the header's arrival may or may not apply to it
+    window = env.model.shortest_hold_window(r.t_sent - 2, env.now);
+    if (waited < longint'(window))
+      env.error($sformatf("RETRY for rid %0d txn %0d %0d cycles after its header, inside a hold window of %0d, with %0d retried requests of the requester unsent",
+                          r.flit.rid, r.flit.txn, waited, window, unsent));
+  endfunction
+
   // Response handling
   function automatic void finish(fl_req r);
     fl_requester q = env.requester(r.flit.rid);
@@ -92,6 +115,7 @@ module fl_fabric_model
                               f.txn));
         if (env.model.ingress_verdict(r, 1'b0) != IV_EXECUTE)
           env.error($sformatf("RETRY for rid %0d txn %0d, which ingress must refuse", f.rid, f.txn));
+        if (!r.flit.credit) check_retry_time(q, r);
         if (q.retry_count > 0 && r.port_seq < q.last_retry_seq)
           env.error($sformatf("RETRY flits of rid %0d out of request order", f.rid));
         q.last_retry_seq = r.port_seq;
@@ -337,6 +361,7 @@ module fl_fabric_model
         r.t_sent = env.now + 1;
         r.port_seq = env.port_seq++;
         r.era = env.model.era;
+        if (r.flit.credit && !r.credit_forged) q.resend_seq.push_back(r.port_seq);
         env.model.sync.on_request(r.flit, r.t_sent);
         q.outstanding++;
         if (env.outstanding.exists(fl_env::key(r.flit.rid, r.flit.txn)))

@@ -205,6 +205,16 @@ module fl_tb;
       env.error("control output is X or Z out of reset");
   end
 
+  // CTRL hold window as the unit holds it, for the RETRY timing check
+  always @(posedge clk) begin
+    if (env != null) begin
+      if (!rst_n) env.model.note_hold_window(env.now, HOLD_RESET);
+      else if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_CTRL &&
+               apb_pstrb == 4'hF && !apb_pslverr)
+        env.model.note_hold_window(env.now, int'(apb_pwdata[HOLD_W-1:0]));
+    end
+  end
+
   // First cycles after reset
   // Counted from the second rising edge after rst_n rises, where the unit leaves reset.
   task automatic check_reset_release();

@@ -19,6 +19,11 @@ package fl_tb_pkg;
     int unsigned grant_count = 0;
     int unsigned completed = 0;
     int unsigned last_retry_seq = 0;
+    // RETRY flits and resends with a real credit since the last reset. Resends wait here
+    // by port order until a later RETRY has counted them.
+    int unsigned retries_seen = 0;
+    int unsigned resends_counted = 0;
+    int unsigned resend_seq[$];
 
     function new(int unsigned rid);
       this.rid = rid;
@@ -259,6 +264,9 @@ package fl_tb_pkg;
         requesters[i].outstanding = 0;
         requesters[i].retry_count = 0;
         requesters[i].grant_count = 0;
+        requesters[i].retries_seen = 0;
+        requesters[i].resends_counted = 0;
+        requesters[i].resend_seq.delete();
       end
       epoch_count = '0;
       model.add_drain_triggers();
