@@ -90,7 +90,8 @@ design, and the test or run that covers it.
      - Headers wait a hold window before RETRY, and grants ride on RSP flits
        to the same requester
      - ``dr06_distinct_rate`` at a 100-cycle home with saturating
-       requesters, reporting rate and retries
+       requesters, reporting rate and retries, and ``hot_line_recall_rate``
+       after one recall of a hot line at homes of 20 to 200 cycles
    * - DR-7
      - Ordered r1 from B is retried and B is granted a credit. Ordered r2
        arrives while nothing is owed and takes a free tracker, so r2

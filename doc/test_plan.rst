@@ -684,6 +684,14 @@ Targets
    * - Hot-line integer adds
      - 0.9 per cycle
      - ``target_hot_line``, ``dr08_ordered_hot``
+   * - Hot-line integer adds after one recall of the line
+     - 0.9 per cycle
+     - ``hot_line_recall_rate``. Requesters 40 to 55 keep eight unordered
+       store adds each in flight on one line, the home recalls it once, and
+       the rate is measured from 2,000 to 8,000 cycles after the recall.
+       The rows run homes of 20, 100, 140, 150 and 200 cycles
+       (``+home_latency``), each seeded with its latency so that the run
+       labels differ.
    * - FP fetch latency
      - 12 cycles
      - ``fp_target_latency`` (scalar and lane-wise)
@@ -729,7 +737,7 @@ Design review cases
      - ``acc_dr04_foreign_bytes``, ``acc_dr04_signed_zero``,
        ``acc_dr05_slot_rotation``, ``acc_nine_lines``
    * - DR-6
-     - ``dr06_distinct_rate``
+     - ``dr06_distinct_rate``, ``hot_line_recall_rate``
    * - DR-7
      - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``
    * - DR-8

@@ -1362,6 +1362,69 @@ package fl_top_tests_pkg;
       finish_test();
     endtask
 
+    // Sixteen requesters keep eight store adds each in flight on one owned line, and the home
+    // recalls it once. While the line is away the backlog fills every tracker and the head of
+    // the REQ queue gets RETRY, and the rate must come back once the line is owned again.
+    // +home_latency sets the grant latency of every acquire.
+    task test_hot_line_recall_rate();
+      localparam int unsigned FIRST_RID = 40;
+      localparam int unsigned REQUESTERS = 16;
+      localparam int unsigned IN_FLIGHT = 8;
+      localparam longint WARMUP = 1500;
+      localparam longint SETTLE = 2000;
+      localparam longint MEASURE = 6000;
+      line_addr_t line = line_at(7000);
+      int unsigned latency = 200;
+      int unsigned sent = 0;
+      int unsigned responses_at[4];
+      int unsigned retries_at[4];
+      longint marks[4];
+      longint recall_time;
+      real steady;
+      real rate;
+      start_test();
+      void'($value$plusargs("home_latency=%d", latency));
+      env.latency_of_line[line] = latency;
+      void'(submit(make_scalar(FIRST_RID, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
+      wait_idle();
+      for (int rid = FIRST_RID; rid < FIRST_RID + REQUESTERS; rid++)
+        env.requester(rid).window = IN_FLIGHT;
+
+      // Counts are taken over the last 1,000 cycles before the recall and over the measured
+      // span after it
+      recall_time = env.now + WARMUP;
+      marks = '{recall_time - 1000, recall_time, recall_time + SETTLE,
+                recall_time + SETTLE + MEASURE};
+      for (int m = 0; m < 4; m++) begin
+        while (env.now < marks[m]) begin
+          for (int rid = FIRST_RID; rid < FIRST_RID + REQUESTERS; rid++)
+            while (env.requester(rid).pending.size() < 2) begin
+              void'(submit(make_scalar(rid, OP_ADD, 1'b0, SZ_8, {line, 6'(8 * (sent % 8))},
+                                       128'(sent + 1))));
+              sent++;
+            end
+          if (env.now == recall_time) env.recall_request[line] = 1'b1;
+          @(posedge vif.clk);
+        end
+        responses_at[m] = env.cnt_rsp;
+        retries_at[m] = env.cnt_retry;
+      end
+
+      steady = real'(responses_at[1] - responses_at[0]) / 1000.0;
+      rate = real'(responses_at[3] - responses_at[2]) / real'(MEASURE);
+      $display("fl_tb: home latency %0d, %0.3f adds per cycle before the recall with %0d RETRY, %0.3f from %0d to %0d cycles after it with %0d RETRY, %0d recalls",
+               latency, steady, retries_at[1] - retries_at[0], rate, SETTLE, SETTLE + MEASURE,
+               retries_at[3] - retries_at[2], env.cnt_recall);
+      if (env.cnt_recall != 1)
+        env.error($sformatf("%0d recalls of the hot line, expected 1", env.cnt_recall));
+      if (steady < 0.9)
+        env.error($sformatf("test construction: only %0.3f adds per cycle before the recall",
+                            steady));
+      target($sformatf("hot_line_rate_after_recall_h%0d", latency), rate, 0.9, 1'b0);
+      wait_idle();
+      finish_test();
+    endtask
+
     // Random tests
 
     task random_knobs();
@@ -2836,6 +2899,7 @@ package fl_top_tests_pkg;
         "csr_counters": test_csr_counters();
         "target_int_latency": test_target_int_latency();
         "target_hot_line": test_target_hot_line();
+        "hot_line_recall_rate": test_hot_line_recall_rate();
         "rand_traffic": test_rand_traffic();
         "rand_home100": test_rand_home100();
         "rand_reset": test_rand_reset();
