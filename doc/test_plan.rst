@@ -164,7 +164,8 @@ as well and are not repeated there.
        (resends refused for poison or format give back their credit and
        reserved tracker, and a forged credit changes no count),
        ``port_hold_window``, ``port_requester_ids`` (see Single rules at the
-       ports)
+       ports), ``hot_line_recall_rate`` (newcomers held behind an owed
+       credit)
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,

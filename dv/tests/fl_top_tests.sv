@@ -1412,11 +1412,17 @@ package fl_top_tests_pkg;
 
       steady = real'(responses_at[1] - responses_at[0]) / 1000.0;
       rate = real'(responses_at[3] - responses_at[2]) / real'(MEASURE);
-      $display("fl_tb: home latency %0d, %0.3f adds per cycle before the recall with %0d RETRY, %0.3f from %0d to %0d cycles after it with %0d RETRY, %0d recalls",
-               latency, steady, retries_at[1] - retries_at[0], rate, SETTLE, SETTLE + MEASURE,
-               retries_at[3] - retries_at[2], env.cnt_recall);
+      $display("fl_tb: home latency %0d, %0.3f adds per cycle before the recall with %0d RETRY, %0d RETRY in the %0d cycles after it, %0.3f from %0d to %0d cycles after it with %0d RETRY, %0d recalls",
+               latency, steady, retries_at[1] - retries_at[0], retries_at[2] - retries_at[1],
+               SETTLE, rate, SETTLE, SETTLE + MEASURE, retries_at[3] - retries_at[2],
+               env.cnt_recall);
       if (env.cnt_recall != 1)
         env.error($sformatf("%0d recalls of the hot line, expected 1", env.cnt_recall));
+
+      // From about 140 cycles on, the line is still away when the held head runs out its
+      // window, so the retry path is crossed
+      if (latency >= 140 && retries_at[2] == retries_at[1])
+        env.error("cover: no RETRY while the line was away");
       if (steady < 0.9)
         env.error($sformatf("test construction: only %0.3f adds per cycle before the recall",
                             steady));
