@@ -58,6 +58,10 @@ adds its own checks and cover points on top of them.
      - REQ and DAT credits never exceed 8 and 16 and all come back at rest.
        No flit leaves without a credit. RETRY and CREDIT flits have the
        specified fields. RETRY flits of one requester leave in request order.
+       A header with ``credit`` 0 gets RETRY no sooner than the hold window
+       after it arrived, unless it is ordered and its requester still has a
+       retried request unsent. The window is read from the CTRL writes seen
+       on APB, and the shortest one in force while the header waited is used.
        A credit grant goes only to a requester that was retried, and grants
        equal RETRY flits at the end. Fetch beats follow their responses in
        order with the right ``last`` bits.
@@ -160,7 +164,8 @@ as well and are not repeated there.
        (resends refused for poison or format give back their credit and
        reserved tracker, and a forged credit changes no count),
        ``port_hold_window``, ``port_requester_ids`` (see Single rules at the
-       ports)
+       ports), ``hot_line_recall_rate`` (newcomers held behind an owed
+       credit)
      - ``fl_fabric_ingress_chk.sv``
    * - Egress order and output credits
      - ``rand_backpressure``, ``rand_dato_starved``, ``m6_retry_order``,
@@ -680,6 +685,14 @@ Targets
    * - Hot-line integer adds
      - 0.9 per cycle
      - ``target_hot_line``, ``dr08_ordered_hot``
+   * - Hot-line integer adds after one recall of the line
+     - 0.9 per cycle
+     - ``hot_line_recall_rate``. Requesters 40 to 55 keep eight unordered
+       store adds each in flight on one line, the home recalls it once, and
+       the rate is measured from 2,000 to 8,000 cycles after the recall.
+       The rows run homes of 20, 100, 140, 150 and 200 cycles
+       (``+home_latency``), each seeded with its latency so that the run
+       labels differ.
    * - FP fetch latency
      - 12 cycles
      - ``fp_target_latency`` (scalar and lane-wise)
@@ -725,7 +738,7 @@ Design review cases
      - ``acc_dr04_foreign_bytes``, ``acc_dr04_signed_zero``,
        ``acc_dr05_slot_rotation``, ``acc_nine_lines``
    * - DR-6
-     - ``dr06_distinct_rate``
+     - ``dr06_distinct_rate``, ``hot_line_recall_rate``
    * - DR-7
      - ``dr07_ordered_retry``, ``m4_ordered_free_tracker``
    * - DR-8
