@@ -13,6 +13,7 @@ module fl_egress_fv
     input logic reserve_i,
     input logic fill_i,
     input pipe_rsp_t fill_rsp_i,
+    input logic release_i,
 
     // Ingress responses and credit grants
     input logic ingress_new_i,
@@ -206,6 +207,7 @@ module fl_egress_fv
       .trk_egr_reserve_i    (reserve_i),
       .lb_egr_rsp_valid_i   (fill_i),
       .lb_egr_rsp_i         (fill_rsp_i),
+      .lb_egr_release_i     (release_i),
       .ing_egr_rsp_valid_i  (ingress_valid),
       .ing_egr_rsp_i        (ingress_rsp),
       .egr_ing_rsp_ready_o  (ingress_ready),
@@ -248,8 +250,9 @@ module fl_egress_fv
       unfilled_q <= '0;
       fill_q <= '0;
     end else begin
-      reserved_q <= reserved_q + count_t'(reserve_i) - count_t'(rsp_valid && rsp_pipe);
-      unfilled_q <= unfilled_q + count_t'(reserve_i) - count_t'(fill_i);
+      reserved_q <= reserved_q + count_t'(reserve_i) - count_t'(rsp_valid && rsp_pipe) -
+          count_t'(release_i);
+      unfilled_q <= unfilled_q + count_t'(reserve_i) - count_t'(fill_i) - count_t'(release_i);
       if (fill_i) begin
         fill_q <= fill_q + 1'b1;
       end
@@ -381,12 +384,13 @@ module fl_egress_fv
   end
 
   // Environment
-  // The tracker reserves only while an entry is available and WB fills
-  // only reserved entries. The fabric never lets the unit hold more than
-  // 63 credits on a channel.
+  // The tracker reserves only while an entry is available and WB fills or
+  // releases only reserved entries, one per cycle. The fabric never lets the
+  // unit hold more than 63 credits on a channel.
   always_comb begin
     assume (!reserve_i || rsp_avail);
     assume (!fill_i || (unfilled_q != '0));
+    assume (!release_i || ((unfilled_q != '0) && !fill_i));
     assume (fill_rsp_i.rsp.kind == RSP_COMP);
     assume (fill_rsp_i.rsp.epoch[0]);
     assume (seq_t'(fill_rsp_i.rsp.txn) == fill_q);
@@ -408,6 +412,7 @@ module fl_egress_fv
   always_comb begin
     if (rst_ni) begin
       egress_cover_full : cover (!rsp_avail);
+      egress_cover_release_full : cover (release_i && !rsp_avail);
       egress_cover_grant_rides : cover (rsp_pipe && rsp_flit.credit_grant);
       egress_cover_grant_alone : cover (grant_out && (rsp_flit.kind == RSP_CREDIT));
       egress_cover_two_beats : cover (dato_valid && beat_second_q);

@@ -24,13 +24,17 @@ module fl_tracker_fv
     input logic [NUM_BANK-1:0] bank_block_i,
     input logic rsp_avail_i,
     input logic bar_ready_i,
+    input logic bar_room_i,
     input logic mon_ready_i,
     input logic [NUM_SLOT-1:0] acc_slot_mode_i,
     input acc_key_t [NUM_SLOT-1:0] acc_slot_key_i,
     input logic [NUM_SLOT-1:0] acc_slot_snap_i,
     input logic [NUM_SLOT-1:0] acc_slot_hold_i,
     input logic acc_is_busy_i,
-    input logic acc_next_busy_i
+    input logic acc_next_busy_i,
+
+    // Barrier requests sent back at WB
+    input logic rearm_i
 );
 
   // Slot model states, as the home interface moves them
@@ -68,6 +72,7 @@ module fl_tracker_fv
   logic wb_free_int;
   logic wb_free_fp;
   logic free_valid;
+  logic rearm_valid;
   trk_idx_t free_idx;
   trk_idx_t alloc_idx;
   trk_idx_t issue_idx;
@@ -131,6 +136,7 @@ module fl_tracker_fv
       .lb_trk_wb_free_fp_i    (wb_free_fp),
       .egr_trk_rsp_avail_i    (rsp_avail_i),
       .bar_trk_ready_i        (bar_ready_i),
+      .bar_trk_room_i         (bar_room_i),
       .mon_trk_ready_i        (mon_ready_i),
       .acc_trk_slot_mode_i    (acc_slot_mode_i),
       .acc_trk_slot_key_i     (acc_slot_key_i),
@@ -154,7 +160,8 @@ module fl_tracker_fv
       .trk_mon_line_o         (mon_line),
       .trk_mon_rid_o          (mon_rid),
       .lb_trk_free_valid_i  (free_valid),
-      .lb_trk_free_i          (free_idx)
+      .lb_trk_free_i          (free_idx),
+      .lb_trk_rearm_valid_i   (rearm_valid)
   );
 
   assign alloc_idx = u_dut.alloc_idx;
@@ -219,43 +226,56 @@ module fl_tracker_fv
   end
 
   // WB cycles reserved at IS, and the tracker each one frees. An injected
-  // accumulate pass reserves a long cycle and frees nothing.
+  // accumulate pass reserves a long cycle and frees nothing. A barrier
+  // request may be sent back at WB instead of being freed.
   logic [FP_WB_DEPTH:1] wb_reserved_q;
   logic [FP_WB_DEPTH:1] wb_free_q;
+  logic [FP_WB_DEPTH:1] wb_barrier_q;
   trk_idx_t wb_trk_q[FP_WB_DEPTH+1];
   logic issue_long;
+  logic wb_rearm;
   logic free_valid_q;
+  logic rearm_valid_q;
   trk_idx_t free_idx_q;
 
   assign issue_long = is_long_op(issue.desc.opcode);
   assign wb_free_int = !wb_reserved_q[INT_WB_DEPTH];
   assign wb_free_fp = !wb_reserved_q[FP_WB_DEPTH];
+  assign wb_rearm = wb_free_q[1] && wb_barrier_q[1] && rearm_i;
   assign free_valid = free_valid_q;
+  assign rearm_valid = rearm_valid_q;
   assign free_idx = free_idx_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wb_reserved_q <= '0;
       wb_free_q <= '0;
+      wb_barrier_q <= '0;
       free_valid_q <= 1'b0;
+      rearm_valid_q <= 1'b0;
     end else begin
-      free_valid_q <= wb_free_q[1];
+      free_valid_q <= wb_free_q[1] && !wb_rearm;
+      rearm_valid_q <= wb_rearm;
       free_idx_q <= wb_trk_q[1];
       for (int k = 1; k < FP_WB_DEPTH; k++) begin
         wb_reserved_q[k] <= wb_reserved_q[k+1];
         wb_free_q[k] <= wb_free_q[k+1];
+        wb_barrier_q[k] <= wb_barrier_q[k+1];
         wb_trk_q[k] <= wb_trk_q[k+1];
       end
       wb_reserved_q[FP_WB_DEPTH] <= 1'b0;
       wb_free_q[FP_WB_DEPTH] <= 1'b0;
+      wb_barrier_q[FP_WB_DEPTH] <= 1'b0;
       if (issue_valid && !issue_long) begin
         wb_reserved_q[INT_WB_DEPTH-1] <= 1'b1;
         wb_free_q[INT_WB_DEPTH-1] <= 1'b1;
+        wb_barrier_q[INT_WB_DEPTH-1] <= 1'b0;
         wb_trk_q[INT_WB_DEPTH-1] <= issue_idx;
       end
       if ((issue_valid && issue_long) || acc_is_busy_i) begin
         wb_reserved_q[FP_WB_DEPTH-1] <= 1'b1;
         wb_free_q[FP_WB_DEPTH-1] <= issue_valid && issue_long;
+        wb_barrier_q[FP_WB_DEPTH-1] <= issue_valid && is_barrier_op(issue.desc.opcode);
         wb_trk_q[FP_WB_DEPTH-1] <= issue_idx;
       end
     end
@@ -272,6 +292,9 @@ module fl_tracker_fv
       end
       if (free_valid) begin
         valid_q[free_idx] <= 1'b0;
+      end
+      if (rearm_valid) begin
+        issued_q[free_idx] <= 1'b0;
       end
       if (alloc_valid_i) begin
         valid_q[alloc_idx]    <= 1'b1;

@@ -117,6 +117,7 @@ module fl_amo
   logic lb_trk_wb_free_fp;
   logic egr_trk_rsp_avail;
   logic bar_trk_ready;
+  logic bar_trk_room;
   logic mon_trk_ready;
   logic trk_lb_pick_valid;
   logic trk_lb_issue_valid;
@@ -124,6 +125,8 @@ module fl_amo
   operand_t trk_lb_operand;
   logic lb_trk_free_valid;
   trk_idx_t lb_trk_free;
+  logic lb_trk_rearm_valid;
+  logic lb_egr_release;
 
   // Barriers
   logic trk_bar_valid;
@@ -133,6 +136,7 @@ module fl_amo
   logic bar_lb_rsp_valid;
   status_e bar_lb_rsp_status;
   bar_info_t bar_lb_rsp_info;
+  logic bar_lb_rsp_rearm;
   logic bar_egr_wake_valid;
   wake_t bar_egr_wake;
   logic egr_bar_wake_ready;
@@ -276,6 +280,7 @@ module fl_amo
     .lb_trk_wb_free_fp_i      (lb_trk_wb_free_fp),
     .egr_trk_rsp_avail_i      (egr_trk_rsp_avail),
     .bar_trk_ready_i          (bar_trk_ready),
+    .bar_trk_room_i           (bar_trk_room),
     .mon_trk_ready_i          (mon_trk_ready),
     .acc_trk_slot_mode_i      (acc_trk_slot_mode),
     .acc_trk_slot_key_i       (acc_trk_slot_key),
@@ -299,7 +304,8 @@ module fl_amo
     .trk_mon_line_o           (trk_mon_line),
     .trk_mon_rid_o            (trk_mon_rid),
     .lb_trk_free_valid_i      (lb_trk_free_valid),
-    .lb_trk_free_i            (lb_trk_free)
+    .lb_trk_free_i            (lb_trk_free),
+    .lb_trk_rearm_valid_i     (lb_trk_rearm_valid)
   );
 
   fl_home_if u_home_if (
@@ -371,6 +377,7 @@ module fl_amo
     .trk_lb_operand_i      (trk_lb_operand),
     .lb_trk_free_valid_o   (lb_trk_free_valid),
     .lb_trk_free_o         (lb_trk_free),
+    .lb_trk_rearm_valid_o  (lb_trk_rearm_valid),
     .lb_trk_bank_block_o   (lb_trk_bank_block),
     .lb_trk_wb_free_int_o  (lb_trk_wb_free_int),
     .lb_trk_wb_free_fp_o   (lb_trk_wb_free_fp),
@@ -404,11 +411,13 @@ module fl_amo
     .bar_lb_rsp_valid_i    (bar_lb_rsp_valid),
     .bar_lb_rsp_status_i   (bar_lb_rsp_status),
     .bar_lb_rsp_info_i     (bar_lb_rsp_info),
+    .bar_lb_rsp_rearm_i    (bar_lb_rsp_rearm),
     .lb_mon_commit_valid_o (lb_mon_commit_valid),
     .lb_mon_commit_slot_o  (lb_mon_commit_slot),
     .lb_mon_commit_line_o  (lb_mon_commit_line),
     .lb_egr_rsp_valid_o    (lb_egr_rsp_valid),
     .lb_egr_rsp_o          (lb_egr_rsp),
+    .lb_egr_release_o      (lb_egr_release),
     .csr_lb_ftz_i          (csr_cfg.ftz),
     .lb_csr_err_o          (lb_csr_err),
     .lb_csr_commit_o       (lb_csr_commit),
@@ -488,6 +497,7 @@ module fl_amo
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .bar_trk_ready_o     (bar_trk_ready),
+    .bar_trk_room_o      (bar_trk_room),
     .trk_bar_valid_i     (trk_bar_valid),
     .trk_bar_opcode_i    (trk_bar_opcode),
     .trk_bar_arg_i       (trk_bar_arg),
@@ -495,6 +505,7 @@ module fl_amo
     .bar_lb_rsp_valid_o  (bar_lb_rsp_valid),
     .bar_lb_rsp_status_o (bar_lb_rsp_status),
     .bar_lb_rsp_info_o   (bar_lb_rsp_info),
+    .bar_lb_rsp_rearm_o  (bar_lb_rsp_rearm),
     .bar_egr_wake_valid_o(bar_egr_wake_valid),
     .bar_egr_wake_o      (bar_egr_wake),
     .egr_bar_wake_ready_i(egr_bar_wake_ready),
@@ -542,6 +553,7 @@ module fl_amo
     .trk_egr_reserve_i    (trk_lb_issue_valid),
     .lb_egr_rsp_valid_i   (lb_egr_rsp_valid),
     .lb_egr_rsp_i         (lb_egr_rsp),
+    .lb_egr_release_i     (lb_egr_release),
     .ing_egr_rsp_valid_i  (ing_egr_rsp_valid),
     .ing_egr_rsp_i        (ing_egr_rsp),
     .egr_ing_rsp_ready_o  (egr_ing_rsp_ready),

@@ -1,8 +1,10 @@
-// Barrier unit. Entries and arrival masks sit in two single-port RAMs, and the
+// Barrier unit. Entries and arrival masks sit in two single-port RAMs whose
 // shared port runs in frames of four cycles. The sweeper reads one entry at
 // phase 0 and writes it back at phase 2, and the one request a frame can take
-// reads at phase 1 and writes at phase 3. Results wait in a short delay line so
-// that they leave exactly five cycles after issue.
+// reads at phase 1 and writes at phase 3. A generation closes only when the
+// wake queue has room for its wake, and a request whose close finds the queue
+// full writes nothing and is sent back to its tracker. Results leave exactly
+// five cycles after issue.
 module fl_barrier
   import fl_pkg::*;
 (
@@ -11,6 +13,7 @@ module fl_barrier
 
     // Issue
     output logic bar_trk_ready_o,
+    output logic bar_trk_room_o,
     input logic trk_bar_valid_i,
     input opcode_e trk_bar_opcode_i,
     input logic [ARG_W-1:0] trk_bar_arg_i,
@@ -20,6 +23,7 @@ module fl_barrier
     output logic bar_lb_rsp_valid_o,
     output status_e bar_lb_rsp_status_o,
     output bar_info_t bar_lb_rsp_info_o,
+    output logic bar_lb_rsp_rearm_o,
 
     // Wakes
     output logic  bar_egr_wake_valid_o,
@@ -100,6 +104,7 @@ module fl_barrier
   typedef struct packed {
     status_e   status;
     bar_info_t info;
+    logic      rearm;
   } result_t;
 
   // Clear after reset
@@ -172,6 +177,7 @@ module fl_barrier
   result_t rsp_out_q;
   logic ready_d;
   logic ready_q;
+  logic room_q;
 
   // Store clear
   assign clear_last = clearing_q && (clear_ptr_q == '1);
@@ -414,6 +420,16 @@ module fl_barrier
       default: begin
       end
     endcase
+
+    // A request that would close a generation while the wake queue is full
+    // leaves the entry as it was, and the line buffer hands it back to its
+    // tracker to issue again once there is room.
+    if ((cmp_q.kind != ACC_SWEEP) && cmp_update.close && !wake_room) begin
+      cmp_update.close = 1'b0;
+      cmp_update.write_entry = 1'b0;
+      cmp_update.write_mask = 1'b0;
+      cmp_result.rearm = 1'b1;
+    end
   end
 
   // Sweeper position
@@ -445,8 +461,8 @@ module fl_barrier
   end
 
   // Wake queue
-  // Room is counted against every wake that could still be pushed: the one in
-  // the write stage and one for a request not yet past its compare.
+  // Room counts the wake in the write stage too, because it reaches the queue
+  // only in the next cycle.
   assign wake_push = wr_valid_q && wr_q.close;
   assign wake_push_entry = '{
           barrier: wr_q.barrier,
@@ -456,7 +472,7 @@ module fl_barrier
       };
   assign wake_pop = bar_egr_wake_valid_o && egr_bar_wake_ready_i;
 
-  assign wake_used = wake_count + wake_count_t'(wake_push) + wake_count_t'(req_valid_q || cmp_rsp);
+  assign wake_used = wake_count + wake_count_t'(wake_push);
   assign wake_room = wake_used < wake_count_t'(WAKE_DEPTH);
 
   fl_fifo #(
@@ -517,21 +533,24 @@ module fl_barrier
   assign bar_lb_rsp_valid_o = rsp_out_valid_q;
   assign bar_lb_rsp_status_o = rsp_out_q.status;
   assign bar_lb_rsp_info_o = rsp_out_q.info;
+  assign bar_lb_rsp_rearm_o = rsp_out_q.rearm;
 
   // Ready
-  // Requests issue only in phase 0, and only with room for their own wake and
-  // one from the sweeper. A late request owns the next frame's write slot.
-  assign ready_d = (phase_q == PHASE_LAST) && (!clearing_q || clear_last) && !req_valid_q &&
-                   (wake_used <= wake_count_t'(WAKE_DEPTH - 2));
+  // Requests issue only in phase 0. A late request owns the next frame's write
+  // slot.
+  assign ready_d = (phase_q == PHASE_LAST) && (!clearing_q || clear_last) && !req_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      room_q  <= 1'b0;
     end else begin
       ready_q <= ready_d;
+      room_q  <= wake_room;
     end
   end
 
   assign bar_trk_ready_o = ready_q;
+  assign bar_trk_room_o  = room_q;
 
 endmodule

@@ -25,6 +25,7 @@ module fl_egress
     input logic trk_egr_reserve_i,
     input logic lb_egr_rsp_valid_i,
     input pipe_rsp_t lb_egr_rsp_i,
+    input logic lb_egr_release_i,
 
     // Ingress responses and credit grants
     input logic ing_egr_rsp_valid_i,
@@ -72,6 +73,7 @@ module fl_egress
 
   // Response entries
   logic [USED_W-1:0] used_q;
+  logic used_change;
   entry_ptr_t fill_ptr_q;
   entry_ptr_t rsp_ptr_q;
   entry_ptr_t dat_ptr_q;
@@ -144,11 +146,15 @@ module fl_egress
   assign entry_free = (free_ptr_q != rsp_ptr_q) && (free_ptr_q != dat_ptr_q);
   assign egr_trk_rsp_avail_o = (used_q < USED_W'(EGR_ENTRIES));
 
+  // A barrier request sent back at WB releases its entry without filling it
+  assign used_change = trk_egr_reserve_i || entry_free || lb_egr_release_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
-    end else if (trk_egr_reserve_i != entry_free) begin
-      used_q <= trk_egr_reserve_i ? used_q + 1'b1 : used_q - 1'b1;
+    end else if (used_change) begin
+      used_q <= used_q + USED_W'(trk_egr_reserve_i) - USED_W'(entry_free) -
+                USED_W'(lb_egr_release_i);
     end
   end
 

@@ -29,6 +29,7 @@ module fl_lb_long_pipe
     input logic bar_lb_rsp_valid_i,
     input status_e bar_lb_rsp_status_i,
     input bar_info_t bar_lb_rsp_info_i,
+    input logic bar_lb_rsp_rearm_i,
 
     // F4, registered into WB by the line buffer
     output logic f4_valid_o,
@@ -128,6 +129,7 @@ module fl_lb_long_pipe
     if (carry_f4.barrier) begin
       f4_wb_o.status = bar_lb_rsp_status_i;
       f4_wb_o.sync_info = bar_lb_rsp_info_i;
+      f4_wb_o.rearm = bar_lb_rsp_rearm_i;
     end
   end
 

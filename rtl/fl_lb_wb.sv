@@ -1,7 +1,8 @@
 // WB stage of the line buffer. We register the op leaving EX or F4, commit it,
 // build its response, line write and register events, and keep the landed
 // copy of the last write for RD. Accumulate passes retire here with no
-// response, and the manager's line writes and drain commits join at WB.
+// response, and so do barrier requests sent back to their trackers. The
+// manager's line writes and drain commits join at WB.
 module fl_lb_wb
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -49,6 +50,8 @@ module fl_lb_wb
     output pipe_rsp_t   lb_egr_rsp_o,
     output logic        lb_trk_free_valid_o,
     output trk_idx_t    lb_trk_free_o,
+    output logic        lb_trk_rearm_valid_o,
+    output logic        lb_egr_release_o,
     output err_report_t lb_csr_err_o,
     output logic        lb_csr_commit_o,
     output logic        lb_csr_flags_valid_o,
@@ -65,6 +68,7 @@ module fl_lb_wb
   line_data_t wb_line_q;
   line_data_t wb_data_q;
   logic record_wb;
+  logic rearm_wb;
   logic commit_wb;
   logic line_write_wb;
   logic acc_write_wb;
@@ -105,7 +109,8 @@ module fl_lb_wb
   // Injected passes retire here without a response. The manager's line
   // writes stay out of the forwarding paths, because every op that reads
   // those bytes waits until the write has landed.
-  assign record_wb = wb_valid_q && !wb_q.acc_pass;
+  assign record_wb = wb_valid_q && !wb_q.acc_pass && !wb_q.rearm;
+  assign rearm_wb = wb_valid_q && wb_q.rearm;
   assign commit_wb = record_wb && wb_q.on_line;
   assign retire_valid_o = wb_valid_q && (wb_q.on_line || wb_q.acc_pass);
   assign cidx_step_o = commit_wb || acc_lb_wb_i.drain_commit;
@@ -147,6 +152,12 @@ module fl_lb_wb
 
   assign lb_trk_free_valid_o = record_wb;
   assign lb_trk_free_o = wb_q.trk;
+
+  // Barrier requests sent back
+  // No response will fill the egress entry reserved at issue, so it is given
+  // back here.
+  assign lb_trk_rearm_valid_o = rearm_wb;
+  assign lb_egr_release_o = rearm_wb;
   assign lb_csr_commit_o = commit_wb;
 
   // Store forms of FP ops keep their flags in their requester's STICKY

@@ -23,6 +23,7 @@ module fl_line_buffer
     input operand_t trk_lb_operand_i,
     output logic lb_trk_free_valid_o,
     output trk_idx_t lb_trk_free_o,
+    output logic lb_trk_rearm_valid_o,
     output logic [NUM_BANK-1:0] lb_trk_bank_block_o,
     output logic lb_trk_wb_free_int_o,
     output logic lb_trk_wb_free_fp_o,
@@ -62,6 +63,7 @@ module fl_line_buffer
     input logic bar_lb_rsp_valid_i,
     input status_e bar_lb_rsp_status_i,
     input bar_info_t bar_lb_rsp_info_i,
+    input logic bar_lb_rsp_rearm_i,
     output logic lb_mon_commit_valid_o,
     output slot_idx_t lb_mon_commit_slot_o,
     output line_addr_t lb_mon_commit_line_o,
@@ -69,6 +71,7 @@ module fl_line_buffer
     // Responses
     output logic lb_egr_rsp_valid_o,
     output pipe_rsp_t lb_egr_rsp_o,
+    output logic lb_egr_release_o,
 
     // Registers
     input logic [FTZ_W-1:0] csr_lb_ftz_i,
@@ -553,6 +556,7 @@ module fl_line_buffer
       .bar_lb_rsp_valid_i (bar_lb_rsp_valid_i),
       .bar_lb_rsp_status_i(bar_lb_rsp_status_i),
       .bar_lb_rsp_info_i  (bar_lb_rsp_info_i),
+      .bar_lb_rsp_rearm_i (bar_lb_rsp_rearm_i),
       .f4_valid_o         (long_valid_f4),
       .f4_wb_o            (long_wb_f4),
       .f4_line_o          (long_line_f4),
@@ -596,6 +600,8 @@ module fl_line_buffer
       .lb_egr_rsp_o         (lb_egr_rsp_o),
       .lb_trk_free_valid_o  (lb_trk_free_valid_o),
       .lb_trk_free_o        (lb_trk_free_o),
+      .lb_trk_rearm_valid_o (lb_trk_rearm_valid_o),
+      .lb_egr_release_o     (lb_egr_release_o),
       .lb_csr_err_o         (lb_csr_err_o),
       .lb_csr_commit_o      (lb_csr_commit_o),
       .lb_csr_flags_valid_o (lb_csr_flags_valid_o),

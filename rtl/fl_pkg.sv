@@ -378,7 +378,8 @@ package fl_pkg;
 
   // Op entering WB, from EX or from F4. An accumulate add leaves its lane
   // result to the accumulate manager, and an injected accumulate pass has no
-  // request behind it at all.
+  // request behind it at all. A barrier request with rearm set goes back to
+  // its tracker unanswered.
   typedef struct packed {
     logic             on_line;
     logic             write;
@@ -395,6 +396,7 @@ package fl_pkg;
     logic [ARG_W-1:0] sync_info;
     logic             acc_add;
     logic             acc_pass;
+    logic             rearm;
   } lb_wb_t;
 
   // Completed op from WB to egress

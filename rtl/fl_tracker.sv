@@ -36,6 +36,7 @@ module fl_tracker
     input logic lb_trk_wb_free_fp_i,
     input logic egr_trk_rsp_avail_i,
     input logic bar_trk_ready_i,
+    input logic bar_trk_room_i,
     input logic mon_trk_ready_i,
 
     // Accumulate manager
@@ -65,9 +66,10 @@ module fl_tracker
     output line_addr_t trk_mon_line_o,
     output req_id_t trk_mon_rid_o,
 
-    // Release at WB
+    // Release at WB, or a barrier request sent back
     input logic lb_trk_free_valid_i,
-    input trk_idx_t lb_trk_free_i
+    input trk_idx_t lb_trk_free_i,
+    input logic lb_trk_rearm_valid_i
 );
 
   // Tracker state
@@ -90,6 +92,7 @@ module fl_tracker
   slot_idx_t slot_q[NUM_TRK];
   logic [NUM_TRK-1:0] acquiring_q;
   logic [NUM_TRK-1:0] err_home_q;
+  logic [NUM_TRK-1:0] rearmed_q;
   logic [TRK_W:0] free_count_q;
   logic lost_valid_q;
   slot_idx_t lost_slot_q;
@@ -110,6 +113,7 @@ module fl_tracker
   slot_idx_t slot_d[NUM_TRK];
   logic [NUM_TRK-1:0] acquiring_d;
   logic [NUM_TRK-1:0] err_home_d;
+  logic [NUM_TRK-1:0] rearmed_d;
 
   // Allocation
   req_desc_t alloc_desc;
@@ -142,6 +146,7 @@ module fl_tracker
 
   // Link events, found through the stored pointers
   logic [NUM_TRK-1:0] free_onehot;
+  logic [NUM_TRK-1:0] rearm_onehot;
   logic [NUM_TRK-1:0] chain_pred_issue;
   logic [NUM_TRK-1:0] stream_pred_issue;
   logic [NUM_TRK-1:0] stream_pred_free;
@@ -223,6 +228,8 @@ module fl_tracker
       .wb_free_fp_i      (lb_trk_wb_free_fp_i),
       .rsp_avail_i       (egr_trk_rsp_avail_i),
       .bar_ready_i       (bar_trk_ready_i),
+      .bar_room_i        (bar_trk_room_i),
+      .rearmed_i         (rearmed_q),
       .mon_ready_i       (mon_trk_ready_i),
       .acc_slot_mode_i   (acc_trk_slot_mode_i),
       .acc_slot_key_i    (acc_trk_slot_key_i),
@@ -289,7 +296,8 @@ module fl_tracker
   );
 
   // Link events
-  assign free_onehot = lb_trk_free_valid_i ? (NUM_TRK'(1) << lb_trk_free_i) : '0;
+  assign free_onehot  = lb_trk_free_valid_i ? (NUM_TRK'(1) << lb_trk_free_i) : '0;
+  assign rearm_onehot = lb_trk_rearm_valid_i ? (NUM_TRK'(1) << lb_trk_free_i) : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
@@ -336,12 +344,14 @@ module fl_tracker
     slot_d = slot_q;
     acquiring_d = acquiring_q;
     err_home_d = err_home_q;
+    rearmed_d = rearmed_q;
 
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       // Issue
       if (pick_onehot[i] && issue_fire) begin
         issued_d[i] = 1'b1;
         slot_valid_d[i] = 1'b0;
+        rearmed_d[i] = 1'b0;
       end
 
       // Line successor becomes head and takes the slot
@@ -394,6 +404,13 @@ module fl_tracker
         valid_d[i] = 1'b0;
       end
 
+      // A barrier request sent back for want of wake room waits as not issued.
+      // Its ordered successors still wait for it to commit.
+      if (rearm_onehot[i]) begin
+        issued_d[i]  = 1'b0;
+        rearmed_d[i] = 1'b1;
+      end
+
       // Allocation
       if (alloc_onehot[i]) begin
         valid_d[i] = 1'b1;
@@ -402,6 +419,7 @@ module fl_tracker
         long_d[i] = alloc_long;
         acquiring_d[i] = 1'b0;
         err_home_d[i] = 1'b0;
+        rearmed_d[i] = 1'b0;
 
         chain_tail_d[i] = !alloc_lineless;
         chain_wait_d[i] = 1'b0;
@@ -449,6 +467,7 @@ module fl_tracker
       slot_q <= '{default: '0};
       acquiring_q <= '0;
       err_home_q <= '0;
+      rearmed_q <= '0;
     end else begin
       valid_q <= valid_d;
       issued_q <= issued_d;
@@ -466,6 +485,7 @@ module fl_tracker
       slot_q <= slot_d;
       acquiring_q <= acquiring_d;
       err_home_q <= err_home_d;
+      rearmed_q <= rearmed_d;
     end
   end
 

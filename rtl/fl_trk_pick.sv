@@ -37,6 +37,8 @@ module fl_trk_pick
     input logic wb_free_fp_i,
     input logic rsp_avail_i,
     input logic bar_ready_i,
+    input logic bar_room_i,
+    input logic [NUM_TRK-1:0] rearmed_i,
     input logic mon_ready_i,
 
     // Accumulate manager
@@ -131,11 +133,13 @@ module fl_trk_pick
   // Readiness
   // Only FP ops are long ops with a slot, because barrier and monitor requests are lineless.
   // Holding every op behind an FP op on its line, whatever bytes they touch, keeps WB in
-  // issue order per line, and forwarding works on whole line images anyway.
+  // issue order per line, and forwarding works on whole line images anyway. A barrier
+  // request sent back for want of wake room waits until the barrier unit has room again.
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       slot_open[i] = slot_valid_i[i] && slot_owned_i[slot_i[i]];
-      unit_open[i] = !(is_barrier_op(desc_i[i].opcode) && !bar_ready_i) &&
+      unit_open[i] =
+          !(is_barrier_op(desc_i[i].opcode) && (!bar_ready_i || (rearmed_i[i] && !bar_room_i))) &&
           !(is_monitor_op(desc_i[i].opcode) && !mon_ready_i);
 
       // Accumulate adds of one line take turns on four partials, so they

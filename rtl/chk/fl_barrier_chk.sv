@@ -7,11 +7,13 @@ module fl_barrier_chk
 
     // Ports
     input logic bar_trk_ready_o,
+    input logic bar_trk_room_o,
     input logic trk_bar_valid_i,
     input opcode_e trk_bar_opcode_i,
     input logic bar_lb_rsp_valid_o,
     input status_e bar_lb_rsp_status_o,
     input bar_info_t bar_lb_rsp_info_o,
+    input logic bar_lb_rsp_rearm_o,
     input logic bar_egr_wake_valid_o,
     input wake_t bar_egr_wake_o,
     input logic egr_bar_wake_ready_i,
@@ -25,6 +27,16 @@ module fl_barrier_chk
     input logic [BAR_W-1:0] rd_barrier,
     input logic cmp_valid_q,
     input logic [BAR_W-1:0] cmp_barrier,
+    input logic cmp_rsp,
+    input logic cmp_init,
+    input logic cmp_entry_open,
+    input logic cmp_entry_last,
+    input logic cmp_entry_initialized,
+    input logic cmp_generation_match,
+    input logic cmp_close,
+    input logic cmp_write,
+    input logic cmp_rearm,
+    input logic wake_room,
     input logic port_write,
     input logic wake_push,
     input logic wake_pop,
@@ -76,6 +88,35 @@ module fl_barrier_chk
 
   a_rsp_reserved_zero :
   assert property (bar_lb_rsp_valid_o |-> bar_lb_rsp_info_o.reserved == '0);
+
+  a_rsp_rearm_known :
+  assert property (bar_lb_rsp_valid_o |-> !$isunknown(bar_lb_rsp_rearm_o));
+
+  a_room_known :
+  assert property (!$isunknown(bar_trk_room_o));
+
+  // Closes and requests sent back
+  // Only a request that would close a generation while the wake queue is full
+  // goes back to its tracker, and it leaves the entry untouched. Every other
+  // request is answered from this compare.
+  logic cmp_would_close;
+
+  assign cmp_would_close = cmp_init ? cmp_entry_open : (cmp_entry_initialized && cmp_generation_match && cmp_entry_last);
+
+  a_close_with_room :
+  assert property (cmp_valid_q && cmp_close |-> wake_room);
+
+  a_rearm_only_full_close :
+  assert property (cmp_rsp && cmp_rearm |-> cmp_would_close && !wake_room);
+
+  a_close_or_rearm :
+  assert property (cmp_rsp && cmp_would_close |-> cmp_close != cmp_rearm);
+
+  a_rearm_writes_nothing :
+  assert property (cmp_rsp && cmp_rearm |-> !cmp_write && !cmp_close);
+
+  c_close_sent_back :
+  cover property (cmp_rsp && cmp_rearm);
 
   // RAM port
   a_port_one_access :

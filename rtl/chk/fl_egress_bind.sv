@@ -15,6 +15,7 @@ bind fl_egress fl_egress_chk u_fl_egress_chk (
     .trk_egr_reserve_i    (trk_egr_reserve_i),
     .lb_egr_rsp_valid_i   (lb_egr_rsp_valid_i),
     .lb_egr_rsp_i         (lb_egr_rsp_i),
+    .lb_egr_release_i     (lb_egr_release_i),
     .ing_egr_rsp_valid_i  (ing_egr_rsp_valid_i),
     .ing_egr_rsp_i        (ing_egr_rsp_i),
     .egr_ing_rsp_ready_o  (egr_ing_rsp_ready_o),

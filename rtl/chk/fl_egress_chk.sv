@@ -20,6 +20,7 @@ module fl_egress_chk
     input logic trk_egr_reserve_i,
     input logic lb_egr_rsp_valid_i,
     input pipe_rsp_t lb_egr_rsp_i,
+    input logic lb_egr_release_i,
     input logic ing_egr_rsp_valid_i,
     input rsp_flit_t ing_egr_rsp_i,
     input logic egr_ing_rsp_ready_o,
@@ -120,7 +121,8 @@ module fl_egress_chk
     if (!rst_ni) begin
       unfilled_q <= '0;
     end else begin
-      unfilled_q <= unfilled_q + count_t'(trk_egr_reserve_i) - count_t'(lb_egr_rsp_valid_i);
+      unfilled_q <= unfilled_q + count_t'(trk_egr_reserve_i) - count_t'(lb_egr_rsp_valid_i) -
+          count_t'(lb_egr_release_i);
     end
   end
 
@@ -130,6 +132,8 @@ module fl_egress_chk
   assert property (used_q <= ($clog2(EGR_ENTRIES + 1))'(EGR_ENTRIES));
   a_fill_reserved :
   assert property (lb_egr_rsp_valid_i |-> unfilled_q != '0);
+  a_release_reserved :
+  assert property (lb_egr_release_i |-> (unfilled_q != '0) && !lb_egr_rsp_valid_i);
   a_fill_beats :
   assert property (lb_egr_rsp_valid_i |-> lb_egr_rsp_i.rsp.beats <= 2'd2);
   a_fill_kind :
@@ -463,7 +467,8 @@ module fl_egress_chk
       bar_wait_q   <= '0;
       mon_wait_q   <= '0;
     end else begin
-      reserved_q <= reserved_q + count_t'(trk_egr_reserve_i) - count_t'(pipe_out_q);
+      reserved_q <= reserved_q + count_t'(trk_egr_reserve_i) - count_t'(pipe_out_q) -
+          count_t'(lb_egr_release_i);
       fill_count_q <= fill_count_q + count_t'(lb_egr_rsp_valid_i);
       rsp_seen_q <= rsp_seen_q + count_t'(pipe_out_q);
       bar_flight_q <= bar_egr_wake_valid_i && egr_bar_wake_ready_o;

@@ -15,6 +15,7 @@ module fl_lb_long_pipe_chk
     input logic f4_valid_i,
     input logic f4_fp_i,
     input logic f4_barrier_i,
+    input logic f4_rearm_i,
     input logic fp_valid_f4_i,
     input logic bar_lb_rsp_valid_i
 );
@@ -28,6 +29,9 @@ module fl_lb_long_pipe_chk
 
   a_barrier_result_in_f4 :
   assert property (bar_lb_rsp_valid_i == (f4_valid_i && f4_barrier_i));
+
+  a_rearm_barrier_only :
+  assert property (f4_valid_i && f4_rearm_i |-> f4_barrier_i);
 
   // Accumulate passes and adds take the lanes exactly when they are in F1
   a_lane_valid_matches :

@@ -9,6 +9,7 @@ module fl_line_buffer_chk
     input issue_t trk_lb_issue_i,
     input logic lb_trk_free_valid_i,
     input trk_idx_t lb_trk_free_i,
+    input logic lb_trk_rearm_valid_i,
     input logic [NUM_BANK-1:0] lb_trk_bank_block_i,
     input logic lb_trk_wb_free_int_i,
     input logic lb_trk_wb_free_fp_i,
@@ -23,6 +24,7 @@ module fl_line_buffer_chk
     input logic [NUM_SLOT-1:0] lb_hif_slot_busy_i,
 
     input logic lb_egr_rsp_valid_i,
+    input logic lb_egr_release_i,
     input logic lb_csr_commit_i,
 
     // WB write port of the data RAM
@@ -56,6 +58,7 @@ module fl_line_buffer_chk
   logic [NUM_TRK-1:0] outstanding_q;
   slot_idx_t [NUM_TRK-1:0] trk_slot_q;
   logic [NUM_TRK-1:0] trk_on_line_q;
+  logic [NUM_TRK-1:0] trk_barrier_q;
   logic [NUM_SLOT-1:0][INFLIGHT_W-1:0] inflight_q;
   logic [NUM_SLOT-1:0] busy_expected_q;
   // Injected passes leave WB FP_WB_DEPTH cycles after IS
@@ -90,6 +93,7 @@ module fl_line_buffer_chk
       outstanding_q <= '0;
       trk_slot_q <= '0;
       trk_on_line_q <= '0;
+      trk_barrier_q <= '0;
       inflight_q <= '0;
       busy_expected_q <= '0;
       inject_due_q <= '0;
@@ -138,6 +142,9 @@ module fl_line_buffer_chk
       release_slot_q <= {release_slot_q[0], hif_lb_rd_slot_i};
 
       inflight = inflight_q;
+      if (lb_trk_rearm_valid_i) begin
+        outstanding_q[lb_trk_free_i] <= 1'b0;
+      end
       if (lb_trk_free_valid_i) begin
         outstanding_q[lb_trk_free_i] <= 1'b0;
         if (trk_on_line_q[lb_trk_free_i]) begin
@@ -148,6 +155,7 @@ module fl_line_buffer_chk
         outstanding_q[trk_lb_issue_i.trk] <= 1'b1;
         trk_slot_q[trk_lb_issue_i.trk] <= trk_lb_issue_i.slot;
         trk_on_line_q[trk_lb_issue_i.trk] <= issue_on_line;
+        trk_barrier_q[trk_lb_issue_i.trk] <= is_barrier_op(trk_lb_issue_i.desc.opcode);
         if (issue_on_line) begin
           inflight[trk_lb_issue_i.slot] = inflight[trk_lb_issue_i.slot] + 1'b1;
         end
@@ -183,7 +191,18 @@ module fl_line_buffer_chk
                    trk_ticket_q[lb_trk_free_i] == slot_retired_q[trk_slot_q[lb_trk_free_i]]);
 
   a_wb_when_due :
-  assert property (lb_egr_rsp_valid_i == wb_due_q[0]);
+  assert property ((lb_egr_rsp_valid_i || lb_trk_rearm_valid_i) == wb_due_q[0]);
+
+  // A barrier request sent back gets no response and keeps its tracker
+  a_rearm_unanswered :
+  assert property (lb_trk_rearm_valid_i |-> !lb_egr_rsp_valid_i && !lb_trk_free_valid_i);
+
+  a_rearm_barrier :
+  assert property (lb_trk_rearm_valid_i |-> outstanding_q[lb_trk_free_i] &&
+                   trk_barrier_q[lb_trk_free_i] && (lb_trk_free_i == wb_trk_q[0]));
+
+  a_release_with_rearm :
+  assert property (lb_egr_release_i == lb_trk_rearm_valid_i);
 
   a_free_with_rsp :
   assert property (lb_trk_free_valid_i == lb_egr_rsp_valid_i);

@@ -17,6 +17,7 @@ bind fl_tracker fl_tracker_chk u_tracker_chk (
     .lb_trk_wb_free_fp_i      (lb_trk_wb_free_fp_i),
     .egr_trk_rsp_avail_i      (egr_trk_rsp_avail_i),
     .bar_trk_ready_i          (bar_trk_ready_i),
+    .bar_trk_room_i           (bar_trk_room_i),
     .mon_trk_ready_i          (mon_trk_ready_i),
     .trk_bar_valid_o          (trk_bar_valid_o),
     .trk_mon_valid_o          (trk_mon_valid_o),
@@ -24,6 +25,7 @@ bind fl_tracker fl_tracker_chk u_tracker_chk (
     .trk_lb_issue_o           (trk_lb_issue_o),
     .lb_trk_free_valid_i      (lb_trk_free_valid_i),
     .lb_trk_free_i            (lb_trk_free_i),
+    .lb_trk_rearm_valid_i     (lb_trk_rearm_valid_i),
     .alloc_idx                (alloc_idx),
     .desc_q                   (desc_q),
     .valid_q                  (valid_q),
@@ -42,5 +44,6 @@ bind fl_tracker fl_tracker_chk u_tracker_chk (
     .slot_valid_q             (slot_valid_q),
     .slot_q                   (slot_q),
     .acquiring_q              (acquiring_q),
-    .err_home_q               (err_home_q)
+    .err_home_q               (err_home_q),
+    .rearmed_q                (rearmed_q)
 );

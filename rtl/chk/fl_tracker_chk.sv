@@ -22,6 +22,7 @@ module fl_tracker_chk
     input logic lb_trk_wb_free_fp_i,
     input logic egr_trk_rsp_avail_i,
     input logic bar_trk_ready_i,
+    input logic bar_trk_room_i,
     input logic mon_trk_ready_i,
     input logic trk_bar_valid_o,
     input logic trk_mon_valid_o,
@@ -29,6 +30,7 @@ module fl_tracker_chk
     input issue_t trk_lb_issue_o,
     input logic lb_trk_free_valid_i,
     input trk_idx_t lb_trk_free_i,
+    input logic lb_trk_rearm_valid_i,
 
     // Internal state
     input trk_idx_t alloc_idx,
@@ -49,7 +51,8 @@ module fl_tracker_chk
     input logic [NUM_TRK-1:0] slot_valid_q,
     input slot_idx_t slot_q[NUM_TRK],
     input logic [NUM_TRK-1:0] acquiring_q,
-    input logic [NUM_TRK-1:0] err_home_q
+    input logic [NUM_TRK-1:0] err_home_q,
+    input logic [NUM_TRK-1:0] rearmed_q
 );
 
   // Allocation order
@@ -76,6 +79,7 @@ module fl_tracker_chk
   logic slot_holder_dup;
   logic [NUM_SLOT-1:0] slot_held;
   logic [NUM_TRK-1:0] unissued;
+  logic rearmed_passed;
 
   assign issue_trk = trk_lb_issue_o.trk;
   assign unissued  = valid_q & ~issued_q;
@@ -116,6 +120,17 @@ module fl_tracker_chk
             (desc_q[i].line == desc_q[j].line)) begin
           acquirer_dup = 1'b1;
         end
+      end
+    end
+  end
+
+  // Barrier requests are never on a slot, so none is urgent and the oldest
+  // eligible one always goes first
+  always_comb begin
+    rearmed_passed = 1'b0;
+    for (int unsigned j = 0; j < NUM_TRK; j++) begin
+      if (rearmed_q[j] && eligible[j] && (seq_q[j] < seq_q[issue_trk])) begin
+        rearmed_passed = 1'b1;
       end
     end
   end
@@ -255,6 +270,38 @@ module fl_tracker_chk
 
   a_mon_issue_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_mon_valid_o |-> mon_trk_ready_i);
+
+  // Barrier requests sent back
+  // A re-armed tracker waits as not issued, with its successors still behind
+  // it, and it can leave only by issuing again
+  a_rearm_issued_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lb_trk_rearm_valid_i |-> valid_q[lb_trk_free_i] && issued_q[lb_trk_free_i] &&
+                   is_barrier_op(
+      desc_q[lb_trk_free_i].opcode
+  ) && !lb_trk_free_valid_i);
+
+  a_rearm_rearms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_trk_rearm_valid_i |=> valid_q[$past(
+      lb_trk_free_i
+  )] && !issued_q[$past(
+      lb_trk_free_i
+  )] && rearmed_q[$past(
+      lb_trk_free_i
+  )]);
+
+  a_rearmed_unissued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rearmed_q & ~unissued) == '0);
+
+  a_rearmed_waits_for_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_bar_valid_o && rearmed_q[issue_trk] |-> bar_trk_room_i);
+
+  a_rearmed_not_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_bar_valid_o |-> !rearmed_passed);
+
+  c_rearmed_issues :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trk_bar_valid_o && rearmed_q[issue_trk]);
 
   a_bar_issue_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

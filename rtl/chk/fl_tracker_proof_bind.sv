@@ -11,5 +11,6 @@ bind fl_tracker fl_tracker_proof_chk u_tracker_proof_chk (
     .trk_lb_issue_valid_o (trk_lb_issue_valid_o),
     .trk_lb_issue_o       (trk_lb_issue_o),
     .lb_trk_free_valid_i  (lb_trk_free_valid_i),
-    .lb_trk_free_i        (lb_trk_free_i)
+    .lb_trk_free_i        (lb_trk_free_i),
+    .lb_trk_rearm_valid_i (lb_trk_rearm_valid_i)
 );

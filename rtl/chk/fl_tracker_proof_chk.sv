@@ -15,7 +15,8 @@ module fl_tracker_proof_chk
     input logic trk_lb_issue_valid_o,
     input issue_t trk_lb_issue_o,
     input logic lb_trk_free_valid_i,
-    input trk_idx_t lb_trk_free_i
+    input trk_idx_t lb_trk_free_i,
+    input logic lb_trk_rearm_valid_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -47,6 +48,9 @@ module fl_tracker_proof_chk
       if (lb_trk_free_valid_i) begin
         valid_q[lb_trk_free_i] <= 1'b0;
       end
+      if (lb_trk_rearm_valid_i) begin
+        issued_q[lb_trk_free_i] <= 1'b0;
+      end
       if (ing_trk_alloc_valid_i) begin
         valid_q[alloc_idx] <= 1'b1;
         issued_q[alloc_idx] <= 1'b0;
@@ -77,7 +81,8 @@ module fl_tracker_proof_chk
     end
   end
 
-  // Each tracker issues once, in line and stream order
+  // Each tracker issues once, or once more after it was sent back, in line and
+  // stream order
   a_tracker_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_lb_issue_valid_o |-> valid_q[issue_idx] && !issued_q[issue_idx]);
@@ -105,6 +110,12 @@ module fl_tracker_proof_chk
   a_tracker_free_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lb_trk_free_valid_i |-> valid_q[lb_trk_free_i] && issued_q[lb_trk_free_i]);
+
+  // Sent back only after an issue
+  a_tracker_rearm_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lb_trk_rearm_valid_i |-> valid_q[lb_trk_free_i] && issued_q[lb_trk_free_i] &&
+                   lineless_q[lb_trk_free_i]);
 
   a_tracker_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
