@@ -36,6 +36,7 @@ module fl_gls_egress_tb;
       .trk_egr_reserve_i     (1'b0),
       .lb_egr_rsp_valid_i    (1'b0),
       .lb_egr_rsp_i          ('0),
+      .lb_egr_release_i      (1'b0),
       .ing_egr_rsp_valid_i   (1'b0),
       .ing_egr_rsp_i         ('0),
       .egr_ing_rsp_ready_o   (ing_rsp_ready),

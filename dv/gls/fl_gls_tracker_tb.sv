@@ -48,6 +48,7 @@ module fl_gls_tracker_tb;
       .lb_trk_wb_free_fp_i      (1'b1),
       .egr_trk_rsp_avail_i      (1'b1),
       .bar_trk_ready_i          (1'b1),
+      .bar_trk_room_i           (1'b1),
       .mon_trk_ready_i          (1'b1),
       .acc_trk_slot_mode_i      ('0),
       .acc_trk_slot_key_i       ('0),
@@ -71,7 +72,8 @@ module fl_gls_tracker_tb;
       .trk_mon_line_o           (),
       .trk_mon_rid_o            (),
       .lb_trk_free_valid_i      (1'b0),
-      .lb_trk_free_i            ('0)
+      .lb_trk_free_i            ('0),
+      .lb_trk_rearm_valid_i     (1'b0)
   );
 
   wire [13:0] control = {free_count, slot_waiting, acq_valid, acc_prep_valid, lb_pick_valid,

@@ -1,6 +1,8 @@
 // Unit testbench of the barrier unit. We keep our own model of every barrier,
 // written from the Interface Specification, and follow the unit only where the
-// specification leaves a choice: when a timeout closes a generation.
+// specification leaves a choice: when a timeout closes a generation. A request
+// the unit sends back is issued again once the unit reports wake room, as its
+// tracker would.
 module fl_barrier_tb;
   import fl_pkg::*;
 
@@ -74,6 +76,7 @@ module fl_barrier_tb;
   logic clk;
   logic rst_n;
   logic ready;
+  logic room;
   logic valid;
   opcode_e opcode;
   logic [ARG_W-1:0] arg;
@@ -81,6 +84,7 @@ module fl_barrier_tb;
   logic rsp_valid;
   status_e rsp_status;
   bar_info_t rsp_info;
+  logic rsp_rearm;
   logic wake_valid;
   wake_t wake;
   logic wake_ready;
@@ -90,6 +94,7 @@ module fl_barrier_tb;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .bar_trk_ready_o     (ready),
+      .bar_trk_room_o      (room),
       .trk_bar_valid_i     (valid),
       .trk_bar_opcode_i    (opcode),
       .trk_bar_arg_i       (arg),
@@ -97,6 +102,7 @@ module fl_barrier_tb;
       .bar_lb_rsp_valid_o  (rsp_valid),
       .bar_lb_rsp_status_o (rsp_status),
       .bar_lb_rsp_info_o   (rsp_info),
+      .bar_lb_rsp_rearm_o  (rsp_rearm),
       .bar_egr_wake_valid_o(wake_valid),
       .bar_egr_wake_o      (wake),
       .egr_bar_wake_ready_i(wake_ready),
@@ -117,6 +123,7 @@ module fl_barrier_tb;
   int uninit_ids[$];
   int rid_pool[$];
   request_t sched[$];
+  request_t rearmed[$];
   pending_t pending[$];
   wake_seen_t wakes_seen[$];
   int egr_low_left;
@@ -150,6 +157,7 @@ module fl_barrier_tb;
   int n_wake_timed_out;
   int n_inferred;
   int n_late;
+  int n_rearm;
   int max_index;
 
   `include "dv/unit/common/fl_unit_check.svh"
@@ -251,6 +259,7 @@ module fl_barrier_tb;
     end
     pending.delete();
     sched.delete();
+    rearmed.delete();
     wakes_seen.delete();
   endtask
 
@@ -395,6 +404,30 @@ module fl_barrier_tb;
     end
   endtask
 
+  // A request sent back must be one that closes its generation, and it names
+  // the same generation when it is issued again
+  task automatic model_rearm(pending_t p);
+    int b;
+    bit closes;
+    request_t r;
+    b = p.req.barrier;
+    if (p.req.init) begin
+      closes = m_count[b] > 0;
+    end else begin
+      closes = m_init[b] && (p.generation == m_gen[b]) && (m_count[b] + 1 == m_parts[b]);
+    end
+    if (!closes) begin
+      fail($sformatf("%s barrier %0d gen %0d rid %0d issued %0d sent back without closing",
+                     p.req.init ? "INIT" : "ARRIVE", b, p.generation, p.req.rid, p.issue_cycle));
+    end
+    r = p.req;
+    r.explicit_gen = 1'b1;
+    r.generation = p.generation;
+    r.race_first = 1'b0;
+    rearmed.push_back(r);
+    n_rearm++;
+  endtask
+
   // One wake handed to egress
   task automatic model_wake(wake_t w, int seen);
     int b;
@@ -517,6 +550,9 @@ module fl_barrier_tb;
       foreach (sched[j]) begin
         waiting |= (sched[j].barrier == b);
       end
+      foreach (rearmed[j]) begin
+        waiting |= (rearmed[j].barrier == b);
+      end
       if (!waiting && m_init[b] && (m_count[b] == 0)) begin
         request_t r;
         r = '{default: 0};
@@ -611,6 +647,8 @@ module fl_barrier_tb;
     if (rsp_valid) begin
       if ((pending.size() == 0) || (pending[0].issue_cycle + RSP_LATENCY != cycle)) begin
         fail("result without a request issued five cycles before");
+      end else if (rsp_rearm) begin
+        model_rearm(pending.pop_front());
       end else begin
         model_response(pending.pop_front(), rsp_status, rsp_info);
       end
@@ -661,7 +699,9 @@ module fl_barrier_tb;
     if (ready) begin
       int idx;
       idx = due_index();
-      if (idx >= 0) begin
+      if ((rearmed.size() > 0) && room) begin
+        issue_request(rearmed.pop_front());
+      end else if (idx >= 0) begin
         issue_request(sched[idx]);
         sched.delete(idx);
       end else if (traffic && chance(issue_pm)) begin
@@ -742,6 +782,7 @@ module fl_barrier_tb;
     n_wake_timed_out = 0;
     n_inferred = 0;
     n_late = 0;
+    n_rearm = 0;
     max_index = 0;
     blocked = 0;
     egr_low_left = 0;
@@ -823,7 +864,7 @@ module fl_barrier_tb;
              ));
       end
     end
-    if (pending.size() != 0) begin
+    if ((pending.size() != 0) || (rearmed.size() != 0)) begin
       fail("results missing at the end");
     end
     if (wake_valid) begin
@@ -843,6 +884,9 @@ module fl_barrier_tb;
           if ((n_stale == 0) || (n_unsupported == 0) || (n_wake_timed_out == 0) ||
               (n_wake_done == 0) || (n_init_close == 0) || (n_late == 0)) begin
             fail("random mix missed a case");
+          end
+          if ((name == "backpressure") && (n_rearm == 0)) begin
+            fail("no close was sent back");
           end
         end
         "race": begin
@@ -871,9 +915,9 @@ module fl_barrier_tb;
     end
 
     $display(
-        "%s: %0d cycles, %0d requests, %0d ok, %0d stale (%0d timed out), %0d unsupported, %0d INIT closes, %0d wakes done, %0d timed out (%0d seen first in a result), %0d late reads, index up to %0d, %0d blocked cycles",
+        "%s: %0d cycles, %0d requests, %0d ok, %0d stale (%0d timed out), %0d unsupported, %0d INIT closes, %0d wakes done, %0d timed out (%0d seen first in a result), %0d late reads, %0d sent back, index up to %0d, %0d blocked cycles",
         name, cycle, n_issue, n_ok, n_stale, n_stale_timed_out, n_unsupported, n_init_close,
-        n_wake_done, n_wake_timed_out, n_inferred, n_late, max_index, blocked);
+        n_wake_done, n_wake_timed_out, n_inferred, n_late, n_rearm, max_index, blocked);
     report_result(name);
   endtask
 

@@ -138,6 +138,7 @@ module fl_tracker_tb;
       .lb_trk_wb_free_fp_i      (wb_free_fp),
       .egr_trk_rsp_avail_i      (egr_avail),
       .bar_trk_ready_i          (bar_ready),
+      .bar_trk_room_i           (1'b1),
       .mon_trk_ready_i          (mon_ready),
       .acc_trk_slot_mode_i      (acc_mode),
       .acc_trk_slot_key_i       ('0),
@@ -161,7 +162,8 @@ module fl_tracker_tb;
       .trk_mon_line_o           (mon_line),
       .trk_mon_rid_o            (mon_rid),
       .lb_trk_free_valid_i      (free_valid),
-      .lb_trk_free_i            (free_trk)
+      .lb_trk_free_i            (free_trk),
+      .lb_trk_rearm_valid_i     (1'b0)
   );
 
   initial clk = 1'b0;
