@@ -258,7 +258,8 @@ Issue rules
   long predecessor therefore waits four cycles too.
 - A barrier or monitor request issues only once its ordered predecessor has
   committed and only while its unit is ready, and its ordered successor waits
-  for it to commit.
+  for it to commit. A barrier request that the barrier unit sent back also
+  waits for wake room (see Barriers).
 
 For example, FP add A, integer add B and READ C go to one line in that order.
 A issues at cycle 10 and B is ready from cycle 11.
@@ -652,7 +653,8 @@ Egress
 ======
 
 Egress has 16 response entries. IS reserves one for every issued operation,
-so WB never waits for egress. Fetch data is kept in the response data RAM.
+so WB never waits for egress. A barrier request sent back at WB releases its
+entry unfilled. Fetch data is kept in the response data RAM.
 Egress arbitrates round robin among pipeline responses, ingress responses
 and standalone grants on RSP. Wakes leave on SNP, where a second arbiter
 chooses between the barrier and monitor wake queues. A flit is sent only
@@ -1416,12 +1418,31 @@ between T x 1,024 and (T + 1) x 1,024 cycles after the arrival. For example,
 with T = 2, an arrival applied at cycle 5,004, just after the sweeper's visit
 at 5,000, times out at the visit at 8,072.
 
-Wakes wait in a four-entry queue. A request issues only when the queue has
-room for its own wake and one from the sweeper. The sweeper closes a
-generation only when there is room. Otherwise it stays on the entry and the
-pass count stops with it, so timeouts run late while egress holds the queue
-full. After reset we write zeros to all 256 rows of both RAMs, one per cycle,
-and barrier requests wait in their trackers until that is done.
+Wakes wait in a four-entry queue. A generation is closed only when the queue
+has room for its wake, and the wake in the write stage counts against that
+room because it reaches the queue a cycle later. The sweeper that finds an
+expired generation without room stays on the entry and the pass count stops
+with it, so timeouts run late while egress holds the queue full.
+
+Requests issue whatever the queue holds, because whether a request closes a
+generation is known only at its compare. A request that would close one
+while the queue is full is not applied. It writes nothing, and its result
+goes down the delay line with ``rearm`` set. WB then sends no response, gives
+back the egress entry reserved at issue and re-arms the tracker as not issued
+(``lb_trk_rearm_valid_o``) instead of freeing it. The tracker keeps a
+re-armed barrier tracker out of its pick until ``bar_trk_room_o``, which is
+the room condition registered, is high again. Requests that close nothing
+go ahead meanwhile, and the re-armed one takes its turn in age order once
+there is room. If the sweeper or another request takes the room first, it is
+sent back again. Its ordered successors wait for its commit in any
+case, so a send-back keeps the stream in order. For example, with SNP
+credits withheld and four wakes queued, the last ARRIVE of barrier 5 is sent
+back, the first ARRIVE of barrier 120 in the next frame is answered ST_OK
+five cycles after its issue, and barrier 5 issues again within two frames of
+the first wake leaving.
+
+After reset we write zeros to all 256 rows of both RAMs, one per cycle, and
+barrier requests wait in their trackers until that is done.
 
 Monitors
 ========

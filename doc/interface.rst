@@ -1129,6 +1129,11 @@ withholds SNP credits long enough to fill the unit's wake queue, timeouts are
 delayed until wakes flow again, because a generation is closed only when its
 wake has room.
 
+The same holds for requests. A BAR_ARRIVE or BAR_INIT that would close a
+generation while the wake queue is full waits unanswered until its wake has
+room. Every other barrier request is answered at once, however long SNP
+credits are withheld.
+
 BAR_ARRIVE naming any other generation gets ST_BAR_STALE with the current
 generation, arrival 0 and ``timed_out`` telling how the generation before the
 current one ended.

@@ -183,7 +183,7 @@ rebuilt by Yosys from the Liberty cell functions.
 |---|---|
 | Lane-wise requests miss or just meet the scalar targets: an integer fetch takes 9 cycles to its last data beat against 8, an FP fetch takes its full 12, and accumulate adds reach at most 0.5 requests per cycle on one line. Direct FP ops to one line issue at most one every four cycles, even on disjoint bytes | Lane-wise requests carry two operand beats and their fetches return two data beats, and the latency targets are read as the scalar case. Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | Integer fetches to a hot accumulate line more often than every 20 cycles take its rate below 0.9. Accumulate adds mixed into distinct-line traffic take that rate below 0.55 (0.523 at 5% of requests), and with more than eight lines accumulating an opening can wait hundreds of cycles | An integer fetch there costs two issue cycles, because its WB slot needs an idle cycle. A mixed add opens and later drains a slot and acquires its line twice, and victims drain one at a time. The default mix leaves such adds out, because accumulate mode has its own target |
-| The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late and BAR_ARRIVE requests wait for room (about 1,400 cycles in `meet_bar_timeout_wakes_held`) instead of being answered at once | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. No barrier throughput is specified, and the Interface Specification says only that timeouts wait for room, so the test accepts either behaviour |
+| The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. No barrier throughput is specified |
 | A recall waits up to 8 cycles for the first operation after a grant, so while RSP credits are withheld that operation can lose the line and acquire it again. In a recall storm with C held, each acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits | The cap keeps the recall bound independent of the fabric. Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage |
 | A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
 | The count behind RECALL_BOUND covers cases found by hand, not a proof. Its worst is 78 cycles against 80. It assumes that all eight recalled lines are accumulating when their first-op waits end and that each stop comes up when its wait ends, although the home interface picks among ready stops round robin. No test reaches those cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles) at the manager's ports. At the top, at most three of eight lines held in the first-op wait got their first add in before the wait ended (`recall_worst_acc_first_op`), eight drains with a snapshot ahead reach 65 cycles (`recall_worst_acc_frame_ahead`), and `recall_edge_acc_eight` has reached 69 |
