@@ -101,7 +101,8 @@ module fl_barrier_chk
   // request is answered from this compare.
   logic cmp_would_close;
 
-  assign cmp_would_close = cmp_init ? cmp_entry_open : (cmp_entry_initialized && cmp_generation_match && cmp_entry_last);
+  assign cmp_would_close = cmp_init ? cmp_entry_open :
+      (cmp_entry_initialized && cmp_generation_match && cmp_entry_last);
 
   a_close_with_room :
   assert property (cmp_valid_q && cmp_close |-> wake_room);

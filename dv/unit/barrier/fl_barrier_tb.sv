@@ -417,8 +417,14 @@ module fl_barrier_tb;
       closes = m_init[b] && (p.generation == m_gen[b]) && (m_count[b] + 1 == m_parts[b]);
     end
     if (!closes) begin
-      fail($sformatf("%s barrier %0d gen %0d rid %0d issued %0d sent back without closing",
-                     p.req.init ? "INIT" : "ARRIVE", b, p.generation, p.req.rid, p.issue_cycle));
+      fail($sformatf(
+           "%s barrier %0d gen %0d rid %0d issued %0d sent back without closing",
+           p.req.init ? "INIT" : "ARRIVE",
+           b,
+           p.generation,
+           p.req.rid,
+           p.issue_cycle
+           ));
     end
     r = p.req;
     r.explicit_gen = 1'b1;
