@@ -121,6 +121,8 @@ export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
 # The units under the top keep their boundaries, so the size of each can be
 # read from the netlist. The tracker parts and the 32 FP slices are kept as
 # well, because ABC takes far longer on one large module than on its pieces.
+# The tops of the layout runs inside units are kept too, so that the port
+# budgets (syn/port_budgets.tcl) find their ports.
 # slang names every module after its instance path, and make needs the dollar
 # doubled. Constants still cross the boundaries (SYNTH_OPT_HIER), which
 # matters for variant I.
@@ -136,11 +138,20 @@ FL_KEEP = fl_fabric_ingress$$fl_amo.u_ingress \
           fl_barrier$$fl_amo.u_barrier \
           fl_monitor$$fl_amo.u_monitor \
           fl_egress$$fl_amo.u_egress \
-          fl_csr$$fl_amo.u_csr
+          fl_csr$$fl_amo.u_csr \
+          fl_ingress_retry$$fl_amo.u_ingress.u_retry \
+          fl_ingress_decode$$fl_amo.u_ingress.u_decode \
+          fl_ingress_beat_buffer$$fl_amo.u_ingress.u_beat_buffer \
+          fl_lb_wb$$fl_amo.u_line_buffer.u_wb \
+          fl_lb_slot_state$$fl_amo.u_line_buffer.u_slot_state \
+          fl_lb_response$$fl_amo.u_line_buffer.u_response
 ifneq ($(SYN_VARIANT),I)
 FL_KEEP += fl_fp_datapath$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath \
            $(foreach slice,$(FL_FP_SLICES),fl_fp_unit$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath.$(slice).u_slice) \
-           fl_acc_manager$$fl_amo.g_acc.u_acc_manager
+           fl_acc_manager$$fl_amo.g_acc.u_acc_manager \
+           fl_acc_slots$$fl_amo.g_acc.u_acc_manager.u_slots \
+           fl_acc_datapath$$fl_amo.g_acc.u_acc_manager.u_datapath \
+           $(foreach lane,0 1 2 3 4 5 6 7,fl_fp_lane$$fl_amo.u_line_buffer.u_long_pipe.g_fp.u_fp_datapath.g_lane[$(lane)].u_lane)
 endif
 ifeq ($(DESIGN_NAME)$(FL_RUN),fl_amo)
 export SYNTH_KEEP_MODULES = $(FL_KEEP)
