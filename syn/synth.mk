@@ -18,7 +18,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            SYN_VARIANT=$(SYN_VARIANT) \
            ABC_AREA=1
 
-.PHONY: synth
+.PHONY: synth synth-budgets
 
 # A stale report must not survive a failed run, so it is removed first.
 synth:
@@ -28,3 +28,13 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
 	@test -s $(SYN_REPORTS)/synth_timing.rpt || { echo "synth: timing report missing"; exit 1; }
 	@sed '/^Startpoint/,$$d' $(SYN_REPORTS)/synth_timing.rpt
+	$(if $(filter fl_amoF,$(SYN_DESIGN)$(SYN_VARIANT)),$(MAKE) --no-print-directory synth-budgets)
+
+# Port budgets of the layout runs, written to syn/port_budgets.txt from the
+# whole-block netlist of variant F, which has every unit
+SYN_BUDGET_TOPS = $(sort $(foreach run,$(PNR_RUNS),$(word 2,$(subst :, ,$(run)))))
+
+synth-budgets:
+	@test -s $(SYN_WORK)/results/asap7/fl_amo/base/1_2_yosys.v || { echo "synth-budgets: no netlist of fl_amo"; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/port_budgets.tcl RUN_LOG_NAME_STEM=port_budgets \
+	  FL_BUDGET_TOPS="$(SYN_BUDGET_TOPS)"
