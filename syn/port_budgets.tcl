@@ -108,9 +108,9 @@ foreach module_instance [[ord::get_db_block] getModInsts] {
   }
 }
 
-# Budgets by port
-# An entry holds the direction, the bit names seen over every instance, the
-# largest delay of its bits and the worst path behind that delay.
+# Paths by port
+# An entry keeps the longest delays before and after the port over its bits
+# and over every instance of its top, and the bit with the least slack.
 set budgets {}
 set port_of_pin {}
 set crossings {}
@@ -126,10 +126,10 @@ foreach entry $instances {
     if { $port == "clk_i" } {
       continue
     }
-    set direction [get_property $pin direction]
     set key [list $top $port]
     if { ![dict exists $budgets $key] } {
-      dict set budgets $key [dict create direction $direction bits {} delay "" path {}]
+      dict set budgets $key [dict create direction [get_property $pin direction] bits {} \
+        before "" after "" fixed_before 0 fixed_after 0 worst {} delay ""]
     }
     set bits [dict get $budgets $key bits]
     if { [lsearch -exact $bits $bit] < 0 } {
@@ -143,21 +143,101 @@ foreach entry $instances {
       continue
     }
     lassign $path before after slack fixed_before fixed_after crossed
-    lassign [fl_split $before $after $slack $fixed_before $fixed_after] budget_before budget_after
-    if { $direction == "input" } {
-      set delay [expr { $period - $budget_after }]
-    } else {
-      set delay [expr { $period - $budget_before }]
+    if { [dict get $budgets $key direction] == "output" } {
       dict set crossings $pin_name $crossed
     }
-    set delay [expr { ceil($delay * 10) / 10.0 }]
-    set old [dict get $budgets $key delay]
-    if { $old == "" || $delay > $old } {
-      dict set budgets $key delay $delay
-      dict set budgets $key path [list $pin_name $slack $before $after $budget_before $budget_after]
+    set entry [dict get $budgets $key]
+    foreach field {before after} {
+      set value [set $field]
+      if { [dict get $entry $field] == "" || $value > [dict get $entry $field] } {
+        dict set entry $field $value
+      }
     }
+    dict set entry fixed_before [expr { [dict get $entry fixed_before] || $fixed_before }]
+    dict set entry fixed_after [expr { [dict get $entry fixed_after] || $fixed_after }]
+    set worst [dict get $entry worst]
+    if { $worst == {} || $slack < [lindex $worst 1] } {
+      dict set entry worst [list $pin_name $slack $before $after]
+    }
+    dict set budgets $key $entry
   }
   $pins finish
+}
+
+# Groups
+# Ports joined by a net from an output of one run to an input of another
+# form a group, which is folded into one path with the longest delays before
+# and after the port over all its bits. Every port of a group then gets its
+# side of the same split, so one pair of budgets per bus holds for every bit
+# and every net between the buses.
+set group_of {}
+proc fl_group { key } {
+  while { [dict exists $::group_of $key] } {
+    set key [dict get $::group_of $key]
+  }
+  return $key
+}
+
+dict for {pin_name crossed} $crossings {
+  set driver_group [fl_group [dict get $port_of_pin $pin_name]]
+  foreach other $crossed {
+    if { ![dict exists $port_of_pin $other] } {
+      continue
+    }
+    set load_key [dict get $port_of_pin $other]
+    if { [dict get $budgets $load_key direction] != "input" || [dict get $budgets $load_key worst] == {} } {
+      continue
+    }
+    set load_group [fl_group $load_key]
+    if { $load_group != $driver_group } {
+      dict set group_of $load_group $driver_group
+    }
+  }
+}
+
+set groups {}
+dict for {key entry} $budgets {
+  if { [dict get $entry worst] == {} } {
+    continue
+  }
+  set group [fl_group $key]
+  if { ![dict exists $groups $group] } {
+    dict set groups $group [dict create before 0.0 after 0.0 fixed_before 0 fixed_after 0]
+  }
+  set fold [dict get $groups $group]
+  foreach field {before after} {
+    dict set fold $field [expr { max([dict get $fold $field], [dict get $entry $field]) }]
+  }
+  foreach field {fixed_before fixed_after} {
+    dict set fold $field [expr { [dict get $fold $field] || [dict get $entry $field] }]
+  }
+  dict set groups $group $fold
+}
+
+# Budgets
+foreach key [dict keys $budgets] {
+  set entry [dict get $budgets $key]
+  if { [dict get $entry worst] == {} } {
+    continue
+  }
+  set fold [dict get $groups [fl_group $key]]
+  set before [dict get $fold before]
+  set after [dict get $fold after]
+  set slack [expr { $period - $before - $after }]
+  lassign [fl_split $before $after $slack [dict get $fold fixed_before] \
+    [dict get $fold fixed_after]] budget_before budget_after
+  if { [dict get $entry direction] == "input" } {
+    set delay [expr { $period - $budget_after }]
+  } else {
+    set delay [expr { $period - $budget_before }]
+  }
+  dict set entry slack $slack
+  dict set entry group_before $before
+  dict set entry group_after $after
+  dict set entry budget_before $budget_before
+  dict set entry budget_after $budget_after
+  dict set entry delay [expr { ceil($delay * 10) / 10.0 }]
+  dict set budgets $key $entry
 }
 
 proc fl_delay { key } {
@@ -199,38 +279,41 @@ set keys [lsort -index 0 [lsort -index 1 [dict keys $budgets]]]
 set table_name $::env(FL_PORT_BUDGETS)
 set table [open $table_name.tmp w]
 puts $table "# Generated by syn/port_budgets.tcl in make synth from the variant F netlist. Do not edit."
-puts $table "# Maximum port delays (ps) for the layout runs, $allowance ps kept for top-level wires."
-puts $table "# A path is the worst one across the port: slack, delay before and after the port."
-puts $table [format "# %-22s %-32s %-6s %5s %8s %8s %8s %8s" top port dir bits delay slack before after]
+puts $table "# Maximum port delays (ps) for the layout runs, with [format %.0f $allowance] ps of each path kept for top-level wires."
+puts $table "# Slack, before and after give the folded path of the port's group, whose two budgets add up to the cycle less the allowance."
+puts $table [format "# %-22s %-32s %-4s %5s %8s %8s %8s %8s" top port dir bits delay slack before after]
 foreach key $keys {
   set entry [dict get $budgets $key]
   set direction [expr { [dict get $entry direction] == "input" ? "in" : "out" }]
-  set path [dict get $entry path]
-  if { $path == {} } {
+  if { [dict get $entry worst] == {} } {
     set figures [format "%8s %8s %8s" - - -]
   } else {
-    lassign $path pin_name slack before after
-    set figures [format "%8.1f %8.1f %8.1f" $slack $before $after]
+    set figures [format "%8.1f %8.1f %8.1f" [dict get $entry slack] [dict get $entry group_before] \
+      [dict get $entry group_after]]
   }
-  puts $table [format "%-24s %-32s %-6s %5d %8.1f %s" {*}$key $direction \
+  puts $table [format "%-24s %-32s %-4s %5d %8.1f %s" {*}$key $direction \
     [llength [dict get $entry bits]] [fl_delay $key] $figures]
 }
 close $table
 
 # Summary
-set timed 0
-set worst {}
+set timed {}
+set short 0
 foreach key $keys {
-  set path [dict get $budgets $key path]
-  if { $path != {} } {
-    incr timed
-    lappend worst [concat $key $path]
+  set entry [dict get $budgets $key]
+  if { [dict get $entry worst] != {} } {
+    lappend timed [concat $key [dict get $entry worst] [dict get $entry budget_before] \
+      [dict get $entry budget_after]]
+    if { [dict get $entry slack] < $allowance } {
+      incr short
+    }
   }
 }
-puts [format "port budgets: %d ports of %d run instances, %d with a timed path" \
-  [llength $keys] [llength $instances] $timed]
+puts [format "port budgets: %d ports of %d run instances, %d with a timed path, %d below the allowance" \
+  [llength $keys] [llength $instances] [llength $timed] $short]
+puts "worst bit of each port: slack, delay before and after it, and the budgets of its group"
 puts [format "%9s %9s %9s %9s %9s  %s" slack before after budget budget port]
-foreach row [lrange [lsort -real -index 3 $worst] 0 19] {
+foreach row [lrange [lsort -real -index 3 $timed] 0 29] {
   lassign $row top port pin_name slack before after budget_before budget_after
   puts [format "%9.1f %9.1f %9.1f %9.1f %9.1f  %s %s (%s)" $slack $before $after \
     $budget_before $budget_after $top $port $pin_name]
