@@ -116,6 +116,7 @@ export VERILOG_DEFINES = -D FL_ASAP7_MACROS $(FL_SIZE_DEFINES)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
+export FL_PORT_BUDGETS = $(FL_SYN_DIR)/port_budgets.txt
 
 # Unit boundaries
 # The units under the top keep their boundaries, so the size of each can be

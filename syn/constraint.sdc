@@ -5,9 +5,12 @@ set clk_port_name clk_i
 set reset_port_name rst_ni
 
 # Port budgets
-# The partners launch from and capture into flops of their own, so each side
-# of a port gets a fifth of the cycle. A path that runs straight from an input
-# to an output (home D to E) is then left 1,500 ps.
+# At the top the fabric and home partners launch from and capture into flops
+# of their own, so each side of a port gets a fifth of the cycle. A path that
+# runs straight from an input to an output (home D to E) is then left
+# 1,500 ps. A unit run takes the maximum delay of each port from the budget
+# table that make synth writes (syn/port_budgets.txt), and a port missing
+# from the table gets 500 ps.
 set input_delay_max 500
 set output_delay_max 500
 
@@ -49,20 +52,82 @@ if { [llength $clock_pins] > 0 } {
   set reference [list -reference_pin [lindex [lsort -index 0 $clock_pins] 0 1]]
 }
 
-set_input_delay -max $input_delay_max -clock $clk {*}$reference $data_inputs
+set top_name fl_amo
+if { [info exists ::env(DESIGN_NAME)] } {
+  set top_name $::env(DESIGN_NAME)
+}
+
+proc fl_read_budgets { top } {
+  set budgets {}
+  if { ![info exists ::env(FL_PORT_BUDGETS)] || ![file readable $::env(FL_PORT_BUDGETS)] } {
+    return $budgets
+  }
+  set table [open $::env(FL_PORT_BUDGETS) r]
+  while { [gets $table line] >= 0 } {
+    if { [string index $line 0] == "#" || [llength $line] < 5 } {
+      continue
+    }
+    lassign $line design port direction bits delay
+    if { $design == $top } {
+      dict set budgets $port $delay
+    }
+  }
+  close $table
+  return $budgets
+}
+
+proc fl_group_ports { ports budgets default missing_name } {
+  upvar $missing_name missing
+  set groups {}
+  foreach port $ports {
+    set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+    if { [dict exists $budgets $bus] } {
+      dict lappend groups [dict get $budgets $bus] $port
+    } else {
+      dict lappend groups $default $port
+      if { [lsearch -exact $missing $bus] < 0 } {
+        lappend missing $bus
+      }
+    }
+  }
+  return $groups
+}
+
+set budgets {}
+if { $top_name != "fl_amo" } {
+  set budgets [fl_read_budgets $top_name]
+}
+set missing {}
+set input_groups [fl_group_ports $data_inputs $budgets $input_delay_max missing]
+set output_groups [fl_group_ports [all_outputs] $budgets $output_delay_max missing]
+if { $top_name != "fl_amo" && [llength $missing] > 0 } {
+  puts "constraint.sdc: no budget for [join $missing {, }] of $top_name, so 500 ps"
+}
+
+dict for {delay ports} $input_groups {
+  set_input_delay -max $delay -clock $clk {*}$reference $ports
+}
+dict for {delay ports} $output_groups {
+  set_output_delay -max $delay -clock $clk {*}$reference $ports
+}
 set_input_delay -min $input_delay_min -clock $clk {*}$reference $data_inputs
-set_output_delay -max $output_delay_max -clock $clk {*}$reference [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk {*}$reference [all_outputs]
+
+# Drive and load of unit ports
+# A unit input is driven by a BUFx2 of the neighbour or of the top level. An
+# output drives 4 fF, about 20 um of signal wire and one buffer input, because
+# longer wires at the top level get buffers of their own, which the
+# allowance in the budgets pays for.
+if { $top_name != "fl_amo" } {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+  set_load 4 [all_outputs]
+}
 
 # Reset
 # At the top rst_ni may change at any time and its release goes through the
 # two-flop synchronizer, so it is not timed there. A unit gets its rst_ni from
 # that synchronizer's flop, so in a unit run the recovery and removal checks
 # from the port stay on.
-set top_name fl_amo
-if { [info exists ::env(DESIGN_NAME)] } {
-  set top_name $::env(DESIGN_NAME)
-}
 if { [llength $reset_ports] > 0 && $top_name == "fl_amo" } {
   set_false_path -from $reset_ports
 }

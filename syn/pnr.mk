@@ -79,7 +79,12 @@ pnr_stamp = $(PNR_STAMP_DIR)/$(call pnr_name,$(1)).done
 .PHONY: pnr pnr-check gls $(addprefix pnr-,$(PNR_NAMES))
 
 # One run to the routed design and its sign-off report. The old report is
-# removed first so that a failed run cannot pass on stale figures.
+# removed first so that a failed run cannot pass on stale figures. The flow
+# does not know that the SDC reads the port budget table, so a newer table
+# touches the run's copy of the SDC, and the flow then reads the constraints
+# again from its synth step on.
+pnr_sdc = $(PNR_WORK)/results/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/1_2_yosys.sdc
+
 define pnr_rule
 pnr-$(call pnr_name,$(1)): $(call pnr_stamp,$(1))
 
@@ -89,6 +94,8 @@ $(call pnr_stamp,$(1)): $(call pnr_sources,$(1)) $(PNR_SYN_FILES) \
 	@test "$(words $(call pnr_blocks,$(1)))" = "$(words $(call pnr_block_runs,$(1)))" || \
 	  { echo "pnr: a block of $(call pnr_name,$(1)) is not in PNR_RUNS"; exit 1; }
 	rm -f $$@ $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
+	@if test -f $(call pnr_sdc,$(1)) && test $(PNR_DIR)/port_budgets.txt -nt $(call pnr_sdc,$(1)); then \
+	  touch $(call pnr_sdc,$(1)); fi
 	$(call pnr_run_flow,$(1)) finish
 	$(if $(call pnr_is_block,$(1)),$(call pnr_run_flow,$(1)) generate_abstract)
 	$(call pnr_run_flow,$(1)) run RUN_SCRIPT=$(PNR_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report

@@ -62,9 +62,8 @@ set setup_bc [sta::worst_slack -max -corner BC]
 set hold_bc [sta::worst_slack -min -corner BC]
 set hold_wc [sta::worst_slack -min -corner WC]
 
-# A unit run times its inputs against the port budget of the SDC, which is
-# far more than its partners' flops take, so we also give the worst path
-# between the unit's own flops.
+# A unit run times its ports against the budgets of the port table, so we
+# also give the worst path between the unit's own flops.
 set flop_wc "none"
 foreach path [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 1 -scenes WC] {
