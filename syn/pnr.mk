@@ -56,7 +56,10 @@ pnr_is_block = $(filter $(call pnr_name,$(1)),$(PNR_BLOCK_NAMES))
 pnr_run_flow = $(PNR_FLOW) FL_RUN=$(1) FL_BLOCK_RUNS="$(call pnr_block_runs,$(1))" \
                FL_AS_BLOCK=$(if $(call pnr_is_block,$(1)),1,0)
 
-PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# The flow always runs its own steps one at a time (-j1). Some of them write
+# files as side effects (2_1_floorplan.sdc, 5_1_grt.sdc), and under make -j2
+# the flow looked for those before the step that writes them and stopped.
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(PNR_DIR)/config.mk \
            WORK_HOME=$(PNR_WORK) \
            NUM_CORES=$(PNR_CORES)
