@@ -14,10 +14,11 @@ if { [llength $reset_flops] > 0 } {
 
 # Budget rule
 # Each path between two runs keeps the allowance for the wires and buffers of
-# the level above. The rest of its slack is shared by the two sides in
-# proportion to their delays. A top-level port keeps its own delay, so on a
-# path from or to one the unit side gets all the slack left. A port with no
-# timed path across it keeps the default.
+# the level above. The rest of its slack is split evenly between the two
+# sides, because the port buffers, drive and load that layout adds cost
+# about the same on a short side as on a long one. A top-level port keeps its
+# own delay, so on a path from or to one the unit side gets all the slack
+# left. A port with no timed path across it keeps the default.
 set period [get_property [get_clocks clk_i] period]
 set allowance 250.0
 set default_delay 500.0
@@ -88,14 +89,12 @@ proc fl_port_path { instance pin } {
 
 proc fl_split { before after slack fixed_before fixed_after } {
   set spare [expr { $slack - $::allowance }]
-  set total [expr { $before + $after }]
-  if { $fixed_before || $total <= 0 } {
+  if { $fixed_before } {
     return [list $before [expr { $after + $spare }]]
   } elseif { $fixed_after } {
     return [list [expr { $before + $spare }] $after]
   }
-  return [list [expr { $before + $spare * $before / $total }] \
-    [expr { $after + $spare * $after / $total }]]
+  return [list [expr { $before + $spare / 2 }] [expr { $after + $spare / 2 }]]
 }
 
 # Run top instances
