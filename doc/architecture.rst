@@ -1782,6 +1782,14 @@ so it reaches only flops, its own and, through one gate, the age matrix of
 the recall and eviction drains. No path from it is among the ten worst of
 the whole-block run of variant F.
 
+The current ``syn/config.mk`` also keeps the boundaries of the layout run
+tops inside units (see Port budgets). A variant F run with it on a clone of
+5004354, whose synthesized RTL is that of f9938c8, gave 662,598 cells and
++155.1 ps of worst setup slack in about 25 minutes. Its worst path runs from
+the accumulate slot block's ``slot_rd_q`` through an INVx1 that drives 37
+loads in the datapath block (1,048.1 ps), because synthesis does not buffer
+a net across a kept boundary.
+
 The worst paths of variant I start at the tracker valids and its ordered
 predecessor pointers. They run into the acquire table of the home interface
 (+414.4 ps and +584.7 ps), the line buffer's slot busy and in-flight counts
@@ -1870,8 +1878,9 @@ into blocks, as described below.
      - reduced
 
 Each run is clocked at 2.5 ns and timed at both corners, WC for setup and BC
-for hold. Every port but the clock has separate minimum and maximum delays
-(500 ps maximum, 30 ps minimum on inputs and -20 ps on outputs). RAM arrays
+for hold. Every port but the clock has separate minimum and maximum delays.
+The minimum delays are 30 ps on inputs and -20 ps on outputs. The maximum
+delays come from the port budgets below. RAM arrays
 over 4,096 bits are fakeram7 and fakeregfile macros, which
 ``syn/pnr_macros.tcl`` places in rows along the bottom of the core, because
 the flow's macro placer took over 10 minutes on three macros.
@@ -1880,8 +1889,8 @@ The accumulate stop (``hif_acc_stop_i``) used to be the one port with a
 split of its own, because the manager's slot pick and holds took over 2 ns
 after it. No split made ``acc_slots`` meet timing after routing (see Earlier
 runs). The manager now registers the stop and the recall bit (see Stops in
-the manager), so the stop port has the same 500 ps split as every other port
-and only a flop behind it. The registered stop then still drove the pick
+the manager), so the stop port takes its budget from the table like every
+other port and has only a flop behind it. The registered stop then still drove the pick
 and the holds in one cycle, which the fifth ``acc_slots`` run failed on. The
 holds now leave out the action of the pick (see Holds), and the pick
 registers its requests (see Frames).
@@ -1898,8 +1907,122 @@ The ``acc_manager`` parent has no flops of its own either, so its port delays
 count from the clock pins of its blocks, which may cost hold slack at its
 inputs.
 Every unit gets its reset from the synchronizer at the top, so a unit run
-times ``rst_ni`` as an input with the same delays as the data ports, and the
+times ``rst_ni`` as an input (500 ps maximum, 30 ps minimum), and the
 recovery and removal checks of every flop count towards its slacks.
+
+Port budgets
+~~~~~~~~~~~~
+
+Many paths between units do not start or end at a flop next to the port.
+The tracker drives its issue and acquire ports straight from its picks, and
+the line buffer takes the issue through its mux into the flops of its slot
+state. A unit run therefore has to know how much of the cycle its neighbour
+uses. ``make synth`` of variant F writes these shares into
+``syn/port_budgets.txt`` with ``syn/port_budgets.tcl``, which we can also
+run on its own with ``make synth-budgets``. The script links the whole-block
+netlist again with its hierarchy, because the synthesis keeps the boundary of
+every layout run top (the units, and ingress retry, decode and beat buffer,
+the line buffer's WB, slot state and response, the FP lanes and slices, and
+the accumulate slots and datapath). For every port of every instance of a
+run top it takes the worst path across the port at the WC corner and splits
+it into the delay before the port (from the launching flop) and the delay
+after it (to the capturing flop, setup included).
+
+Each path keeps an allowance of 250 ps for the wires and buffers of the top
+level between the blocks. What is left of its slack is split evenly between
+the two sides, because the port buffers, drive and load that layout adds
+cost about as much on a short side as on a long one. For example, a path
+with 1,500 ps before the port and 550 ps after it has 450 ps of slack and
+200 ps to share, so the driving side gets 1,600 ps and the receiving side
+650 ps. The driving run then sees a maximum output delay of 900 ps (2,500 ps
+less its share), and the receiving run a maximum input delay of 1,850 ps.
+Where one end of
+the path is a port of the top, that end keeps its 500 ps and the unit gets
+all of the slack that is left. A port with no timed path across it (a
+constant, an unused output or ``rst_ni``) gets 500 ps.
+
+The table holds one budget per port, keyed by port name, so it also serves
+the runs at reduced sizes. A bus takes the longest delays before and after
+the port over all its bits and over every instance of its top (eight FP
+lanes and 32 FP slices). Buses joined by a net from an output of one run to
+an input of another form a group, and each group is split once from its
+longest delays. Folded bus by bus, a struct input such as the WB block's
+``acc_lb_wb_i`` took its longest delay after the port from one field while
+the accumulate datapath took its share from a shorter one, and 15 pairs of
+buses added up to more than the cycle. Within a group the two budgets of
+every pair add up to exactly the cycle less the allowance. The script
+checks this for every net from one run to another and fails without
+writing the table if a pair leaves less than the allowance.
+
+The SDC reads the table for the design of the run and falls back to 500 ps
+for a port the table lacks, printing its name. The top keeps 500 ps on its
+fabric and home ports. A unit input is driven by a BUFx2 and a unit output
+drives 4 fF, about 20 µm of signal wire and one buffer input. Longer wires
+at the top level get buffers of their own, which the allowance pays for.
+
+The table was made from a synthesis of 662,598 cells with +155.1 ps of
+worst setup slack before placement. Of its 498 ports, 477 have a timed path.
+Both ``fl_ingress_credit_return`` instances are flattened into ingress by
+that synthesis, so the ``ingress_credit`` run takes 500 ps on every port.
+The groups with the least slack are below.
+
+.. list-table:: Groups with the least slack
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Ports
+     - Before
+     - After
+     - Slack
+     - Driving share
+     - Receiving share
+   * - ``rd_pass_o`` of ``acc_slots`` into ``rd_pass_i`` of ``acc_datapath``
+     - 1,444.2 ps
+     - 1,106.9 ps
+     - -51.1 ps
+     - 1,293.7 ps
+     - 956.3 ps
+   * - The tracker's ``trk_lb_issue_o`` into the line buffer and the
+       accumulate manager
+     - 1,888.1 ps
+     - 479.9 ps
+     - +132.0 ps
+     - 1,829.1 ps
+     - 420.9 ps
+   * - ``rd_units_o`` of ``acc_datapath`` into ``rd_units_i`` of
+       ``acc_slots``
+     - 2,066.1 ps
+     - 222.1 ps
+     - +211.7 ps
+     - 2,047.0 ps
+     - 203.0 ps
+   * - ``hif_trk_grant_o`` and ``hif_home_e_o`` of the home interface into
+       the tracker
+     - 1,377.2 ps
+     - 690.3 ps
+     - +432.5 ps
+     - 1,468.5 ps
+     - 781.6 ps
+   * - The tracker's ``trk_lb_issue_valid_o`` into the line buffer and
+       egress
+     - 1,510.0 ps
+     - 539.7 ps
+     - +450.3 ps
+     - 1,610.2 ps
+     - 639.8 ps
+   * - The tracker's ``trk_hif_acq_o`` into the home interface
+     - 1,001.8 ps
+     - 1,037.9 ps
+     - +460.4 ps
+     - 1,107.0 ps
+     - 1,143.0 ps
+
+In the first three groups the folded path has less slack than the
+allowance, so both sides get less than they took in synthesis. Most of the
+1,444.2 ps before ``rd_pass_i`` is one INVx1 in the slot block that drives 37
+loads in the datapath (1,048.1 ps), because synthesis does not buffer a net
+across a kept boundary. Placement buffers it, so we expect the two runs to
+meet these shares. The layout runs show whether they do.
 
 Blocks
 ~~~~~~
@@ -2014,8 +2137,8 @@ module's own constants, so the block was built with the same values. We
 did not make the long pipe a block, because the line buffer sets its
 ``HAS_FP`` and the block run would have to be built for variant I as well.
 
-A block run is checked like any other, with its ports timed against 500 ps
-budgets. The parent times the real paths through the blocks with their
+A block run is checked like any other, with its ports timed against the
+port budgets. The parent times the real paths through the blocks with their
 models. The ALU and the response logic have no flops, so their paths run
 from the EX flops of the line buffer through both blocks into the WB block.
 
@@ -2184,7 +2307,8 @@ With the stop split between the two units, the third ``acc_slots`` run and
 the second ``home_if`` run left the stop path about 25 ps short of 2.5 ns.
 The current ``home_if`` run, with the reordering C queue, still had the
 160 ps budget of its commit's SDC on the stop output, which is its worst
-path. The current SDC gives that output 500 ps, which only loosens the path.
+path. The port budgets give that output 1,443.5 ps, which only loosens the
+path.
 The current ``acc_slots`` run, the sixth, has the pick's requests
 registered (DR-35). It kept +602.4 ps of setup slack after clock tree
 synthesis and ended with +522.3 ps after routing, so the paths that failed

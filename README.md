@@ -110,9 +110,13 @@ bounded) and a cover run beside each bounded proof and the beat buffer.
 ## Synthesis
 
 `make synth` times the whole block with ideal clocks before placement (setup at
-the slow corner, hold at the fast one, ABC's area script). Both variants meet
-2.5 ns with more than the 250 ps set aside for wires. The Architecture
-document's Area and timing section gives the figures by unit and the runs.
+the slow corner, hold at the fast one, ABC's area script), and in variant F
+writes the port budgets of the layout runs. Both variants meet
+2.5 ns with more than the 250 ps set aside for wires in the runs below. The
+current `syn/config.mk` also keeps the boundaries of the layout run tops
+inside units, and with it variant F has +155.1 ps, on a net that synthesis
+leaves unbuffered across such a boundary. The Architecture document's Area
+and timing section gives the figures by unit and the runs.
 
 | variant | RTL | cells | flops | macros | area | worst setup slack at 2.5 ns | run time | target |
 |---|---|---|---|---|---|---|---|---|
@@ -129,6 +133,17 @@ ingress place their largest parts, laid out first, as blocks. Every figure
 below was read by `make pnr-check`, which fails a run on negative slack at
 either corner, any slew, capacitance, DRC or antenna violation, an unrouted
 net, or an unreadable report.
+
+A unit port takes its maximum delay from `syn/port_budgets.txt`, which `make
+synth` writes from the worst path across the port in the whole block. Each
+such path keeps 250 ps for the wires and buffers of the top level, and the
+rest of its slack is split evenly between the two units. Unit inputs are
+driven by a BUFx2 and unit outputs drive 4 fF. The minimum delays are 30 ps
+on inputs and -20 ps on outputs, and the fabric and home ports of the top
+keep 500 ps maximum. The Architecture document's Layout section gives the
+rule and the tightest ports. The runs in the table below were made before
+the port budgets, with 500 ps on unit ports (160 ps on the stop output in
+the `home_if` run), and none has been made with the budgets yet.
 
 | run | top (sizes) | RTL | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|
