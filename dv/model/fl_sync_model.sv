@@ -7,6 +7,7 @@ package fl_sync_pkg;
     req_flit_t flit = '0;
     longint t_hdr = 0;
     longint t_rsp = 0;
+    longint bound = 0;
     int unsigned seq = 0;
     rsp_flit_t rsp = '0;
     bar_info_t info = '0;
@@ -63,6 +64,11 @@ package fl_sync_pkg;
     longint wake_slack = 256;
     longint cut_margin = 4000;
     bit check_reset_wait = 1;
+    // Cycles from header to answer for barrier requests that close nothing, taken by each
+    // request when its header is sent, 0 for no limit. Only the close of a generation may wait
+    // for wake room, so a test sets it where nothing else holds the request (ordering, RSP
+    // credits, full trackers or a queue of requests at the barrier unit).
+    longint answer_bound = 0;
 
     // Current cycle, kept by the testbench
     longint now = 0;
@@ -151,6 +157,7 @@ package fl_sync_pkg;
       fl_sync_req r = new();
       r.flit = flit;
       r.t_hdr = t;
+      r.bound = answer_bound;
       r.seq = next_seq++;
       sent[key(flit.rid, flit.txn)] = r;
       if (flit.opcode == OP_MON_ARM) arm_sent = 1'b1;
@@ -403,6 +410,7 @@ package fl_sync_pkg;
     function void check_era(bit cut, longint t_cut);
       foreach (bars[b]) begin
         check_barrier(b, bars[b], cut, t_cut);
+        check_answer_times(b, bars[b], cut);
         check_refusals(b, bars[b]);
         check_ordered(b, bars[b]);
       end
@@ -598,6 +606,29 @@ package fl_sync_pkg;
           error($sformatf("%s: timeout of %0d x 1024 from %0d never fired before the reset",
                           where, timeouts[0], first.t_rsp));
         end
+      end
+    endfunction
+
+    // Requests that close nothing are answered without waiting for wake room. A last arrival
+    // cut off by a reset before its wake left may have closed its generation.
+    function void check_answer_times(int b, fl_bar_state s, bit cut);
+      fl_sync_req closes_nothing[$];
+      foreach (s.gens[g]) begin
+        fl_bar_gen e = s.gens[g];
+        foreach (e.arrivals[i]) begin
+          bit last = int'(e.arrivals[i].info.arrival) == e.arrivals.size() - 1;
+          if (!closed_by(s, e.arrivals[i]) && !(cut && last && e.wakes.size() == 0))
+            closes_nothing.push_back(e.arrivals[i]);
+        end
+        foreach (e.inits[i]) if (!e.inits[i].info.timed_out) closes_nothing.push_back(e.inits[i]);
+        foreach (e.stales[i]) closes_nothing.push_back(e.stales[i]);
+      end
+      foreach (s.refused[i]) closes_nothing.push_back(s.refused[i]);
+      foreach (closes_nothing[i]) begin
+        fl_sync_req r = closes_nothing[i];
+        if (r.bound > 0 && r.t_rsp - r.t_hdr > r.bound)
+          error($sformatf("barrier %0d: %s closes nothing but was answered %0d cycles after its header, against %0d",
+                          b, name_of(r), r.t_rsp - r.t_hdr, r.bound));
       end
     endfunction
 
