@@ -257,6 +257,16 @@ as well and are not repeated there.
        ``bar_generation_wrap``, ``bar_arrive_reserved``, ``sync_ordered_mix``,
        ``sync_rand``, ``sync_counters``, ``port_sync_fields``, ``unit.barrier``
      - ``fl_barrier_chk.sv``
+   * - Only a close of a generation waits for wake room
+     - ``bar_close_waits_alone``: 96 one-participant barriers are closed by
+       requester 2 while SNP credits are withheld, until the closes stop
+       being answered. A first arrival, a stale arrival and an INIT without
+       arrivals from requester 3 must then each be answered within 32 cycles
+       of its header, and every close must complete with one wake once
+       credits return. The sync model checks the same bound on the answers
+       of the requests a test marks, and ``meet_bar_timeout_wakes_held``
+       applies it too (see Requests that meet).
+     - ``fl_barrier_chk.sv``
    * - Monitors and wakes
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
        ``mon_full_queue``, ``mon_arm_grant_same_cycle``,

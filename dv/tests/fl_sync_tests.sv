@@ -11,6 +11,13 @@ package fl_sync_tests_pkg;
     localparam logic [11:0] MON_WAKE_COUNTER = 12'h0A0;
     localparam logic [11:0] BROADCAST_COUNTER = 12'h0A4;
 
+    // Answer bound of a barrier request that closes nothing. Alone it needs about 18 cycles
+    // from its header in the worst barrier frame (acceptance, issue, the wait for phase 0, a
+    // frame given to the sweeper, the result and egress). The unit takes one barrier request
+    // every four cycles, so two more requests sent with it add a frame each, and one frame is
+    // spare.
+    localparam longint BAR_ANSWER_BOUND = 32;
+
     function new(virtual fl_tb_if vif, bit has_fp, string test_name, longint max_cycles);
       super.new(vif, has_fp, test_name, max_cycles);
     endfunction
@@ -93,6 +100,46 @@ package fl_sync_tests_pkg;
                             fl_ref_model::req_name(r), r.rsp.status.name(), info.generation,
                             info.arrival, info.timed_out, status.name(), generation, arrival,
                             timed_out));
+    endtask
+
+    static function int unsigned count_done(fl_req set[$]);
+      int unsigned n = 0;
+      foreach (set[i]) if (set[i].done) n++;
+      return n;
+    endfunction
+
+    static function int unsigned count_sent(fl_req set[$]);
+      int unsigned n = 0;
+      foreach (set[i]) if (set[i].sends > 0) n++;
+      return n;
+    endfunction
+
+    // Sends requests that close nothing and requires each answered within the bound of its
+    // header, without a RETRY
+    task expect_prompt_answers(fl_req set[$], longint bound);
+      longint last_sent = 0;
+      longint start = env.now;
+      sync().answer_bound = bound;
+      foreach (set[i]) void'(submit(set[i]));
+      foreach (set[i]) while (set[i].sends == 0 && env.now - start < 1000) @(posedge vif.clk);
+      sync().answer_bound = 0;
+      foreach (set[i]) if (set[i].t_sent > last_sent) last_sent = set[i].t_sent;
+      while (env.now <= last_sent + bound && count_done(set) < set.size()) @(posedge vif.clk);
+
+      foreach (set[i]) begin
+        string name = fl_ref_model::req_name(set[i]);
+        if (set[i].sends == 0) env.error($sformatf("%s was never sent", name));
+        else if (set[i].retries > 0) env.error($sformatf("%s got RETRY", name));
+        else if (!set[i].done)
+          env.error($sformatf("%s closes nothing and got no answer within %0d cycles of its header",
+                              name, bound));
+        else if (set[i].t_done - set[i].t_sent > bound)
+          env.error($sformatf("%s closes nothing and was answered %0d cycles after its header, against %0d",
+                              name, set[i].t_done - set[i].t_sent, bound));
+        else
+          $display("fl_tb: %s answered %0d cycles after its header", name,
+                   set[i].t_done - set[i].t_sent);
+      end
     endtask
 
     // Wakes seen on SNP, searched from a position of the log
@@ -512,6 +559,75 @@ package fl_sync_tests_pkg;
       r = bar_arrive(2, 200, 16'(count));
       run_and_wait(r);
       expect_info(r, ST_OK, 16'(count), 0, 1'b0);
+      sync_finish();
+    endtask
+
+    // One-participant barriers closed while SNP credits are withheld run out of wake room.
+    // Requests to other barriers that close nothing must still be answered at once.
+    task test_bar_close_waits_alone();
+      localparam int unsigned CLOSERS = 96;
+      localparam int unsigned OPEN_BARRIER = 120;
+      localparam int unsigned FRESH_BARRIER = 121;
+      fl_req inits[$];
+      fl_req closers[$];
+      fl_req probes[$];
+      int unsigned answered = 0;
+      int unsigned sent = 0;
+      longint quiet_since;
+      sync_start(1'b1, 1'b0);
+
+      for (int b = 0; b < CLOSERS; b++) inits.push_back(submit(bar_init(1, b, 1, 0)));
+      inits.push_back(submit(bar_init(1, OPEN_BARRIER, 5, 0)));
+      wait_idle();
+      foreach (inits[i]) expect_info(inits[i], ST_OK, 16'd0, 0, 0);
+
+      // Closing arrivals until they stop being answered
+      env.snp_credit_pct = 0;
+      cycles(20);
+      for (int b = 0; b < CLOSERS; b++) closers.push_back(submit(bar_arrive(2, b, 16'd0)));
+      quiet_since = env.now;
+      while (env.now - quiet_since < 200) begin
+        int unsigned done_now = count_done(closers);
+        int unsigned sent_now = count_sent(closers);
+        @(posedge vif.clk);
+        if (done_now != answered || sent_now != sent) quiet_since = env.now;
+        answered = done_now;
+        sent = sent_now;
+      end
+      $display("fl_tb: %0d of %0d closing arrivals sent and %0d answered while SNP credits were withheld",
+               sent, CLOSERS, answered);
+      if (answered == CLOSERS)
+        env.error("every closing arrival was answered, so the wake queue never ran out of room");
+
+      // First arrival, stale arrival and INIT without arrivals
+      probes.push_back(bar_arrive(3, OPEN_BARRIER, 16'd0));
+      probes.push_back(bar_arrive(3, OPEN_BARRIER, 16'd7));
+      probes.push_back(bar_init(3, FRESH_BARRIER, 2, 0));
+      expect_prompt_answers(probes, BAR_ANSWER_BOUND);
+      expect_info(probes[0], ST_OK, 16'd0, 0, 0);
+      expect_info(probes[1], ST_BAR_STALE, 16'd0, 0, -1);
+      expect_info(probes[2], ST_OK, 16'd0, 0, 0);
+
+      // Every close completes once wakes flow
+      env.snp_credit_pct = 100;
+      wait_idle();
+      cycles(200);
+      foreach (closers[i]) expect_info(closers[i], ST_OK, 16'd0, 0, 0);
+      for (int b = 0; b < CLOSERS; b++) begin
+        int unsigned wakes = 0;
+        foreach (env.snp_log[i])
+          if (env.snp_log[i].kind == WAKE_BARRIER && env.snp_log[i].barrier == 8'(b)) begin
+            wakes++;
+            if (env.snp_log[i].generation != 16'd0 || env.snp_log[i].timed_out ||
+                env.snp_log[i].targets != 256'h4)
+              env.error($sformatf("barrier %0d wake: generation %0d timed_out %0d targets %0h", b,
+                                  env.snp_log[i].generation, env.snp_log[i].timed_out,
+                                  env.snp_log[i].targets));
+          end
+        if (wakes != 1) env.error($sformatf("barrier %0d: %0d wakes, expected one", b, wakes));
+      end
+      if (find_bar_wake(OPEN_BARRIER, 16'd0, 0) >= 0)
+        env.error($sformatf("barrier %0d woke with one arrival of five", OPEN_BARRIER));
       sync_finish();
     endtask
 
@@ -1540,6 +1656,7 @@ package fl_sync_tests_pkg;
         "bar_timeout_frame_sweep": test_bar_timeout_frame_sweep();
         "bar_after_reset": test_bar_after_reset();
         "bar_generation_wrap": test_bar_generation_wrap();
+        "bar_close_waits_alone": test_bar_close_waits_alone();
         "mon_wake_basic": test_mon_wake_basic();
         "mon_overflow": test_mon_overflow();
         "mon_overflow_queued_arm": test_mon_overflow_queued_arm();
