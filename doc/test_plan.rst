@@ -3961,12 +3961,17 @@ checks of the test itself.
        number of poisoned requests.
    * - ``meet_bar_timeout_wakes_held``
      - A barrier of two participants with a timeout of 1,024 cycles gets its
-       first arrival. The fabric then stops SNP credits, 96 barriers of one
+       first arrival. The fabric then stops SNP credits, 48 barriers of one
        participant each take an arrival and 48 atomics hit watched lines, so
-       the wake queue fills and the arrivals and lookups back up behind it.
-       Wakes flow again 1,424 cycles after the first arrival, with the
-       timeout overdue, and the last arrival is sent from 60 cycles before
-       that to 36 after, in steps of 4. It must be accepted with a completed
+       the wake queue fills and the closing arrivals and lookups back up
+       behind it. 150 cycles before wakes flow again, a stale arrival at the
+       timed barrier, an arrival at a barrier of 1,024 participants and an
+       INIT of a barrier without arrivals must each be answered within the
+       bound of ``bar_close_waits_alone``. There are 48 barriers rather than
+       more so that the held closes leave trackers free. Wakes flow again
+       1,424 cycles after the first arrival, with the timeout overdue, and
+       the last arrival is sent from 60 cycles before that to 36 after, in
+       steps of 4. It must be accepted with a completed
        wake or answered ST_BAR_STALE with ``timed_out`` 1 and a timed-out
        wake, with one wake for the generation, and both outcomes must occur.
        The sync model's bound on the timeout is widened by the time wakes

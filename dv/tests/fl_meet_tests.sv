@@ -879,11 +879,14 @@ package fl_meet_tests_pkg;
       finish_test();
     endtask
 
-    // A barrier timeout overdue while wakes cannot leave, against the last arrival
+    // A barrier timeout overdue while wakes cannot leave, against the last arrival. Requests
+    // that close nothing are answered at once while the wakes are held.
 
     task test_meet_bar_timeout_wakes_held();
       localparam int unsigned BARRIER = 77;
-      localparam int unsigned FILLERS = 96;
+      localparam int unsigned WIDE_BARRIER = 78;
+      localparam int unsigned FRESH_BARRIER = 79;
+      localparam int unsigned FILLERS = 48;
       localparam int unsigned FIRST_FILLER = 100;
       localparam int unsigned WATCHED = 48;
       int unsigned won[int];
@@ -891,8 +894,11 @@ package fl_meet_tests_pkg;
       int unsigned broadcasts = 0;
       int unsigned held_trials = 0;
       int unsigned n = 37000;
+      int unsigned trial = 0;
+      int previous_timed_out = -1;
       line_addr_t watched[$];
       logic [15:0] generation;
+      logic [15:0] wide_generation;
       fl_req init;
       sync_start(1'b1, 1'b1);
       sync().wake_slack = 8192;
@@ -900,6 +906,9 @@ package fl_meet_tests_pkg;
       init = bar_init(1, BARRIER, 2, 1);
       run_and_wait(init);
       generation = info_of(init).generation;
+      init = bar_init(1, WIDE_BARRIER, MAX_PARTICIPANTS, 0);
+      run_and_wait(init);
+      wide_generation = info_of(init).generation;
 
       // One-participant barriers as wake fillers
       for (int b = 0; b < FILLERS; b++) void'(submit(bar_init(1, FIRST_FILLER + b, 1, 0)));
@@ -909,6 +918,7 @@ package fl_meet_tests_pkg;
       for (int delta = -60; delta <= 36; delta += 4) begin
         fl_req arms[$];
         fl_req fillers[$];
+        fl_req probes[$];
         fl_req first;
         fl_req last;
         longint release_at;
@@ -933,6 +943,16 @@ package fl_meet_tests_pkg;
 
         // Timeout falls due with wakes held
         release_at = first.t_sent + 1024 + 400 + $urandom_range(0, 7);
+
+        // Stale arrival, first arrival of its generation and INIT without arrivals
+        wait_until(release_at - 150);
+        probes.push_back(bar_arrive(4, BARRIER, generation + 16'd2));
+        probes.push_back(bar_arrive(4, WIDE_BARRIER, wide_generation));
+        probes.push_back(bar_init(4, FRESH_BARRIER, 2, 0));
+        expect_prompt_answers(probes, BAR_ANSWER_BOUND);
+        expect_info(probes[0], ST_BAR_STALE, generation, 0, previous_timed_out);
+        expect_info(probes[1], ST_OK, wide_generation, int'(trial), 0);
+        expect_info(probes[2], ST_OK, 16'd0, 0, 0);
         fork
           begin
             wait_until(release_at);
@@ -957,12 +977,14 @@ package fl_meet_tests_pkg;
         end
         if (last.rsp.status == ST_OK) begin
           won[delta]++;
+          previous_timed_out = 0;
           expect_info(last, ST_OK, generation, 1, 0);
           if (env.snp_log[found].timed_out)
             env.error($sformatf("generation %0d: last arrival accepted but the wake says timed out",
                                 generation));
         end else begin
           lost[delta]++;
+          previous_timed_out = 1;
           expect_info(last, ST_BAR_STALE, generation + 16'd1, 0, 1);
           if (!env.snp_log[found].timed_out)
             env.error($sformatf("generation %0d: last arrival stale but the wake says completed",
@@ -973,6 +995,7 @@ package fl_meet_tests_pkg;
         $display("fl_tb: last arrival %0d cycles from the release of wakes: %s, %0d filler arrivals unanswered at the release",
                  delta, last.rsp.status == ST_OK ? "accepted" : "stale", held);
         generation++;
+        trial++;
         cycles(200);
       end
 
