@@ -262,8 +262,9 @@ as well and are not repeated there.
        requester 2 while SNP credits are withheld, until the closes stop
        being answered. A first arrival, a stale arrival and an INIT without
        arrivals from requester 3 must then each be answered within 32 cycles
-       of its header, and every close must complete with one wake once
-       credits return. The sync model checks the same bound on the answers
+       of its header. An INIT that closes the barrier of the first arrival
+       follows. Every close, the INIT's included, must complete with one
+       wake once credits return. The sync model checks the same bound on the answers
        of the requests a test marks, and ``meet_bar_timeout_wakes_held``
        applies it too (see Requests that meet).
      - ``fl_barrier_chk.sv``

@@ -571,8 +571,10 @@ package fl_sync_tests_pkg;
       fl_req inits[$];
       fl_req closers[$];
       fl_req probes[$];
+      fl_req closing_init;
       int unsigned answered = 0;
       int unsigned sent = 0;
+      int found;
       longint quiet_since;
       sync_start(1'b1, 1'b0);
 
@@ -608,11 +610,16 @@ package fl_sync_tests_pkg;
       expect_info(probes[1], ST_BAR_STALE, 16'd0, 0, -1);
       expect_info(probes[2], ST_OK, 16'd0, 0, 0);
 
+      // An INIT that closes a generation may wait like a closing arrival
+      closing_init = submit(bar_init(3, OPEN_BARRIER, 5, 0));
+      cycles(100);
+
       // Every close completes once wakes flow
       env.snp_credit_pct = 100;
       wait_idle();
       cycles(200);
       foreach (closers[i]) expect_info(closers[i], ST_OK, 16'd0, 0, 0);
+      expect_info(closing_init, ST_OK, 16'd1, 0, 1);
       for (int b = 0; b < CLOSERS; b++) begin
         int unsigned wakes = 0;
         foreach (env.snp_log[i])
@@ -626,8 +633,10 @@ package fl_sync_tests_pkg;
           end
         if (wakes != 1) env.error($sformatf("barrier %0d: %0d wakes, expected one", b, wakes));
       end
-      if (find_bar_wake(OPEN_BARRIER, 16'd0, 0) >= 0)
-        env.error($sformatf("barrier %0d woke with one arrival of five", OPEN_BARRIER));
+      found = find_bar_wake(OPEN_BARRIER, 16'd0, 0);
+      if (found < 0 || !env.snp_log[found].timed_out || env.snp_log[found].targets != 256'h8)
+        env.error($sformatf("barrier %0d: no timed-out wake to requester 3 after the closing INIT",
+                            OPEN_BARRIER));
       sync_finish();
     endtask
 
