@@ -2353,6 +2353,21 @@ few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 What was run
 ============
 
+The send-back of barrier closes that find no wake room, and the tests of
+barrier requests that close nothing, were run on commit 442a59a without a
+whole run of ``.ci/run``. Both top levels were built with ``make JOBS=2
+build/top_f/Vfl_tb build/top_i/Vfl_tb``, and ``dv/run_tests.py --jobs 2
+--only`` was given ``bar_``, ``mon_`` and ``sync_``, which also take in
+``meet_bar_timeout_wakes_held``, ``port_mon_sets`` and
+``port_sync_fields``. All 66 results of the two variants passed, and
+``unit.barrier`` passed its three seeds. The FP logs of these runs hold no
+FP results. No other test, ``make test`` or any other target was run on
+that commit. Built with the RTL of commit 3cf8973, before the send-back,
+the same testbench failed ``bar_close_waits_alone`` and both seeds of
+``meet_bar_timeout_wakes_held`` in both variants, because the requests that
+close nothing were answered 265 to 389 cycles after their headers, once SNP
+credits returned.
+
 The last run of ``.ci/run`` was made on a clean clone of commit 01a544a
 with an empty HOME, under ``taskset -c 0,1`` and without ``nice``, beside
 two layout runs that filled memory and used about 12 GB of swap. It has
@@ -4015,8 +4030,9 @@ No other list, ``make test`` or the regression was run. In ``meet_err_log_same_c
 captured while its request completed at least 4 cycles before the
 misaligned one, and the grant error while its D transfer came at most 1
 cycle after the misaligned request completed and at most 4 cycles after the
-poisoned request did. In ``meet_bar_timeout_wakes_held`` the arrivals of
-the one-participant barriers backed up in every trial, 64 to 92 of them
-still unanswered when wakes flowed again. The timeout then won most races
-whatever the offset, because the last arrival waited behind those arrivals
-while the sweeper closed the generation as soon as its wake had room.
+poisoned request did. In ``meet_bar_timeout_wakes_held`` on commit
+442a59a the closing arrivals of the one-participant barriers backed up in
+every trial, 43 of the 48 still unanswered when wakes flowed again (15 in
+the first trial), while the requests that close nothing were answered 10 to
+23 cycles after their headers. The last arrival was accepted in 18 of the
+25 trials and stale in 7, at offsets on both sides of the release.

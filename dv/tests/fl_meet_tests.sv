@@ -886,6 +886,7 @@ package fl_meet_tests_pkg;
       localparam int unsigned BARRIER = 77;
       localparam int unsigned WIDE_BARRIER = 78;
       localparam int unsigned FRESH_BARRIER = 79;
+      // Every held close keeps its tracker, so more fillers would leave the probes none
       localparam int unsigned FILLERS = 48;
       localparam int unsigned FIRST_FILLER = 100;
       localparam int unsigned WATCHED = 48;
