@@ -2354,7 +2354,7 @@ What was run
 ============
 
 The send-back of barrier closes that find no wake room, and the tests of
-barrier requests that close nothing, were run on commit 442a59a without a
+barrier requests that close nothing, were run on commit 45283af without a
 whole run of ``.ci/run``. Both top levels were built with ``make JOBS=2
 build/top_f/Vfl_tb build/top_i/Vfl_tb``, and ``dv/run_tests.py --jobs 2
 --only`` was given ``bar_``, ``mon_`` and ``sync_``, which also take in
@@ -4031,7 +4031,7 @@ captured while its request completed at least 4 cycles before the
 misaligned one, and the grant error while its D transfer came at most 1
 cycle after the misaligned request completed and at most 4 cycles after the
 poisoned request did. In ``meet_bar_timeout_wakes_held`` on commit
-442a59a the closing arrivals of the one-participant barriers backed up in
+45283af the closing arrivals of the one-participant barriers backed up in
 every trial, 43 of the 48 still unanswered when wakes flowed again (15 in
 the first trial), while the requests that close nothing were answered 10 to
 23 cycles after their headers. The last arrival was accepted in 18 of the
