@@ -262,6 +262,17 @@ as well and are not repeated there.
        ``bar_generation_wrap``, ``bar_arrive_reserved``, ``sync_ordered_mix``,
        ``sync_rand``, ``sync_counters``, ``port_sync_fields``, ``unit.barrier``
      - ``fl_barrier_chk.sv``
+   * - Only a close of a generation waits for wake room
+     - ``bar_close_waits_alone``: 96 one-participant barriers are closed by
+       requester 2 while SNP credits are withheld, until the closes stop
+       being answered. A first arrival, a stale arrival and an INIT without
+       arrivals from requester 3 must then each be answered within 32 cycles
+       of its header. An INIT that closes the barrier of the first arrival
+       follows. Every close, the INIT's included, must complete with one
+       wake once credits return. The sync model checks the same bound on the answers
+       of the requests a test marks, and ``meet_bar_timeout_wakes_held``
+       applies it too (see Requests that meet).
+     - ``fl_barrier_chk.sv``
    * - Monitors and wakes
      - ``mon_wake_basic``, ``mon_overflow``, ``mon_overflow_queued_arm``,
        ``mon_full_queue``, ``mon_arm_grant_same_cycle``,
@@ -2376,6 +2387,21 @@ few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 What was run
 ============
 
+The send-back of barrier closes that find no wake room, and the tests of
+barrier requests that close nothing, were run on commit 45283af without a
+whole run of ``.ci/run``. Both top levels were built with ``make JOBS=2
+build/top_f/Vfl_tb build/top_i/Vfl_tb``, and ``dv/run_tests.py --jobs 2
+--only`` was given ``bar_``, ``mon_`` and ``sync_``, which also take in
+``meet_bar_timeout_wakes_held``, ``port_mon_sets`` and
+``port_sync_fields``. All 66 results of the two variants passed, and
+``unit.barrier`` passed its three seeds. The FP logs of these runs hold no
+FP results. No other test, ``make test`` or any other target was run on
+that commit. Built with the RTL of commit 3cf8973, before the send-back,
+the same testbench failed ``bar_close_waits_alone`` and both seeds of
+``meet_bar_timeout_wakes_held`` in both variants, because the requests that
+close nothing were answered 265 to 389 cycles after their headers, once SNP
+credits returned.
+
 The last run of ``.ci/run`` was made on a clean clone of commit 01a544a
 with an empty HOME, under ``taskset -c 0,1`` and without ``nice``, beside
 two layout runs that filled memory and used about 12 GB of swap. It has
@@ -3985,12 +4011,17 @@ checks of the test itself.
        number of poisoned requests.
    * - ``meet_bar_timeout_wakes_held``
      - A barrier of two participants with a timeout of 1,024 cycles gets its
-       first arrival. The fabric then stops SNP credits, 96 barriers of one
+       first arrival. The fabric then stops SNP credits, 48 barriers of one
        participant each take an arrival and 48 atomics hit watched lines, so
-       the wake queue fills and the arrivals and lookups back up behind it.
-       Wakes flow again 1,424 cycles after the first arrival, with the
-       timeout overdue, and the last arrival is sent from 60 cycles before
-       that to 36 after, in steps of 4. It must be accepted with a completed
+       the wake queue fills and the closing arrivals and lookups back up
+       behind it. 150 cycles before wakes flow again, a stale arrival at the
+       timed barrier, an arrival at a barrier of 1,024 participants and an
+       INIT of a barrier without arrivals must each be answered within the
+       bound of ``bar_close_waits_alone``. There are 48 barriers rather than
+       more so that the held closes leave trackers free. Wakes flow again
+       1,424 cycles after the first arrival, with the timeout overdue, and
+       the last arrival is sent from 60 cycles before that to 36 after, in
+       steps of 4. It must be accepted with a completed
        wake or answered ST_BAR_STALE with ``timed_out`` 1 and a timed-out
        wake, with one wake for the generation, and both outcomes must occur.
        The sync model's bound on the timeout is widened by the time wakes
@@ -4033,8 +4064,9 @@ No other list, ``make test`` or the regression was run. In ``meet_err_log_same_c
 captured while its request completed at least 4 cycles before the
 misaligned one, and the grant error while its D transfer came at most 1
 cycle after the misaligned request completed and at most 4 cycles after the
-poisoned request did. In ``meet_bar_timeout_wakes_held`` the arrivals of
-the one-participant barriers backed up in every trial, 64 to 92 of them
-still unanswered when wakes flowed again. The timeout then won most races
-whatever the offset, because the last arrival waited behind those arrivals
-while the sweeper closed the generation as soon as its wake had room.
+poisoned request did. In ``meet_bar_timeout_wakes_held`` on commit
+45283af the closing arrivals of the one-participant barriers backed up in
+every trial, 43 of the 48 still unanswered when wakes flowed again (15 in
+the first trial), while the requests that close nothing were answered 10 to
+23 cycles after their headers. The last arrival was accepted in 18 of the
+25 trials and stale in 7, at offsets on both sides of the release.
