@@ -1138,7 +1138,9 @@ wake has room.
 The same holds for requests. A BAR_ARRIVE or BAR_INIT that would close a
 generation while the wake queue is full waits unanswered until its wake has
 room. Every other barrier request is answered at once, however long SNP
-credits are withheld.
+credits are withheld. A waiting request keeps its tracker, so while waiting
+closes hold every tracker, new requests of any kind get RETRY under the
+retry rules until wakes flow again.
 
 BAR_ARRIVE naming any other generation gets ST_BAR_STALE with the current
 generation, arrival 0 and ``timed_out`` telling how the generation before the
