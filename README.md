@@ -91,7 +91,7 @@ both variants where the feature exists, or the result of `make accuracy`.
 |---|---|---|---|
 | buffer-hit integer fetch latency, request flit to response flit | at most 8 cycles | 7 cycles, 9 lane-wise to the last data beat (see Known issues) | `target_int_latency`, `dr08_ordered_hot` |
 | buffer-hit FP fetch latency | at most 12 cycles | 10 cycles, 12 lane-wise to the last data beat | `fp_target_latency` |
-| integer adds per cycle on one hot line | at least 0.9 | 0.997 in unordered and in ordered streams | `target_hot_line`, `dr08_ordered_hot` |
+| integer adds per cycle on one hot line | at least 0.9 | 0.997 in unordered and in ordered streams, and 1.000 from 2,000 to 8,000 cycles after one recall with homes of 20, 100, 140, 150 and 200 cycles | `target_hot_line`, `dr08_ordered_hot`, `hot_line_recall_rate` |
 | 8-byte adds per cycle to distinct lines, 100-cycle home | at least 0.55 | 0.574, with no retries | `dr06_distinct_rate` |
 | random atomics of every opcode and form to distinct lines, 100-cycle home | at least 0.55 | 0.573 (F), 0.582 (I) | `mix_distinct_rate` |
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991, and 0.497 lane-wise 64-byte requests (7.96 FP32 adds per cycle) | `acc_target_hot_line` |
@@ -198,12 +198,13 @@ rebuilt by Yosys from the Liberty cell functions.
 |---|---|
 | Lane-wise requests miss or just meet the scalar targets: an integer fetch takes 9 cycles to its last data beat against 8, an FP fetch takes its full 12, and accumulate adds reach at most 0.5 requests per cycle on one line. Direct FP ops to one line issue at most one every four cycles, even on disjoint bytes | Lane-wise requests carry two operand beats and their fetches return two data beats, and the latency targets are read as the scalar case. Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | Integer fetches to a hot accumulate line more often than every 20 cycles take its rate below 0.9. Accumulate adds mixed into distinct-line traffic take that rate below 0.55 (0.523 at 5% of requests), and with more than eight lines accumulating an opening can wait hundreds of cycles | An integer fetch there costs two issue cycles, because its WB slot needs an idle cycle. A mixed add opens and later drains a slot and acquires its line twice, and victims drain one at a time. The default mix leaves such adds out, because accumulate mode has its own target |
-| The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. No barrier throughput is specified |
+| An accumulate add answered ST_ERR_POISON that opens a line's slot latches the flush-to-zero bit there, and a later add of the same format reuses the slot, so a CTRL write between the two is not seen, although the specification opens the line only at its first add not answered ST_ERR_POISON. With all eight slots in use, such an add also drains the least recently used accumulate line | Found by reading the RTL. No test covers either case |
+| The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late, and a request that would close a generation goes back to its tracker each time it issues without room (4,764 of 12,373 issues in the barrier unit testbench's backpressure test). Held closes keep their trackers, so once they hold all 64 (192 closes sent while SNP credits were withheld, in a copy of `bar_close_waits_alone` run once) every new request gets RETRY until wakes flow | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. A sent-back close becomes ready again whenever the barrier unit reports room, and several can then race for one place. No barrier throughput is specified, and the Interface Specification states the RETRY case |
 | A recall waits up to 8 cycles for the first operation after a grant, so while RSP credits are withheld that operation can lose the line and acquire it again. In a recall storm with C held, each acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits | The cap keeps the recall bound independent of the fabric. Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage |
-| A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
+| A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. A newcomer also waits there while any credit is owed, so if every free tracker is reserved for granted credits whose resends queue behind it, it waits out its whole window before its RETRY lets them in, one window per such newcomer. No test has shown this case. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
 | The count behind RECALL_BOUND covers cases found by hand, not a proof. Its worst is 78 cycles against 80. It assumes that all eight recalled lines are accumulating when their first-op waits end and that each stop comes up when its wait ends, although the home interface picks among ready stops round robin. No test reaches those cases at the ports | `unit.acc_manager` builds the one-snapshot case (76 cycles) at the manager's ports. At the top, at most three of eight lines held in the first-op wait got their first add in before the wait ended (`recall_worst_acc_first_op`), eight drains with a snapshot ahead reach 65 cycles (`recall_worst_acc_frame_ahead`), and `recall_edge_acc_eight` has reached 69 |
-| Some rules have no check at the ports: ERR_COUNT saturation, the wrap of the event counters and the epoch, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, and B held only while the not-held acknowledge queue is full (checked in part). A home interface stop flop loaded from the current drain state instead of the next is caught only by `a_stop_is_drain` and its unbounded proof (`home_stop`) | The wraps need 2^32 events or 2^24 grants, and the rest cannot be seen at the ports. Such a stop delays a drain by a cycle, within RECALL_BOUND, and the specification fixes no exact recall time |
-| Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release or a response's full 3-cycle wait. The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
+| Some rules have no check at the ports: ERR_COUNT saturation, the wrap of the event counters and the epoch, which error the log keeps when several units report in one cycle, no new credit grant while three grants wait for RSP, the `sync_info` field of RETRY flits, and B held only while the not-held acknowledge queue is full (checked in part). A home interface stop flop loaded from the current drain state instead of the next is caught only by `a_stop_is_drain` and its unbounded proof (`home_stop`) | The wraps need 2^32 events or 2^24 grants, and the rest cannot be seen at the ports. Such a stop delays a drain by a cycle, within RECALL_BOUND, and the specification fixes no exact recall time |
+| Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release, a response's full 3-cycle wait or a barrier request issued again after it was sent back (first reached at step 9; a run to depth 11 by hand found no counterexample). The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
 | `make pnr` does not pass, so release 1.0 is not named. `acc_datapath` (two runs, the second routed with setup and hold met but 109 slew violations and one short), `line_buffer` (one run to global routing) and `acc_manager` (no finished run with its current blocks) have no passing layout, and the top level (reset synchronizer, ties and buffers) has no run | Blocks route only up to M5. The datapath's 32 RAM macros block M1 to M4 and bring 6,656 pins into a run with M2 to M5 only, and the line buffer's parent must reach the 7,901 pins of `lb_wb` over blocks that leave it M6 and M7. The fixes not yet tried are in the Architecture document's Layout section |
