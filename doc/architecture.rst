@@ -1622,12 +1622,12 @@ at the ASAP7 slow corner with ideal clocks and no wires, and map with ABC's
 area script, because the speed script had not finished after 64 minutes. The
 units keep their boundaries in synthesis, and so do the
 tracker's parts and the 32 FP slices, because ABC takes far longer on one
-large module than on its pieces. The variant F figures below come from a clean
-clone of f9938c8, which has the RTL of main, because the commits after it
-change only tests and documents. That run took 41 minutes and 3.4 GiB of
-memory at its peak. The variant I figures come from a clean clone of 257d5ec,
-whose RTL is that of f9938c8, and that run took 50 minutes. Both runs shared
-the machine with layout runs.
+large module than on its pieces, and the tops of the layout runs inside
+units, for the port budgets. The variant F figures below come from a clone
+of 7e52252, which has the current RTL, and that run took 25 minutes with the
+port budgets on four cores. The variant I figures come from a clean clone of
+257d5ec, before the retry and barrier changes and the extra boundaries, and
+that run took 50 minutes on a machine shared with layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -1642,122 +1642,122 @@ the machine with layout runs.
      - I flops
      - I macros
    * - Ingress
-     - 80,058
+     - 84,158
      - 12,967
      - 0
-     - 10,836.0
+     - 11,419.1
      - 78,458
      - 12,967
      - 0
    * - Tracker
-     - 191,780
-     - 13,638
+     - 189,455
+     - 13,702
      - 9
-     - 24,377.1
+     - 24,221.8
      - 145,058
      - 13,510
      - 9
    * - of which the pick
-     - 98,031
+     - 96,768
      - 4,144
      - 0
-     - 10,785.4
+     - 10,646.7
      - 50,756
      - 4,144
      - 0
    * - of which the search
-     - 25,899
+     - 26,122
      - 0
      - 0
-     - 2,677.5
+     - 2,700.5
      - 26,174
      - 0
      - 0
    * - Home interface
-     - 54,695
+     - 54,997
      - 8,603
      - 0
-     - 7,464.3
+     - 7,490.6
      - 54,552
      - 8,571
      - 0
    * - Line buffer
-     - 215,338
-     - 15,319
+     - 221,324
+     - 15,321
      - 16
-     - 28,330.7
+     - 28,830.8
      - 65,832
      - 6,995
      - 16
    * - of which the integer ALU
-     - 21,007
+     - 21,025
      - 0
      - 0
-     - 2,100.8
+     - 2,091.0
      - 21,582
      - 0
      - 0
    * - of which the FP datapath
-     - 141,273
+     - 142,791
      - 7,641
      - 0
-     - 15,500.4
+     - 15,617.8
      - --
      - --
      - --
    * - Accumulate manager
-     - 44,971
+     - 46,761
      - 5,109
      - 32
-     - 13,089.3
+     - 13,296.8
      - --
      - --
      - --
    * - Barriers
-     - 8,435
-     - 1,723
+     - 8,485
+     - 1,727
      - 3
-     - 4,750.3
+     - 4,765.7
      - 8,435
      - 1,723
      - 3
    * - Monitors
-     - 32,981
+     - 33,061
      - 4,172
      - 1
-     - 7,183.4
+     - 7,185.8
      - 33,372
      - 4,172
      - 1
    * - Egress
-     - 12,782
-     - 2,579
+     - 13,004
+     - 2,647
      - 9
-     - 4,027.9
+     - 4,063.6
      - 12,383
      - 2,494
      - 9
    * - Registers
-     - 11,111
-     - 1,745
+     - 11,097
+     - 1,746
      - 0
-     - 1,503.2
+     - 1,502.3
      - 3,000
      - 424
      - 0
    * - Top level (reset synchronizer)
-     - 12
+     - 9
      - 2
      - 0
-     - 1.5
+     - 1.2
      - 14
      - 2
      - 0
    * - Total
-     - 652,163
-     - 65,857
+     - 662,351
+     - 65,996
      - 70
-     - 101,563.7
+     - 102,777.6
      - 401,104
      - 50,858
      - 38
@@ -1766,31 +1766,15 @@ The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is +417.7 ps in variant F and +414.4 ps in variant I,
-so both meet 2.5 ns before placement with more than the 250 ps we set aside
-for wires. At 6653b0e variant F had +324.6 ps on paths from the manager's
-slot lines through its victim choice into its holds, and none of those
-paths is among the ten worst now.
-
-.. list-table:: Worst paths of variant F
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Slack
-     - Path
-   * - +417.7 ps to +424.6 ps
-     - The tracker's slot index (``slot_q``) through the pick into the line
-       buffer's slot busy bits and in-flight counts
-   * - +430.8 ps
-     - The same start into the tracker's issued bits of ordered
-       predecessors (``stream_pred_issued_q``)
-   * - +455.9 ps
-     - The tracker valids into the blocked bits of the home interface's
-       acquire table
-   * - +483.3 ps to +502.8 ps
-     - The slot index into the tracker's own slot index and slot valids, the
-       manager's registered slot reads of adds, reads and drains, and the
-       home interface's first-use bits of the slots (``slot_first_q``)
+The worst setup slack is +152.5 ps in variant F and +414.4 ps in variant I,
+so both meet 2.5 ns before placement. In variant F the ten worst paths run
+between the two kept blocks of the accumulate manager, from the slot
+block's ``slot_rd_q`` and ``frame_rd_valid_q`` into the datapath block's
+lane control copies, F1 holding registers and operand valids (+152.5 ps to
++223.4 ps). Before the layout run tops kept their boundaries, the worst
+paths of variant F ran from the tracker's slot index (``slot_q``) through
+the pick into the line buffer's slot busy bits and in-flight counts
+(+417.7 ps on f9938c8).
 
 The pick still selects the accumulate state of a line slot for each of the 64
 trackers every cycle, which is why it is 98,031 cells in variant F against
@@ -1824,13 +1808,11 @@ so it reaches only flops, its own and, through one gate, the age matrix of
 the recall and eviction drains. No path from it is among the ten worst of
 the whole-block run of variant F.
 
-The current ``syn/config.mk`` also keeps the boundaries of the layout run
-tops inside units (see Port budgets). A variant F run with it on a clone of
-5004354, whose synthesized RTL is that of f9938c8, gave 662,598 cells and
-+155.1 ps of worst setup slack in about 25 minutes. Its worst path runs from
-the accumulate slot block's ``slot_rd_q`` through an INVx1 that drives 37
-loads in the datapath block (1,048.1 ps), because synthesis does not buffer
-a net across a kept boundary.
+With the boundaries of the layout run tops kept as well (see Port
+budgets), the worst setup slack of variant F is +152.5 ps. Its worst path
+runs from the accumulate slot block's ``slot_rd_q`` through an INVx1 that
+drives 37 loads in the datapath block, because synthesis does not buffer a
+net across a kept boundary.
 
 The worst paths of variant I start at the tracker valids and its ordered
 predecessor pointers. They run into the acquire table of the home interface

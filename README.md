@@ -111,16 +111,19 @@ bounded) and a cover run beside each bounded proof and the beat buffer.
 
 `make synth` times the whole block with ideal clocks before placement (setup at
 the slow corner, hold at the fast one, ABC's area script), and in variant F
-writes the port budgets of the layout runs. Both variants meet
-2.5 ns with more than the 250 ps set aside for wires in the runs below. The
-current `syn/config.mk` also keeps the boundaries of the layout run tops
-inside units, and with it variant F has +155.1 ps, on a net that synthesis
-leaves unbuffered across such a boundary. The Architecture document's Area
-and timing section gives the figures by unit and the runs.
+writes the port budgets of the layout runs. `syn/config.mk` keeps the
+boundaries of the layout run tops inside units as well as the units. With
+them, variant F of the current RTL meets 2.5 ns with +152.5 ps, less than
+the 250 ps that the port budgets keep for top-level wires. Its worst path
+runs from the accumulate slot block's `slot_rd_q` through an INVx1 that
+drives 37 loads in the datapath block, because synthesis does not buffer a
+net across a kept boundary. Variant I was last synthesized on older RTL,
+before the retry and barrier changes and without the extra boundaries. The
+Architecture document's Area and timing section gives the figures by unit.
 
 | variant | RTL | cells | flops | macros | area | worst setup slack at 2.5 ns | run time | target |
 |---|---|---|---|---|---|---|---|---|
-| F | f9938c8 | 652,163 | 65,857 | 70 | 101,564 µm² | +417.7 ps | 41 min | `make synth SYN_VARIANT=F` |
+| F | 7e52252 (current) | 662,351 | 65,996 | 70 | 102,778 µm² | +152.5 ps | 25 min with the budgets | `make synth SYN_VARIANT=F` |
 | I | 257d5ec | 401,104 | 50,858 | 38 | 66,180 µm² | +414.4 ps | 50 min | `make synth SYN_VARIANT=I` |
 
 ## Layout
