@@ -144,9 +144,21 @@ rest of its slack is split evenly between the two units. Unit inputs are
 driven by a BUFx2 and unit outputs drive 4 fF. The minimum delays are 30 ps
 on inputs and -20 ps on outputs, and the fabric and home ports of the top
 keep 500 ps maximum. The Architecture document's Layout section gives the
-rule and the tightest ports. The runs in the table below were made before
-the port budgets, with 500 ps on unit ports (160 ps on the stop output in
-the `home_if` run), and none has been made with the budgets yet.
+rule and the tightest ports. The first runs with the port budgets (current RTL, commit 667ebd1 of
+`syn/port_budgets.txt`) are below. Both failures are on paths that pass
+through the unit from an input to an output, whose input and output budgets
+together leave less than the unit's own delay (see Known issues).
+
+| run | top (sizes) | RTL | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|---|
+| `make pnr-tracker` | fl_tracker (reduced) | 667ebd1 | 13,873 | -485.8 ps | +17.8 ps | 0 | 0 | fails on `hif_trk_grant_i` to `trk_hif_grant_rid_o` |
+| `make pnr-home_if` | fl_home_if (reduced) | 667ebd1 | 18,287 | -15.9 ps | +18.5 ps | 0 | 0 | fails on `lb_hif_bank_wr_free_i` to `hif_trk_grant_o` |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 667ebd1 | 11,772 | +41.0 ps | +26.6 ps | 0 | 0 | pass |
+
+The other runs have not been made with the port budgets. Those in the table
+below were made before them, with 500 ps on unit ports (160 ps on the stop
+output in the `home_if` run), on the RTL that the RTL column names. Since
+then the barrier, tracker, egress, WB and ingress RTL has changed.
 
 | run | top (sizes) | RTL | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|
@@ -173,10 +185,11 @@ the `home_if` run), and none has been made with the budgets yet.
 | `make pnr-acc_manager` | fl_acc_manager (full, 2 blocks) | | | | | | | not finished: started on the failing `acc_datapath` abstract when this was written |
 | `make pnr-monitor` | fl_monitor (reduced) | 4ecde7c | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
 
-The RTL column gives the commit of the unit's RTL. Runs on 261484c, 3ac9f7c
-and 3ab6599 have the current RTL of their unit, and Yosys proves the units of
-runs on 4ecde7c and d10f878 equal to it. The Architecture document's Layout
-section gives the blocks, the proofs and the earlier attempts.
+The RTL column gives the commit of the unit's RTL when it ran. The barrier,
+tracker, egress, WB stage, line buffer and ingress RTL has changed since, and
+no equivalence proof of the other units against the current RTL was run. The
+Architecture document's Layout section gives the blocks, the port budgets and
+the earlier attempts.
 
 ## Gate-level checks
 
@@ -184,12 +197,13 @@ section gives the blocks, the proofs and the earlier attempts.
 requires every valid, ready and credit output (at the top also `irq_o`,
 `apb_pready_o` and `apb_pslverr_o`) to be known for 2,000 cycles after reset.
 `make gls-top-test` runs top-level tests under Verilator on the reduced top,
-rebuilt by Yosys from the Liberty cell functions.
+rebuilt by Yosys from the Liberty cell functions. The reduced tops have not
+been synthesized again since the retry and barrier changes.
 
 | netlist | target | RTL | result |
 |---|---|---|---|
-| fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 261484c, the current RTL of these units | 4, 8 and 14 control outputs known |
-| fl_barrier, fl_egress and fl_tracker, routed | `make gls-routed-barrier gls-routed-egress`, and `gls-routed-tracker` with `GLS_NETLIST=` | their layout runs | 4, 8 and 14 control outputs known. The tracker netlist was taken from its run's work folder before `make pnr-check` read the run |
+| fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 7e52252, the current RTL of these units | 5, 8 and 14 control outputs known |
+| fl_barrier, fl_egress and fl_tracker, routed | `make gls-routed-barrier gls-routed-egress`, and `gls-routed-tracker` with `GLS_NETLIST=` | their layout runs, on RTL before the barrier send-back | 4, 8 and 14 control outputs known. The tracker netlist was taken from its run's work folder before `make pnr-check` read the run |
 | reduced top of variant I, 179,204 cells | `make gls-top` | ea1bb76 | 13 control outputs known |
 | reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | ea1bb76 | `int_scalar` and `apb_regs` pass. Of the 94 rows of `gls-top-test-all`, 83 pass and 11 fail, each printing the same lines as RTL at the same sizes |
 | reduced top of variant F, 360,251 cells | `make gls-top GLS_VARIANT=F` | f9938c8 | 13 control outputs known |
@@ -210,7 +224,7 @@ rebuilt by Yosys from the Liberty cell functions.
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release, a response's full 3-cycle wait or a barrier request issued again after it was sent back (first reached at step 9; a run to depth 11 by hand found no counterexample). The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass, so release 1.0 is not named. `acc_datapath` (two runs, the second routed with setup and hold met but 109 slew violations and one short), `line_buffer` (one run to global routing) and `acc_manager` (no finished run with its current blocks) have no passing layout, and the top level (reset synchronizer, ties and buffers) has no run | Blocks route only up to M5. The datapath's 32 RAM macros block M1 to M4 and bring 6,656 pins into a run with M2 to M5 only, and the line buffer's parent must reach the 7,901 pins of `lb_wb` over blocks that leave it M6 and M7. The fixes not yet tried are in the Architecture document's Layout section |
+| `make pnr` does not pass, so release 1.0 is not named. With the port budgets, `tracker` (-485.8 ps) and `home_if` (-15.9 ps) fail and only `lb_slot_state` of the three runs made passes. The other 19 runs have not been made with the budgets, and the earlier runs without them leave `acc_datapath` (109 slew violations and one short), `line_buffer` (congested in global routing) and `acc_manager` unfinished. The top level (reset synchronizer, ties and buffers) has no run | One delay per port cannot meet the current RTL with 250 ps per crossing. A path from the accumulate datapath's `wb_valid_o` flop crosses five run boundaries (manager, WB stage, line buffer, home interface) into the slot state or the tracker's `slot_q` with 792.5 ps and 918.3 ps of slack, less than five allowances, and `hif_trk_grant_i` is late on that path but early on the feedthrough from `home_d_i` through the tracker to `trk_hif_grant_rid_o`. A rule that splits each path's slack over all its crossings still fails 26 feedthrough checks on this netlist, 10 of them even with no allowance, so the fix needs registered boundaries in the RTL on these chains and on the `rd_pass`/`rd_units` loop between the accumulate slots and datapath |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test now checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
