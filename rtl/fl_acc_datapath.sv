@@ -24,10 +24,6 @@ module fl_acc_datapath
     input line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] slot_valid_i,
     input line_units_t [NUM_ACC-1:0]                  slot_touched_i,
 
-    // RD events
-    output line_units_t rd_units_o,
-    output logic        rd_poisoned_o,
-
     // F1
     output logic       [NUM_FP_LANE-1:0] acc_lb_fp_valid_o,
     output fp_ctrl_t   [NUM_FP_LANE-1:0] acc_lb_fp_ctrl_o,
@@ -174,20 +170,15 @@ module fl_acc_datapath
   assign touched_rd = slot_touched_i[rd_pass_i.acc][HALF_UNITS*rd_pass_i.half+:HALF_UNITS];
 
   always_comb begin
-    line_units_t unit_bits;
     for (int unsigned k = 1; k < NUM_PARTIAL; k++) begin
       valid_rd[k] = slot_valid_i[rd_pass_i.acc][k][HALF_UNITS*rd_pass_i.half+:HALF_UNITS];
     end
-    unit_bits = acc_bytes_to_units(trk_acc_operand_i.mask);
-    operand_units_high_rd = unit_bits[LINE_UNITS-1:HALF_UNITS];
-    if (rd_pass_i.second_of_two) begin
-      operand_units_rd = held_units_q;
-    end else if (rd_pass_i.half) begin
-      operand_units_rd = operand_units_high_rd;
-    end else begin
-      operand_units_rd = unit_bits[HALF_UNITS-1:0];
-    end
   end
+
+  assign operand_units_high_rd = acc_half_units(trk_acc_operand_i.mask, 1'b1);
+  assign operand_units_rd = acc_operand_units(
+      trk_acc_operand_i.mask, rd_pass_i.half, rd_pass_i.second_of_two, held_units_q
+  );
 
   assign poisoned_rd = rd_pass_i.second_of_two ? held_poisoned_q : lb_acc_poisoned_i;
 
@@ -282,12 +273,6 @@ module fl_acc_datapath
     ctrl_rd.narrow_fmt = key_rd.fmt;
     ctrl_rd.rm = (rd_pass_i.kind == PASS_OUTER) ? key_rd.rm : RM_RNE;
     ctrl_rd.ftz_out = (rd_pass_i.kind == PASS_OUTER) && ftz_rd;
-  end
-
-  assign rd_poisoned_o = poisoned_rd;
-  always_comb begin
-    rd_units_o = '0;
-    rd_units_o[HALF_UNITS*rd_pass_i.half+:HALF_UNITS] = operand_units_rd;
   end
 
   // Half 1 of a two-pass add waits here for its own RD

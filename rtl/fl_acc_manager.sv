@@ -66,8 +66,6 @@ module fl_acc_manager
   line_units_t [NUM_ACC-1:0] slot_touched;
   logic rd_valid;
   acc_pass_t rd_pass;
-  line_units_t rd_units;
-  logic rd_poisoned;
   logic wb_valid;
   acc_pass_t wb_pass;
   logic wb_poisoned;
@@ -96,6 +94,7 @@ module fl_acc_manager
       .trk_acc_issue_opcode_i     (trk_acc_issue_i.desc.opcode),
       .trk_acc_issue_acc_i        (trk_acc_issue_i.desc.acc),
       .trk_acc_issue_halves_i     (trk_acc_issue_halves_i),
+      .trk_acc_operand_mask_i     (trk_acc_operand_i.mask),
       .lb_acc_slot_busy_i         (lb_acc_slot_busy_i),
       .lb_acc_poisoned_i          (lb_acc_poisoned_i),
       .hif_acc_stop_i             (hif_acc_stop_i),
@@ -109,8 +108,6 @@ module fl_acc_manager
       .slot_ftz_o                 (slot_ftz),
       .slot_valid_o               (slot_valid),
       .slot_touched_o             (slot_touched),
-      .rd_units_i                 (rd_units),
-      .rd_poisoned_i              (rd_poisoned),
       .wb_valid_i                 (wb_valid),
       .wb_pass_i                  (wb_pass),
       .wb_poisoned_i              (wb_poisoned),
@@ -135,8 +132,6 @@ module fl_acc_manager
       .slot_ftz_i         (slot_ftz),
       .slot_valid_i       (slot_valid),
       .slot_touched_i     (slot_touched),
-      .rd_units_o         (rd_units),
-      .rd_poisoned_o      (rd_poisoned),
       .acc_lb_fp_valid_o  (acc_lb_fp_valid_o),
       .acc_lb_fp_ctrl_o   (acc_lb_fp_ctrl_o),
       .acc_lb_fp_a_o      (acc_lb_fp_a_o),

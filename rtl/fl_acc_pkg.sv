@@ -154,6 +154,20 @@ package fl_acc_pkg;
     return unit_bits;
   endfunction
 
+  // Units of one half of the operand mask
+  function automatic half_units_t acc_half_units(byte_mask_t bytes, logic half);
+    line_units_t unit_bits;
+    unit_bits = acc_bytes_to_units(bytes);
+    return unit_bits[HALF_UNITS*half+:HALF_UNITS];
+  endfunction
+
+  // Operand units of an add pass in RD, with the high half kept from the
+  // first pass for the second pass of a two-pass add
+  function automatic half_units_t acc_operand_units(byte_mask_t bytes, logic half,
+                                                    logic second_of_two, half_units_t held_units);
+    return second_of_two ? held_units : acc_half_units(bytes, half);
+  endfunction
+
   // Byte mask of one widened half row (four wide bytes per unit)
   function automatic byte_mask_t acc_units_to_wide(half_units_t unit_bits);
     byte_mask_t bytes;

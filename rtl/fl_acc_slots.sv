@@ -15,19 +15,20 @@ module fl_acc_slots
     input logic [FTZ_W-1:0] csr_acc_ftz_i,
 
     // Trackers
-    output logic      [NUM_SLOT-1:0] acc_trk_slot_mode_o,
-    output acc_key_t  [NUM_SLOT-1:0] acc_trk_slot_key_o,
-    output logic      [NUM_SLOT-1:0] acc_trk_slot_snap_o,
-    output logic      [NUM_SLOT-1:0] acc_trk_slot_hold_o,
-    output logic                     acc_trk_is_busy_o,
-    output logic                     acc_trk_next_busy_o,
-    input  logic                     trk_acc_prep_valid_i,
-    input  acc_prep_t                trk_acc_prep_i,
-    input  logic                     trk_acc_issue_valid_i,
-    input  slot_idx_t                trk_acc_issue_slot_i,
-    input  opcode_e                  trk_acc_issue_opcode_i,
-    input  logic                     trk_acc_issue_acc_i,
-    input  logic      [         1:0] trk_acc_issue_halves_i,
+    output logic       [NUM_SLOT-1:0] acc_trk_slot_mode_o,
+    output acc_key_t   [NUM_SLOT-1:0] acc_trk_slot_key_o,
+    output logic       [NUM_SLOT-1:0] acc_trk_slot_snap_o,
+    output logic       [NUM_SLOT-1:0] acc_trk_slot_hold_o,
+    output logic                      acc_trk_is_busy_o,
+    output logic                      acc_trk_next_busy_o,
+    input  logic                      trk_acc_prep_valid_i,
+    input  acc_prep_t                 trk_acc_prep_i,
+    input  logic                      trk_acc_issue_valid_i,
+    input  slot_idx_t                 trk_acc_issue_slot_i,
+    input  opcode_e                   trk_acc_issue_opcode_i,
+    input  logic                      trk_acc_issue_acc_i,
+    input  logic       [         1:0] trk_acc_issue_halves_i,
+    input  byte_mask_t                trk_acc_operand_mask_i,
 
     // Line buffer state
     input logic [NUM_SLOT-1:0] lb_acc_slot_busy_i,
@@ -50,16 +51,14 @@ module fl_acc_slots
     output line_units_t [NUM_ACC-1:0][NUM_PARTIAL-1:1] slot_valid_o,
     output line_units_t [NUM_ACC-1:0]                  slot_touched_o,
 
-    // RD and WB events from the datapath. WB reads only some fields of the
-    // pass record.
-    input line_units_t rd_units_i,
-    input logic        rd_poisoned_i,
-    input logic        wb_valid_i,
+    // WB events from the datapath. WB reads only some fields of the pass
+    // record.
+    input logic      wb_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input acc_pass_t   wb_pass_i,
+    input acc_pass_t wb_pass_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        wb_poisoned_i,
-    input fp_flags_t   wb_flags_i,
+    input logic      wb_poisoned_i,
+    input fp_flags_t wb_flags_i,
 
     // WB results
     output logic      wb_drain_commit_o,
@@ -198,6 +197,36 @@ module fl_acc_slots
   assign issue_read = (read_taken != '0);
   assign issue_drain = (drain_taken != '0);
 
+  // Units and poison of an add in RD
+  // We work these out from the operand mask and the line buffer's poison bit
+  // here, with our own copy of what the datapath holds for a two-pass add,
+  // so that the bits set in RD do not wait for a trip through the datapath.
+  half_units_t operand_units_rd;
+  line_units_t add_units_rd;
+  logic poisoned_rd;
+  half_units_t held_units_q;
+  logic held_poisoned_q;
+
+  assign operand_units_rd = acc_operand_units(
+      trk_acc_operand_mask_i, rd_pass_o.half, rd_pass_o.second_of_two, held_units_q
+  );
+  assign poisoned_rd = rd_pass_o.second_of_two ? held_poisoned_q : lb_acc_poisoned_i;
+
+  always_comb begin
+    add_units_rd = '0;
+    add_units_rd[HALF_UNITS*rd_pass_o.half+:HALF_UNITS] = operand_units_rd;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_units_q <= '0;
+      held_poisoned_q <= 1'b0;
+    end else if (rd_valid_o && rd_pass_o.first_of_two) begin
+      held_units_q <= acc_half_units(trk_acc_operand_mask_i, 1'b1);
+      held_poisoned_q <= lb_acc_poisoned_i;
+    end
+  end
+
   fl_acc_pick u_pick (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -327,15 +356,15 @@ module fl_acc_slots
     // Adds take the next partial in RD, where the poison check is known. Each
     // add pass sets the bits of its own half, so the second pass of a two-pass
     // add still sees the valid bits from before the add.
-    if (rd_add && !rd_poisoned_i) begin
+    if (rd_add && !poisoned_rd) begin
       if (!rd_pass_o.second_of_two) begin
         partial_d[rd_pass_o.slot] = partial_q[rd_pass_o.slot] + 1'b1;
       end
       live_d[rd_pass_o.acc] = 1'b1;
-      touched_d[rd_pass_o.acc] = touched_q[rd_pass_o.acc] | rd_units_i;
+      touched_d[rd_pass_o.acc] = touched_q[rd_pass_o.acc] | add_units_rd;
       if (rd_pass_o.partial != '0) begin
         valid_d[rd_pass_o.acc][rd_pass_o.partial] =
-            valid_q[rd_pass_o.acc][rd_pass_o.partial] | rd_units_i;
+            valid_q[rd_pass_o.acc][rd_pass_o.partial] | add_units_rd;
       end
     end
 
