@@ -51,6 +51,10 @@ module fl_acc_manager_chk
     input logic        [ NUM_ACC-1:0] lru_oldest,
     input logic                       rd_valid,
     input acc_pass_t                  rd_pass,
+    input half_units_t                slots_units_rd,
+    input logic                       slots_poisoned_rd,
+    input half_units_t                datapath_units_rd,
+    input logic                       datapath_poisoned_rd,
     input logic                       wb_valid,
     input acc_pass_t                  wb_pass,
     input logic                       f1_valid_q,
@@ -142,6 +146,13 @@ module fl_acc_manager_chk
   a_add_slot_in_rd :
   assert property (add_slot_rd == (rd_valid && (rd_pass.kind == PASS_ADD) ?
                                    (NUM_SLOT'(1) << rd_pass.slot) : '0));
+
+  // The slot block keeps its own copy of the operand units and poison of an
+  // add in RD, so it must agree with the datapath's on every add pass.
+  a_rd_copies_agree :
+  assert property (rd_valid && (rd_pass.kind == PASS_ADD) |->
+                   (slots_units_rd == datapath_units_rd) &&
+                   (slots_poisoned_rd == datapath_poisoned_rd));
 
   a_lru_has_oldest :
   assert property ((lru_candidate != '0) |-> (lru_oldest != '0));
