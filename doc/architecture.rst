@@ -907,6 +907,13 @@ after the first, so it still reads the valid bits from before the request.
 Two adds later the same partial comes round again at *t* + 4 or later, so
 each of its rows still has four or more cycles between uses.
 
+The slot block works out the units and the poison of an add in RD itself,
+from the operand mask and the line buffer's poison bit. For the half 1 pass
+it keeps its own copy of the first pass's high-half units and poison bit,
+as the datapath block does for its lane inputs. The two blocks are laid out
+apart, and this keeps the bits set in RD from going through the datapath
+block and back in one cycle.
+
 READ and DRAIN on a line slot with a snapshot or kept flags are also seen by
 the manager one cycle after IS. Their issue sets a one-hot flop per line
 slot in IS. In the next cycle the snapshot bit that the trackers see is
@@ -2047,6 +2054,11 @@ allowance, so both sides get less than they took in synthesis. Most of the
 loads in the datapath (1,048.1 ps), because synthesis does not buffer a net
 across a kept boundary. Placement buffers it, so we expect the two runs to
 meet these shares. The layout runs show whether they do.
+
+The third group has no counterpart in the current RTL, where the slot block
+no longer takes the units and poison of an add from the datapath block (see
+Adds). Its rows stay in ``syn/port_budgets.txt`` until ``make synth`` writes
+the table again.
 
 Blocks
 ~~~~~~
