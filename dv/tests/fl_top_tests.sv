@@ -1383,6 +1383,15 @@ package fl_top_tests_pkg;
       real steady;
       real rate;
       start_test();
+
+      // At reduced sizes the requester ids wrap, so no submit would ever count as pending
+      // and the loop below would never end
+      if (FIRST_RID + REQUESTERS > NUM_REQ) begin
+        env.error($sformatf("needs %0d requesters, built with %0d", FIRST_RID + REQUESTERS,
+                            NUM_REQ));
+        finish_test();
+        return;
+      end
       void'($value$plusargs("home_latency=%d", latency));
       env.latency_of_line[line] = latency;
       void'(submit(make_scalar(FIRST_RID, OP_ADD, 1'b0, SZ_8, {line, 6'd0}, 128'h1)));
