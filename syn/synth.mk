@@ -18,7 +18,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            SYN_VARIANT=$(SYN_VARIANT) \
            ABC_AREA=1
 
-.PHONY: synth synth-budgets
+.PHONY: synth synth-budgets synth-budget-check
 
 # A stale report must not survive a failed run, so it is removed first.
 synth:
@@ -34,7 +34,31 @@ synth:
 # whole-block netlist of variant F, which has every unit
 SYN_BUDGET_TOPS = $(sort $(foreach run,$(PNR_RUNS),$(word 2,$(subst :, ,$(run)))))
 
+# Synthesis flattens the credit return into ingress, so its run has no rows
+# and no module to check.
+SYN_BUDGET_UNKEPT = fl_ingress_credit_return
+
 synth-budgets:
 	@test -s $(SYN_WORK)/results/asap7/fl_amo/base/1_2_yosys.v || { echo "synth-budgets: no netlist of fl_amo"; exit 1; }
 	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/port_budgets.tcl RUN_LOG_NAME_STEM=port_budgets \
 	  FL_BUDGET_TOPS="$(SYN_BUDGET_TOPS)"
+
+# Each run top's synthesized module timed alone against the table, one
+# OpenROAD process per top because a second link of the netlist crashes it.
+# The summary goes to budget_check.txt in the work folder.
+SYN_BUDGET_CHECK = $(SYN_WORK)/budget_check
+
+synth-budget-check:
+	@test -s $(SYN_WORK)/results/asap7/fl_amo/base/1_2_yosys.v || { echo "synth-budget-check: no netlist of fl_amo"; exit 1; }
+	rm -rf $(SYN_BUDGET_CHECK) $(SYN_WORK)/budget_check.txt
+	mkdir -p $(SYN_BUDGET_CHECK)
+	status=0; for top in $(filter-out $(SYN_BUDGET_UNKEPT),$(SYN_BUDGET_TOPS)); do \
+	  $(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/port_budget_check.tcl RUN_LOG_NAME_STEM=budget_check_$$top \
+	    FL_CHECK_TOP=$$top FL_CHECK_OUT=$(SYN_BUDGET_CHECK)/$$top.txt > /dev/null && \
+	  test -s $(SYN_BUDGET_CHECK)/$$top.txt || \
+	  { echo "synth-budget-check: $$top did not run, see $(SYN_WORK)/logs/asap7/fl_amo/base/budget_check_$$top.log"; status=1; }; \
+	done; \
+	cat $(SYN_BUDGET_CHECK)/*.txt > $(SYN_WORK)/budget_check.txt; exit $$status
+	@grep '^budget check' $(SYN_WORK)/budget_check.txt
+	@! grep -q '^budget check: .* -[0-9.]* ps ' $(SYN_WORK)/budget_check.txt || \
+	  { echo "synth-budget-check: runs with negative slack, see $(SYN_WORK)/budget_check.txt"; exit 1; }
