@@ -1947,36 +1947,48 @@ run on its own with ``make synth-budgets``. The script links the whole-block
 netlist again with its hierarchy, because the synthesis keeps the boundary of
 every layout run top (the units, and ingress retry, decode and beat buffer,
 the line buffer's WB, slot state and response, the FP lanes and slices, and
-the accumulate slots and datapath). For every port of every instance of a
-run top it takes the worst path across the port at the WC corner and splits
-it into the delay before the port (from the launching flop) and the delay
-after it (to the capturing flop, setup included).
+the accumulate slots and datapath).
 
-Each path keeps an allowance of 250 ps for the wires and buffers of the top
-level between the blocks. What is left of its slack is split evenly between
-the two sides, because the port buffers, drive and load that layout adds
-cost about as much on a short side as on a long one. For example, a path
-with 1,500 ps before the port and 550 ps after it has 450 ps of slack and
-200 ps to share, so the driving side gets 1,600 ps and the receiving side
-650 ps. The driving run then sees a maximum output delay of 900 ps (2,500 ps
-less its share), and the receiving run a maximum input delay of 1,850 ps.
-Where one end of
-the path is a port of the top, that end keeps its 500 ps and the unit gets
-all of the slack that is left. A port with no timed path across it (a
-constant, an unused output or ``rst_ni``) gets 500 ps.
+The script then times the whole block with two changes. Every net arc from
+a cell in one run to a cell in another (the top level counts as a run of its
+own) gets an annotated delay of 100 ps, the allowance for the wires and
+buffers of the level above. Late data cell delays are derated by 1.10, so
+that each run keeps a margin for placement and wires in proportion to its own
+delay. For every bit of every port of every run instance we take the arrival
+A (the later of rise and fall) and the slack S at the WC corner, and give the
+bit the time point P = A + S/2. An output bit is read at its driver, whose
+slack is the worst over every load of its net. An input bit is read at its
+loads inside the instance, so its arrival includes the allowance.
 
-The table holds one budget per port, keyed by port name, so it also serves
-the runs at reduced sizes. A bus takes the longest delays before and after
-the port over all its bits and over every instance of its top (eight FP
-lanes and 32 FP slices). Buses joined by a net from an output of one run to
-an input of another form a group, and each group is split once from its
-longest delays. Folded bus by bus, a struct input such as the WB block's
-``acc_lb_wb_i`` took its longest delay after the port from one field while
-the accumulate datapath took its share from a shorter one, and 15 pairs of
-buses added up to more than the cycle. Within a group the two budgets of
-every pair add up to exactly the cycle less the allowance. The script
-checks this for every net from one run to another and fails without
-writing the table if a pair leaves less than the allowance.
+A run gets P as the maximum delay of an input and the period less P as the
+maximum delay of an output. P is the middle of the window between a pin's
+arrival and its required time. From one pin to the next on a path both ends
+of that window move on by at least the derated delay between them, and so
+does P. The budgets of the runs on a path therefore never add up to more
+than the cycle, whichever path is worst at each pin. For example, a
+tracker output bit that arrives at 900 ps with 400 ps of slack has P =
+1,100 ps, and the tracker sees an output delay of 1,400 ps. At the home
+interface the same bit arrives at 1,000 ps with at least 400 ps of slack, so
+its input delay is at least 1,200 ps. Each run keeps 200 ps over its
+derated delay, and the wire keeps its 100 ps.
+
+A bus takes the latest P over its bits and over every instance of its top
+(eight FP lanes and 32 FP slices). Both ends of a net between two runs then
+take the latest point of their buses, which keeps them consistent, and the
+receiving run pays for the early bits. A port with no timed path across it
+(a constant, an unused output or ``rst_ni``) gets 500 ps. Paths with negative
+slack under the allowance and the derate cannot meet any budgets. The
+script lists them with the runs they pass and writes the table all the same.
+
+``make synth-budget-check`` times the synthesized module of every run top
+alone (the first instance by name, children included) with
+``syn/constraint.sdc`` reading the table and with the same derate, and
+prints each run's worst setup slack and the port pairs of its failing paths
+into ``budget_check.txt`` of the synthesis folder. It fails if a run has
+negative slack. A run fails there where one input bus carries a late field
+into flops and an early field straight through to an output, because the
+early field is charged the late field's point. Such a bus must be split into
+two ports.
 
 The SDC reads the table for the design of the run and falls back to 500 ps
 for a port the table lacks, printing its name. The top keeps 500 ps on its
@@ -1984,69 +1996,163 @@ fabric and home ports. A unit input is driven by a BUFx2 and a unit output
 drives 4 fF, about 20 µm of signal wire and one buffer input. Longer wires
 at the top level get buffers of their own, which the allowance pays for.
 
-The table was made from a synthesis of 662,598 cells with +155.1 ps of
-worst setup slack before placement. Of its 498 ports, 477 have a timed path.
-Both ``fl_ingress_credit_return`` instances are flattened into ingress by
-that synthesis, so the ``ingress_credit`` run takes 500 ps on every port.
-The groups with the least slack are below.
+The current table was made from the variant F synthesis of the current RTL
+(see Synthesis). Of its 508 ports on 59 run instances, 487 have a timed
+path. Both ``fl_ingress_credit_return`` instances are flattened into ingress
+by that synthesis, so the ``ingress_credit`` run takes 500 ps on every port
+and has no module to check. Under the allowance and the derate the whole
+block has -199.5 ps of worst setup slack, on 1,534 endpoints in three run
+sequences, all from the accumulate slots:
 
-.. list-table:: Groups with the least slack
+* the ``rd_pass``/``rd_units`` loop from the slots through the datapath back
+  into the slots' ``slot_valid_o`` flops (-199.5 ps, 1,024 endpoints),
+* ``slot_rd_q`` of the slots into the datapath's control copies through the
+  INVx1 with 37 loads that synthesis does not buffer across the boundary
+  (-180.9 ps, 491 endpoints),
+* ``acc_trk_slot_mode_o`` through the tracker and the line buffer into the
+  slot state's ``slot_busy_o`` flops (-28.5 ps, 19 endpoints).
+
+The check was run on the same netlist and table. It was not repeated with
+the runs at reduced sizes, and of the FP lanes and slices only the first
+instance was timed. Three runs pass.
+
+.. list-table:: Run tops timed alone against the table (``make synth-budget-check``)
    :header-rows: 1
-   :widths: 40 12 12 12 12 12
+   :widths: 20 15 65
 
-   * - Ports
-     - Before
-     - After
-     - Slack
-     - Driving share
-     - Receiving share
-   * - ``rd_pass_o`` of ``acc_slots`` into ``rd_pass_i`` of ``acc_datapath``
-     - 1,444.2 ps
-     - 1,106.9 ps
-     - -51.1 ps
-     - 1,293.7 ps
-     - 956.3 ps
-   * - The tracker's ``trk_lb_issue_o`` into the line buffer and the
-       accumulate manager
-     - 1,888.1 ps
-     - 479.9 ps
-     - +132.0 ps
-     - 1,829.1 ps
-     - 420.9 ps
-   * - ``rd_units_o`` of ``acc_datapath`` into ``rd_units_i`` of
-       ``acc_slots``
-     - 2,066.1 ps
-     - 222.1 ps
-     - +211.7 ps
-     - 2,047.0 ps
-     - 203.0 ps
-   * - ``hif_trk_grant_o`` and ``hif_home_e_o`` of the home interface into
-       the tracker
-     - 1,377.2 ps
-     - 690.3 ps
-     - +432.5 ps
-     - 1,468.5 ps
-     - 781.6 ps
-   * - The tracker's ``trk_lb_issue_valid_o`` into the line buffer and
-       egress
-     - 1,510.0 ps
-     - 539.7 ps
-     - +450.3 ps
-     - 1,610.2 ps
-     - 639.8 ps
-   * - The tracker's ``trk_hif_acq_o`` into the home interface
-     - 1,001.8 ps
-     - 1,037.9 ps
-     - +460.4 ps
-     - 1,107.0 ps
-     - 1,143.0 ps
+   * - Run
+     - Worst setup slack
+     - Worst path
+   * - ``acc_datapath``
+     - -689.4 ps
+     - ``rd_pass_i[7]`` to ``f1_held_q`` (flop)
+   * - ``acc_manager``
+     - -80.9 ps
+     - ``slot_rd_q`` of ``acc_slots`` to a control copy in ``acc_datapath`` (flop to flop)
+   * - ``acc_slots``
+     - -531.4 ps
+     - ``wb_pass_i[17]`` to ``wb_drain_commit_o``
+   * - ``barrier``
+     - -1.5 ps
+     - ``egr_bar_wake_ready_i`` to ``bar_csr_wake_o``
+   * - ``csr``
+     - -36.0 ps
+     - ``apb_psel_i`` to ``apb_prdata_o[13]``
+   * - ``egress``
+     - -695.6 ps
+     - ``lb_egr_rsp_i[618]`` to ``egr_ing_grant_ready_o``
+   * - ``ingress``
+     - +455.9 ps
+     - ``trk_ing_free_count_i[5]`` to ``ing_trk_alloc_valid_o``
+   * - ``fp_datapath``
+     - -98.2 ps
+     - ``lb_fp_ctrl_i[9]`` to ``head_f2_q`` of lane 0, slice 0
+   * - ``fp_lane``
+     - -55.0 ps
+     - ``lane_ctrl_i[9]`` to ``head_f2_q`` of slice 0
+   * - ``fp_unit``
+     - +153.4 ps
+     - ``unit_a_i[13]`` to ``head_f2_q``
+   * - ``home_if``
+     - -415.5 ps
+     - ``home_hif_d_i[520]`` to ``hif_mon_fill_line_o[28]``
+   * - ``ingress_beats``
+     - +201.9 ps
+     - ``pop_count_i[1]`` to ``odd_q``
+   * - ``ingress_decode``
+     - -507.1 ps
+     - ``req_i[178]`` to ``beats_o[1]``
+   * - ``ingress_retry``
+     - -32.5 ps
+     - ``lookup_rid_i[0]`` to ``lookup_granted_o``
+   * - ``int_alu``
+     - -344.0 ps
+     - ``alu_operand_i[354]`` to ``alu_result_o[321]``
+   * - ``lb_response``
+     - -75.9 ps
+     - ``ex_desc_i[0]`` to ``ex_rsp_data_o[162]``
+   * - ``lb_slot_state``
+     - -20.6 ps
+     - ``issue_valid_i`` to ``slot_busy_o`` (flop)
+   * - ``lb_wb``
+     - -836.9 ps
+     - ``acc_lb_wb_i[588]`` to ``write_valid_o``
+   * - ``line_buffer``
+     - -766.1 ps
+     - ``acc_lb_wb_i[588]`` to ``lb_hif_bank_wr_free_o[0]``
+   * - ``monitor``
+     - -19.2 ps
+     - ``egr_mon_wake_ready_i`` to ``mon_csr_broadcast_o``
+   * - ``tracker``
+     - -857.4 ps
+     - ``hif_trk_grant_i[6]`` to ``trk_hif_grant_txn_o[0]``
 
-In the first three groups the folded path has less slack than the
-allowance, so both sides get less than they took in synthesis. Most of the
-1,444.2 ps before ``rd_pass_i`` is one INVx1 in the slot block that drives 37
-loads in the datapath (1,048.1 ps), because synthesis does not buffer a net
-across a kept boundary. Placement buffers it, so we expect the two runs to
-meet these shares. The layout runs show whether they do.
+Most of the failures come from buses whose fields have different time
+points. The late field sets the point of the whole bus, so an early field
+that passes straight through to an output is charged the late point. For
+example, ``hif_trk_grant_i`` of the tracker carries the slot (bits 5 to 1,
+point 2,168.6 ps), which goes to the slot records, and the tracker index
+(bits 11 to 6, 1,245.8 ps) and error bit, which go straight out on
+``trk_hif_grant_rid_o`` and ``trk_hif_grant_txn_o``. Such a bus must be
+split into two ports in the RTL. The buses concerned are these:
+
+.. list-table:: Buses to split
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run and bus
+     - Early fields that fail
+     - Late fields that set the point
+   * - ``tracker`` ``hif_trk_grant_i``
+     - ``id``, ``err``
+     - ``slot``
+   * - ``lb_wb`` and ``line_buffer`` ``acc_lb_wb_i``
+     - ``line_write``, ``slot``
+     - ``flags_valid``, ``drain_commit``, ``flags``
+   * - ``line_buffer`` ``trk_lb_issue_i``
+     - ``slot``, ``desc.opcode``
+     - ``trk``
+   * - ``line_buffer`` ``acc_lb_inject_i``
+     - ``slot``
+     - ``second_half``, ``read_line``
+   * - ``line_buffer`` ``trk_lb_operand_i``
+     - ``mask``
+     - ``data``
+   * - ``egress`` ``lb_egr_rsp_i``
+     - ``rsp.rid``
+     - ``rsp.flags``
+   * - ``home_if`` ``home_hif_d_i``
+     - ``id``
+     - ``data``
+   * - ``home_if`` ``trk_hif_acq_i``
+     - ``line``
+     - ``id``
+   * - ``acc_slots`` ``wb_pass_i``
+     - ``kind``, ``last``
+     - ``acc``
+   * - ``ingress_decode`` ``req_i``
+     - ``opcode``, ``size``, ``addr`` bits 2 and 0
+     - ``rid``
+   * - ``int_alu`` ``alu_operand_i``
+     - ``data``
+     - ``mask``
+   * - ``lb_response`` ``ex_desc_i``
+     - ``opcode``, ``size``, ``offset``
+     - ``line``
+   * - ``fp_datapath`` ``lb_fp_ctrl_i`` and ``fp_lane`` ``lane_ctrl_i``
+     - ``fmt``
+     - ``ftz_out``, ``ftz_in``
+
+The ``acc_datapath``, ``acc_slots`` (``rd_units_i``) and ``acc_manager``
+failures are the infeasible paths above, which need a registered boundary
+in the RTL rather than a split. The failures of up to 61 ps on narrow
+ports (``barrier``, ``csr``, ``monitor``, ``ingress_retry``,
+``lb_slot_state``, the wake valid of ``egress``, the tracker's
+``hif_trk_slot_owned_i`` and ``home_hif_b_i`` of ``home_if``) lie on paths
+that are critical through both of their ports in the whole block. There the two points are exactly
+the derated delay apart, so the BUFx2 drive and the 4 fF load of the run
+take their time out of the margin of the derate. Layout runs without the
+derate, so these runs keep most of their 10% margin.
 
 Blocks
 ~~~~~~
