@@ -17,7 +17,7 @@ export DESIGN_NAME = $(word 2,$(FL_RUN_FIELDS))
 export FLOW_VARIANT = $(word 1,$(FL_RUN_FIELDS))
 export CORE_UTILIZATION = $(word 4,$(FL_RUN_FIELDS))
 SYN_VARIANT = $(or $(word 5,$(FL_RUN_FIELDS)),F)
-FL_SIZE_DEFINES = $(if $(filter reduced,$(word 3,$(FL_RUN_FIELDS))),-D FL_REDUCED_SIZES)
+export FL_SIZES = $(word 3,$(FL_RUN_FIELDS))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
@@ -93,6 +93,14 @@ export MAX_ROUTING_LAYER = M5
 endif
 endif
 
+# Sizes
+# A layout run takes the sizes of its third field, and make synth takes
+# SYN_SIZES. The constraints take the port budgets of these sizes.
+ifeq ($(FL_RUN),)
+export FL_SIZES = $(or $(SYN_SIZES),full)
+endif
+FL_SIZE_DEFINES = $(if $(filter reduced,$(FL_SIZES)),-D FL_REDUCED_SIZES)
+
 # Variant
 # Variant I is the same source with HAS_FP cleared, which drops the FP lanes
 # and the accumulate-line manager.
@@ -116,7 +124,7 @@ export VERILOG_DEFINES = -D FL_ASAP7_MACROS $(FL_SIZE_DEFINES)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(FL_SYN_DIR)/constraint.sdc
-export FL_PORT_BUDGETS = $(FL_SYN_DIR)/port_budgets.txt
+export FL_PORT_BUDGETS = $(FL_SYN_DIR)/port_budgets_$(FL_SIZES).txt
 
 # Unit boundaries
 # The units under the top keep their boundaries, so the size of each can be

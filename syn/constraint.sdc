@@ -9,7 +9,8 @@ set reset_port_name rst_ni
 # of their own, so each side of a port gets a fifth of the cycle. A path that
 # runs straight from an input to an output (home D to E) is then left
 # 1,500 ps. A unit run takes the maximum delay of each port from the budget
-# table that make synth writes (syn/port_budgets.txt), and a port missing
+# table that make synth writes for the run's sizes (syn/port_budgets_full.txt
+# or syn/port_budgets_reduced.txt), and a port missing
 # from the table gets 500 ps.
 set input_delay_max 500
 set output_delay_max 500
@@ -57,18 +58,30 @@ if { [info exists ::env(DESIGN_NAME)] } {
   set top_name $::env(DESIGN_NAME)
 }
 
-proc fl_read_budgets { top } {
+# A row names one bit (acc_lb_wb_i[7]), a range of bits (acc_lb_wb_i[588:0]) or
+# a scalar port, and only the rows of the run's own sizes are taken.
+proc fl_read_budgets { top sizes } {
   set budgets {}
   if { ![info exists ::env(FL_PORT_BUDGETS)] || ![file readable $::env(FL_PORT_BUDGETS)] } {
     return $budgets
   }
   set table [open $::env(FL_PORT_BUDGETS) r]
   while { [gets $table line] >= 0 } {
-    if { [string index $line 0] == "#" || [llength $line] < 5 } {
+    if { [string index $line 0] == "#" || [string trim $line] == "" } {
       continue
     }
-    lassign $line design port direction bits delay
-    if { $design == $top } {
+    if { [llength $line] != 6 } {
+      error "constraint.sdc: unparsed line in $::env(FL_PORT_BUDGETS): $line"
+    }
+    lassign $line row_sizes design port direction delay
+    if { $row_sizes != $sizes || $design != $top } {
+      continue
+    }
+    if { [regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $port -> name high low] } {
+      for { set bit $low } { $bit <= $high } { incr bit } {
+        dict set budgets "$name\[$bit\]" $delay
+      }
+    } else {
       dict set budgets $port $delay
     }
   }
@@ -80,11 +93,12 @@ proc fl_group_ports { ports budgets default missing_name } {
   upvar $missing_name missing
   set groups {}
   foreach port $ports {
-    set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
-    if { [dict exists $budgets $bus] } {
-      dict lappend groups [dict get $budgets $bus] $port
+    set name [get_full_name $port]
+    if { [dict exists $budgets $name] } {
+      dict lappend groups [dict get $budgets $name] $port
     } else {
       dict lappend groups $default $port
+      set bus [regsub {\[[0-9]+\]$} $name {}]
       if { [lsearch -exact $missing $bus] < 0 } {
         lappend missing $bus
       }
@@ -93,15 +107,19 @@ proc fl_group_ports { ports budgets default missing_name } {
   return $groups
 }
 
+set sizes full
+if { [info exists ::env(FL_SIZES)] && $::env(FL_SIZES) != "" } {
+  set sizes $::env(FL_SIZES)
+}
 set budgets {}
 if { $top_name != "fl_amo" } {
-  set budgets [fl_read_budgets $top_name]
+  set budgets [fl_read_budgets $top_name $sizes]
 }
 set missing {}
 set input_groups [fl_group_ports $data_inputs $budgets $input_delay_max missing]
 set output_groups [fl_group_ports [all_outputs] $budgets $output_delay_max missing]
 if { $top_name != "fl_amo" && [llength $missing] > 0 } {
-  puts "constraint.sdc: no budget for [join $missing {, }] of $top_name, so 500 ps"
+  puts "constraint.sdc: no budget for [join $missing {, }] of $top_name at $sizes sizes, so 500 ps"
 }
 
 dict for {delay ports} $input_groups {

@@ -97,7 +97,7 @@ $(call pnr_stamp,$(1)): $(call pnr_sources,$(1)) $(PNR_SYN_FILES) \
 	@test "$(words $(call pnr_blocks,$(1)))" = "$(words $(call pnr_block_runs,$(1)))" || \
 	  { echo "pnr: a block of $(call pnr_name,$(1)) is not in PNR_RUNS"; exit 1; }
 	rm -f $$@ $(PNR_WORK)/reports/asap7/$(call pnr_top,$(1))/$(call pnr_name,$(1))/pnr_signoff.rpt
-	@if test -f $(call pnr_sdc,$(1)) && test $(PNR_DIR)/port_budgets.txt -nt $(call pnr_sdc,$(1)); then \
+	@if test -f $(call pnr_sdc,$(1)) && test $(PNR_DIR)/port_budgets_$(word 3,$(subst :, ,$(1))).txt -nt $(call pnr_sdc,$(1)); then \
 	  touch $(call pnr_sdc,$(1)); fi
 	$(call pnr_run_flow,$(1)) finish
 	$(if $(call pnr_is_block,$(1)),$(call pnr_run_flow,$(1)) generate_abstract)

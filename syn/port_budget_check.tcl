@@ -32,8 +32,9 @@ if { ![regexp {derated by ([0-9.]+)} $header -> derate] } {
 }
 
 # Timing
-# The SDC picks the rows of the run top by DESIGN_NAME, and the derate is
-# the one the budgets were made with.
+# The SDC picks the rows of the run top by DESIGN_NAME and FL_SIZES, the
+# sizes of this netlist, and the derate is the one the budgets were made
+# with.
 # The reader keeps the brackets of an escaped name escaped.
 read_verilog $netlist
 link_design [string map {[ \\[ ] \\]} $module]
@@ -105,8 +106,8 @@ proc fl_ranges { bits } {
   return [join $ranges ,]
 }
 
-set result [format "budget check: %-24s %9.1f ps  %s -> %s  (%d endpoints below zero)" $top \
-  $worst_slack $worst_start $worst_end $failing]
+set result [format "budget check: %-24s %-7s %9.1f ps  %s -> %s  (%d endpoints below zero)" $top \
+  $::env(FL_SIZES) $worst_slack $worst_start $worst_end $failing]
 puts $result
 set out [open $::env(FL_CHECK_OUT) w]
 puts $out $result

@@ -1,10 +1,6 @@
 # Port budgets of the layout run tops from the whole-block netlist
 
 source $::env(SCRIPTS_DIR)/load.tcl
-
-# The flat database has lost the unit boundaries, so we link the netlist
-# again with its hierarchy to reach the port pins of every kept module.
-set ::env(OPENROAD_HIERARCHICAL) 1
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
 set reset_flops [get_cells -quiet {u_reset_sync.*}]
@@ -19,11 +15,15 @@ if { [llength $reset_flops] > 0 } {
 # Every boundary bit then gets the time point P = A + S/2 from its arrival
 # and slack. Along any arc the later pin's P exceeds the earlier one's by at
 # least the derated delay between them, so budgets built from P add up
-# whichever path is worst at each pin. A bus takes its latest P.
+# whichever path is worst at each pin.
 set period [get_property [get_clocks clk_i] period]
 set allowance 100.0
 set derate 1.10
-set default_delay 500.0
+set default_delay 500
+set buffer_cell BUFx2_ASAP7_75t_R
+set output_load 4
+set sizes $::env(FL_SIZES)
+set tops $::env(FL_BUDGET_TOPS)
 set start_time [clock seconds]
 fconfigure stdout -buffering line
 
@@ -34,19 +34,28 @@ proc fl_time { value } {
   return $value
 }
 
-# Run top instances
-set tops $::env(FL_BUDGET_TOPS)
-set instances {}
+proc fl_pin { name } {
+  set pin [sta::find_pin [regsub {^port:} $name {}]]
+  if { $pin == "NULL" || $pin == "" } {
+    error "port budgets: no pin $name in the flat netlist"
+  }
+  return $pin
+}
+
+# Bits and crossing nets from port_budget_bits.tcl
 set run_names {}
-foreach module_instance [[ord::get_db_block] getModInsts] {
-  set top [lindex [split [[$module_instance getMaster] getName] "\$"] 0]
-  if { [lsearch -exact $tops $top] >= 0 } {
-    set instance [sta::find_instance [$module_instance getHierarchicalName]]
-    set name [get_full_name $instance]
-    lappend instances [list $top $name $instance]
-    dict set run_names $name 1
+set bits {}
+set nets {}
+set file [open $::env(FL_BUDGET_BITS) r]
+while { [gets $file line] >= 0 } {
+  switch -- [lindex $line 0] {
+    run { dict set run_names [lindex $line 1] 1 }
+    bit { lappend bits [lrange $line 1 end] }
+    net { lappend nets [lrange $line 1 end] }
+    default { error "port budgets: unparsed line in $::env(FL_BUDGET_BITS): $line" }
   }
 }
+close $file
 
 # Innermost run around a leaf pin, "" for the top level
 set run_of_cell {}
@@ -68,89 +77,63 @@ proc fl_run { pin_name } {
   return $run
 }
 
-# Boundary bits and crossing arcs
-# A bit keeps its driver, or for an input the loads inside its instance.
-# Each flat net is visited once for its arcs.
-set budgets {}
-set bits {}
+# Boundary buffers
+# A run sees a BUFx2 driving each of its inputs, so every receiving run of
+# a crossing net gets a BUFx2 in front of its loads, and the allowance goes
+# on the arc into that buffer. Top ports among the loads take the allowance
+# directly. The driving net gets the 4 fF that a run output drives. The buffers are made with the network edit commands, because
+# insert_buffer crashes on this netlist (dbBlock::makeNewName).
+set buffer_of {}
 set arcs {}
-set nets_seen {}
-foreach entry $instances {
-  lassign $entry top instance_name instance
-  set prefix "$instance_name/"
-  set iterator [$instance pin_iterator]
-  while { [$iterator has_next] } {
-    set pin [$iterator next]
-    set port [regsub {\[[0-9]+\]$} [get_name [$pin port]] {}]
-    if { $port == "clk_i" } {
-      continue
-    }
-    set key [list $top $port]
-    set direction [get_property $pin direction]
-    if { ![dict exists $budgets $key] } {
-      dict set budgets $key [dict create direction $direction names {} point "" slack "" bit "" early ""]
-    }
-    dict set budgets $key names [get_name [$pin port]] 1
-    set driver ""
-    set loads {}
-    set others [$pin connected_pin_iterator]
-    while { [$others has_next] } {
-      set other [$others next]
-      if { [get_property $other is_hierarchical] } {
-        continue
-      }
-      set is_port [get_property $other is_port]
-      set other_direction [get_property $other direction]
-      if { $is_port ? $other_direction == "input" : $other_direction == "output" } {
-        set driver $other
-      } else {
-        lappend loads $other
-      }
-    }
-    $others finish
-    if { $driver == "" } {
-      continue
-    }
-    set driver_name [get_full_name $driver]
-    if { $direction == "input" } {
-      set inside {}
-      foreach load $loads {
-        if { [string first $prefix [get_full_name $load]] == 0 } {
-          lappend inside $load
-        }
-      }
-      lappend bits [list $key $driver $inside [get_full_name $pin]]
-    } else {
-      lappend bits [list $key $driver {} [get_full_name $pin]]
-    }
-    if { [dict exists $nets_seen $driver_name] } {
-      continue
-    }
-    dict set nets_seen $driver_name 1
-    set driver_run [expr { [get_property $driver is_port] ? "" : [fl_run $driver_name] }]
-    set crossing {}
-    foreach load $loads {
-      set load_run [expr { [get_property $load is_port] ? "" : [fl_run [get_full_name $load]] }]
-      if { $load_run != $driver_run } {
-        lappend crossing $load
-      }
-    }
-    if { [llength $crossing] > 0 } {
-      lappend arcs [list $driver $crossing]
-    }
+set buffer_count 0
+foreach net $nets {
+  lassign $net driver_name groups ports
+  set driver [fl_pin $driver_name]
+  if { [get_property $driver is_port] } {
+    set driver_net [[$driver term] net]
+  } else {
+    set driver_net [get_nets -of_objects $driver]
   }
-  $iterator finish
+  if { $driver_net == "" || $driver_net == "NULL" } {
+    error "port budgets: no net on $driver_name"
+  }
+  set targets {}
+  dict for {run loads} $groups {
+    set name "fl_boundary_buffer_$buffer_count"
+    make_instance $name $buffer_cell
+    set buffer_net [make_net "${name}_net"]
+    connect_pin $driver_net $name/A
+    connect_pin $buffer_net $name/Y
+    foreach load $loads {
+      set pin [fl_pin $load]
+      sta::disconnect_pin_cmd $pin
+      connect_pin $buffer_net $load
+    }
+    set input [fl_pin $name/A]
+    foreach load $loads {
+      dict set buffer_of $load $input
+    }
+    lappend targets $input
+    incr buffer_count
+  }
+  foreach port $ports {
+    lappend targets [fl_pin $port]
+  }
+  if { ![get_property $driver is_port] } {
+    set_load $output_load $driver_net
+  }
+  lappend arcs [list $driver $targets]
 }
+puts [format "port budgets: %d crossing nets, %d boundary buffers, %d s" [llength $arcs] $buffer_count \
+  [expr { [clock seconds] - $start_time }]]
 
 # Allowance and derate
 # The annotation needs the timing graph, which the first report builds.
 # Setup is timed at the WC corner only, so only WC gets the allowance.
-puts [format "port budgets: %d driver pins with loads in other runs, %d s" [llength $arcs] \
-  [expr { [clock seconds] - $start_time }]]
 report_wns
 # We annotate the wire edges ourselves in one pass over each driver's
 # fanout, because set_assigned_delay searches the fanout again for every
-# load and did not finish on the unbuffered nets with thousands of loads.
+# load and did not finish on nets with thousands of loads.
 set scene [sta::find_scene WC]
 set arc_delay [sta::time_ui_sta $allowance]
 foreach arc $arcs {
@@ -221,97 +204,133 @@ if { $sampled == 0 } {
 puts [format "port budgets: whole block timed, %d s" [expr { [clock seconds] - $start_time }]]
 
 # Time points
-# An output bit takes its driver, whose slack is the worst over every load
-# of its net. An input bit takes the loads inside its instance, whose
-# arrival includes the allowance.
+# An output bit is read at its driver, whose slack is the worst over every
+# load of its net. An input bit is read at the boundary buffers in front of
+# its loads inside the instance, which is where the run's own input port
+# sits. Each bit takes the latest P over the instances of its top.
+set points {}
 foreach bit $bits {
-  lassign $bit key driver inside pin_name
-  if { [dict get $budgets $key direction] == "input" } {
-    set arrival ""
-    set slack ""
+  lassign $bit top name direction driver_name inside
+  if { [lsearch -exact $tops $top] < 0 } {
+    continue
+  }
+  set key [list $top $name]
+  if { ![dict exists $points $key] } {
+    dict set points $key [list $direction "" ""]
+  }
+  if { $driver_name == "" } {
+    continue
+  }
+  set pins {}
+  if { $direction == "input" } {
     foreach load $inside {
-      set load_arrival [fl_arrival $load]
-      set load_slack [fl_time [get_property $load slack_max]]
-      if { $load_arrival == "" || $load_slack == "" } {
-        continue
-      }
-      if { $arrival == "" || $load_arrival > $arrival } {
-        set arrival $load_arrival
-      }
-      if { $slack == "" || $load_slack < $slack } {
-        set slack $load_slack
+      if { [dict exists $buffer_of $load] } {
+        dict set pins [dict get $buffer_of $load] 1
+      } else {
+        dict set pins [fl_pin $load] 1
       }
     }
   } else {
-    set arrival [fl_arrival $driver]
-    set slack [fl_time [get_property $driver slack_max]]
+    dict set pins [fl_pin $driver_name] 1
   }
-  if { $arrival == "" || $slack == "" } {
+  set arrival ""
+  set slack ""
+  foreach pin [dict keys $pins] {
+    set pin_arrival [fl_arrival $pin]
+    set pin_slack [fl_time [get_property $pin slack_max]]
+    if { $pin_arrival == "" || $pin_slack == "" } {
+      continue
+    }
+    if { $arrival == "" || $pin_arrival > $arrival } {
+      set arrival $pin_arrival
+    }
+    if { $slack == "" || $pin_slack < $slack } {
+      set slack $pin_slack
+    }
+  }
+  if { $arrival == "" } {
     continue
   }
   set point [expr { $arrival + $slack / 2.0 }]
-  set entry [dict get $budgets $key]
-  if { [dict get $entry point] == "" || $point > [dict get $entry point] } {
-    dict set entry point $point
-    dict set entry bit $pin_name
+  lassign [dict get $points $key] direction latest least
+  if { $latest == "" || $point > $latest } {
+    set latest $point
   }
-  if { [dict get $entry early] == "" || $point < [lindex [dict get $entry early] 0] } {
-    dict set entry early [list $point $pin_name]
+  if { $least == "" || $slack < $least } {
+    set least $slack
   }
-  if { [dict get $entry slack] == "" || $slack < [dict get $entry slack] } {
-    dict set entry slack $slack
-  }
-  dict set budgets $key $entry
+  dict set points $key [list $direction $latest $least]
 }
 
-proc fl_delay { key } {
-  set entry [dict get $::budgets $key]
-  set point [dict get $entry point]
+# Delays are rounded up to 1 ps, which never gives a run more time than its
+# time point allows.
+proc fl_delay { direction point } {
   if { $point == "" } {
     return $::default_delay
   }
-  if { [dict get $entry direction] == "input" } {
-    return [expr { ceil($point * 10) / 10.0 }]
+  if { $direction == "input" } {
+    return [expr { int(ceil($point - 1e-6)) }]
   }
-  return [expr { ceil(($::period - $point) * 10) / 10.0 }]
+  return [expr { int(ceil($::period - $point - 1e-6)) }]
+}
+
+# Rows
+# Consecutive bits of one port with the same delay share a row.
+set ports {}
+dict for {key figures} $points {
+  lassign $key top name
+  lassign $figures direction point slack
+  set index -1
+  set port $name
+  regexp {^(.*)\[([0-9]+)\]$} $name -> port index
+  dict lappend ports [list $top $port] [list $index [fl_delay $direction $point] $slack $direction]
+}
+set rows {}
+set timed 0
+foreach key [lsort -index 0 [lsort -index 1 [dict keys $ports]]] {
+  lassign $key top port
+  set run {}
+  foreach bit [concat [lsort -integer -index 0 [dict get $ports $key]] {{{} {} {} {}}}] {
+    lassign $bit index delay slack direction
+    lassign $run low high run_delay run_slack run_direction
+    if { $run != {} && $index == $high + 1 && $delay == $run_delay && ($slack == "") == ($run_slack == "") } {
+      set high $index
+      if { $slack != "" && $slack < $run_slack } {
+        set run_slack $slack
+      }
+      set run [list $low $high $run_delay $run_slack $run_direction]
+      continue
+    }
+    if { $run != {} } {
+      set name [expr { $low < 0 ? $port : ($low == $high ? "$port\[$low\]" : "$port\[$high:$low\]") }]
+      set shown [expr { $run_slack == "" ? "-" : [format %.1f $run_slack] }]
+      lappend rows [list $sizes $top $name [expr { $run_direction == "input" ? "in" : "out" }] $run_delay $shown]
+      if { $run_slack != "" } {
+        incr timed
+      }
+    }
+    set run [list $index $index $delay $slack $direction]
+  }
 }
 
 # Table
-set keys [lsort -index 0 [lsort -index 1 [dict keys $budgets]]]
 set table_name $::env(FL_PORT_BUDGETS)
 set table [open $table_name.tmp w]
-puts $table "# Generated by syn/port_budgets.tcl in make synth from the variant F netlist. Do not edit."
-puts $table [format "# Maximum port delays (ps) for the layout runs: %.0f ps allowance per arc between runs,\
-  late cell delays derated by %.2f, time point P = A + S/2, input P, output period - P." $allowance $derate]
-puts $table "# Point is the latest time point over the bus and its instances, slack the least slack of its bits."
-puts $table [format "# %-22s %-32s %-4s %5s %8s %8s %8s" top port dir bits delay point slack]
-set timed 0
-foreach key $keys {
-  set entry [dict get $budgets $key]
-  set direction [expr { [dict get $entry direction] == "input" ? "in" : "out" }]
-  if { [dict get $entry point] == "" } {
-    set figures [format "%8s %8s" - -]
-  } else {
-    set figures [format "%8.1f %8.1f" [dict get $entry point] [dict get $entry slack]]
-    incr timed
-  }
-  puts $table [format "%-24s %-32s %-4s %5d %8.1f %s" {*}$key $direction \
-    [dict size [dict get $entry names]] [fl_delay $key] $figures]
+puts $table "# Generated by syn/port_budgets.tcl from the variant F netlist at $sizes sizes\
+  (make synth[expr { $sizes == "full" ? "" : " SYN_SIZES=$sizes" }]). Do not edit."
+puts $table [format "# Maximum port delays (ps) for the layout runs: %.0f ps allowance per arc between runs into a\
+  %s in front of the loads of each receiving run, %.0f fF on each driver, late cell delays derated by %.2f,\
+  time point P = A + S/2 per bit and the latest over the instances of a top, input delay P, output delay\
+  period - P, rounded up to 1 ps. Slack is the least over the bits of a row." $allowance $buffer_cell\
+  $output_load $derate]
+puts $table [format "# %-7s %-24s %-36s %-4s %6s %8s" sizes top port dir delay slack]
+foreach row $rows {
+  puts $table [format "%-9s %-24s %-36s %-4s %6d %8s" {*}$row]
 }
 close $table
 file rename -force $table_name.tmp $table_name
-# Spread of each bus, for splitting buses whose early bits pay for late ones
-puts "port budgets: latest and earliest time point of each bus"
-foreach key $keys {
-  set entry [dict get $budgets $key]
-  if { [dict get $entry point] != "" } {
-    lassign [dict get $entry early] early early_bit
-    puts [format "%-24s %-32s %8.1f %s %8.1f %s" {*}$key [dict get $entry point] [dict get $entry bit] \
-      $early $early_bit]
-  }
-}
-puts [format "port budgets: %d ports of %d run instances, %d with a timed path, %d s" \
-  [llength $keys] [llength $instances] $timed [expr { [clock seconds] - $start_time }]]
+puts [format "port budgets: %d rows of %s sizes for %d port bits, %d rows with a timed path, %d s" \
+  [llength $rows] $sizes [dict size $points] $timed [expr { [clock seconds] - $start_time }]]
 
 # Infeasible paths
 # A path with negative slack here cannot meet the allowance and the derate

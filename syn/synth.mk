@@ -3,7 +3,8 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_DESIGN ?= fl_amo
 SYN_VARIANT ?= F
-SYN_WORK ?= $(abspath $(or $(BUILD),build))/syn_$(SYN_VARIANT)
+SYN_SIZES ?= full
+SYN_WORK ?= $(abspath $(or $(BUILD),build))/syn_$(SYN_VARIANT)$(if $(filter reduced,$(SYN_SIZES)),_reduced)
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
 SYN_CORES ?= 2
 
@@ -16,6 +17,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            WORK_HOME=$(SYN_WORK) \
            NUM_CORES=$(SYN_CORES) \
            SYN_VARIANT=$(SYN_VARIANT) \
+           SYN_SIZES=$(SYN_SIZES) \
            ABC_AREA=1
 
 .PHONY: synth synth-budgets synth-budget-check
@@ -30,9 +32,16 @@ synth:
 	@sed '/^Startpoint/,$$d' $(SYN_REPORTS)/synth_timing.rpt
 	$(if $(filter fl_amoF,$(SYN_DESIGN)$(SYN_VARIANT)),$(MAKE) --no-print-directory synth-budgets)
 
-# Port budgets of the layout runs, written to syn/port_budgets.txt from the
-# whole-block netlist of variant F, which has every unit
-SYN_BUDGET_TOPS = $(sort $(foreach run,$(PNR_RUNS),$(word 2,$(subst :, ,$(run)))))
+# Port budgets of the layout runs from the whole-block netlist of variant F,
+# which has every unit. make synth writes syn/port_budgets_full.txt for the
+# full-size runs, and make synth SYN_SIZES=reduced writes
+# syn/port_budgets_reduced.txt for the reduced runs from a netlist made at
+# FL_REDUCED_SIZES. The first script maps the port bits of the
+# run instances to leaf pins on the hierarchical link, and the second times
+# the flat netlist.
+SYN_RUN_TOPS = $(sort $(foreach run,$(PNR_RUNS),$(word 2,$(subst :, ,$(run)))))
+SYN_BUDGET_TOPS = $(sort $(foreach run,$(PNR_RUNS),$(if $(filter $(SYN_SIZES),$(word 3,$(subst :, ,$(run)))),$(word 2,$(subst :, ,$(run))))))
+SYN_BUDGET_BITS = $(SYN_WORK)/port_budget_bits.txt
 
 # Synthesis flattens the credit return into ingress, so its run has no rows
 # and no module to check.
@@ -40,8 +49,12 @@ SYN_BUDGET_UNKEPT = fl_ingress_credit_return
 
 synth-budgets:
 	@test -s $(SYN_WORK)/results/asap7/fl_amo/base/1_2_yosys.v || { echo "synth-budgets: no netlist of fl_amo"; exit 1; }
+	rm -f $(SYN_BUDGET_BITS)
+	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/port_budget_bits.tcl RUN_LOG_NAME_STEM=port_budget_bits \
+	  FL_RUN_TOPS="$(SYN_RUN_TOPS)" FL_BUDGET_BITS=$(SYN_BUDGET_BITS)
+	@test -s $(SYN_BUDGET_BITS) || { echo "synth-budgets: no port bits written"; exit 1; }
 	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/port_budgets.tcl RUN_LOG_NAME_STEM=port_budgets \
-	  FL_BUDGET_TOPS="$(SYN_BUDGET_TOPS)"
+	  FL_BUDGET_TOPS="$(SYN_BUDGET_TOPS)" FL_BUDGET_BITS=$(SYN_BUDGET_BITS)
 
 # Each run top's synthesized module timed alone against the table, one
 # OpenROAD process per top because a second link of the netlist crashes it.
