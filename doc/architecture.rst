@@ -1948,82 +1948,100 @@ Many paths between units do not start or end at a flop next to the port.
 The tracker drives its issue and acquire ports straight from its picks, and
 the line buffer takes the issue through its mux into the flops of its slot
 state. A unit run therefore has to know how much of the cycle its neighbour
-uses. ``make synth`` of variant F writes these shares into
-``syn/port_budgets.txt`` with ``syn/port_budgets.tcl``, which we can also
-run on its own with ``make synth-budgets``. The script links the whole-block
-netlist again with its hierarchy, because the synthesis keeps the boundary of
-every layout run top (the units, and ingress retry, decode and beat buffer,
-the line buffer's WB, slot state and response, the FP lanes and slices, and
-the accumulate slots and datapath).
+uses. ``make synth`` of variant F writes these shares for every bit of every
+port into ``syn/port_budgets_full.txt``, and we can also run this step alone with
+``make synth-budgets``. The synthesis keeps the boundary of every layout run
+top (the units, and ingress retry, decode and beat buffer, the line buffer's
+WB, slot state and response, the FP lanes and slices, and the accumulate
+slots and datapath), so the step can find their ports in the whole-block
+netlist.
 
-The script then times the whole block with two changes. Every net arc from
-a cell in one run to a cell in another (the top level counts as a run of its
-own) gets an annotated delay of 100 ps, the allowance for the wires and
-buffers of the level above. Late data cell delays are derated by 1.10, so
-that each run keeps a margin for placement and wires in proportion to its own
-delay. For every bit of every port of every run instance we take the arrival
-A (the later of rise and fall) and the slack S at the WC corner, and give the
-bit the time point P = A + S/2. An output bit is read at its driver, whose
-slack is the worst over every load of its net. An input bit is read at its
-loads inside the instance, so its arrival includes the allowance.
+The step has two scripts. ``syn/port_budget_bits.tcl`` links the netlist
+with its hierarchy and maps every port bit of every run instance to leaf
+pins, its driver for an output and its loads inside the instance for an
+input. It also lists every net that crosses from one run to another (the
+top level counts as a run of its own). ``syn/port_budgets.tcl`` then times
+the flat netlist, because ``insert_buffer`` crashes on the hierarchical
+database. Leaf pins have the same names in both. Three changes are made
+before timing:
 
-A run gets P as the maximum delay of an input and the period less P as the
-maximum delay of an output. P is the middle of the window between a pin's
-arrival and its required time. From one pin to the next on a path both ends
-of that window move on by at least the derated delay between them, and so
-does P. The budgets of the runs on a path therefore never add up to more
-than the cycle, whichever path is worst at each pin. For example, a
-tracker output bit that arrives at 900 ps with 400 ps of slack has P =
-1,100 ps, and the tracker sees an output delay of 1,400 ps. At the home
-interface the same bit arrives at 1,000 ps with at least 400 ps of slack, so
-its input delay is at least 1,200 ps. Each run keeps 200 ps over its
-derated delay, and the wire keeps its 100 ps.
+* each receiving run of a crossing net gets a ``BUFx2_ASAP7_75t_R`` in front
+  of its loads, and the driving net gets 4 fF, which is what a run sees at
+  its ports,
+* the net arc into that buffer gets an annotated delay of 100 ps, the
+  allowance for the wires and buffers of the level above,
+* late data cell delays are derated by 1.10, so that each run keeps a margin
+  for placement and wires in proportion to its own delay.
 
-A bus takes the latest P over its bits and over every instance of its top
-(eight FP lanes and 32 FP slices). Both ends of a net between two runs then
-take the latest point of their buses, which keeps them consistent, and the
-receiving run pays for the early bits. A port with no timed path across it
-(a constant, an unused output or ``rst_ni``) gets 500 ps. Paths with negative
-slack under the allowance and the derate cannot meet any budgets. The
-script lists them with the runs they pass and writes the table all the same.
+Every bit then gets the time point P = A + S/2 from its arrival A (the later
+of rise and fall) and its slack S at the WC corner. An output bit is read at
+its driver, whose slack is the worst over every load of its net. An input
+bit is read at the inputs of the boundary buffers in front of its loads,
+where the run's own input port sits. A run gets P as the maximum delay of an
+input and the period less P as the maximum delay of an output, rounded up
+to 1 ps.
 
-``make synth-budget-check`` times the synthesized module of every run top
-alone (the first instance by name, children included) with
-``syn/constraint.sdc`` reading the table and with the same derate, and
-prints each run's worst setup slack and the port pairs of its failing paths
-into ``budget_check.txt`` of the synthesis folder. It fails if a run has
-negative slack. A run fails there where one input bus carries a late field
-into flops and an early field straight through to an output, because the
-early field is charged the late field's point. Such a bus must be split into
-two ports.
+P is the middle of the window between a pin's arrival and its required time.
+From one pin to the next on a path both ends of that window move on by at
+least the derated delay between them, and so does P. Because every bit has
+its own P, the budgets of the runs along any path never add up to more than
+the cycle. For example, a tracker output bit that arrives at 900 ps with
+400 ps of slack has P = 1,100 ps, and the tracker sees an output delay of
+1,400 ps. At the home interface the same bit reaches the boundary buffer at
+1,000 ps with at least 400 ps of slack, so its input delay is at least
+1,200 ps. Each run keeps 200 ps over its derated delay, and the wire keeps
+its 100 ps. A top with several instances (eight FP lanes, 32 FP slices)
+takes the latest P of each bit over its instances.
 
-The SDC reads the table for the design of the run and falls back to 500 ps
-for a port the table lacks, printing its name. The top keeps 500 ps on its
-fabric and home ports. A unit input is driven by a BUFx2 and a unit output
-drives 4 fF, about 20 µm of signal wire and one buffer input. Longer wires
-at the top level get buffers of their own, which the allowance pays for.
+A table has one row for each run of consecutive bits of one port that share
+a delay, for example ``acc_lb_fp_a_o[7:4]``. The runs at reduced sizes
+(``tracker``, ``home_if``, ``monitor``, ``ingress``, ``ingress_retry`` and
+``ingress_decode``) have other field widths, so their rows cannot come from
+the full netlist. ``make synth SYN_SIZES=reduced`` makes a whole-block
+synthesis at ``FL_REDUCED_SIZES`` with the same kept boundaries in
+``build/syn_F_reduced`` and writes ``syn/port_budgets_reduced.txt`` from it.
+Each table has a sizes column and holds the rows of the runs of its own
+sizes. A port with no timed path across it (a constant, an unused output or
+``rst_ni``) gets 500 ps.
 
-The current table was made from the variant F synthesis of the current RTL
-(see Synthesis). Of its 508 ports on 59 run instances, 487 have a timed
-path. Both ``fl_ingress_credit_return`` instances are flattened into ingress
-by that synthesis, so the ``ingress_credit`` run takes 500 ps on every port
-and has no module to check. Under the allowance and the derate the whole
-block has -199.5 ps of worst setup slack, on 1,534 endpoints in three run
-sequences, all from the accumulate slots:
+``syn/constraint.sdc`` reads the rows of the run top from the table of the
+run's own sizes (the third field of ``FL_RUN``, exported as ``FL_SIZES``)
+and falls back to 500 ps for a port the table lacks, printing its name. The
+top keeps 500 ps on its fabric and home ports.
 
-* the ``rd_pass``/``rd_units`` loop from the slots through the datapath back
-  into the slots' ``slot_valid_o`` flops (-199.5 ps, 1,024 endpoints),
-* ``slot_rd_q`` of the slots into the datapath's control copies through the
-  INVx1 with 37 loads that synthesis does not buffer across the boundary
-  (-180.9 ps, 491 endpoints),
-* ``acc_trk_slot_mode_o`` through the tracker and the line buffer into the
-  slot state's ``slot_busy_o`` flops (-28.5 ps, 19 endpoints).
+``make synth-budget-check`` times the synthesized module of every run top of
+one sizes alone (the first instance by name, children included) with
+``syn/constraint.sdc`` and the derate of the table. It prints each run's
+worst setup slack and the port pairs of its failing paths into
+``budget_check.txt`` of the synthesis folder, and it fails if a run has
+negative slack. Paths with negative slack in the budget timing itself cannot
+meet any budgets, and the budget step lists them with the runs they pass.
 
-The check was run on the same netlist and table. It was not repeated with
-the runs at reduced sizes, and of the FP lanes and slices only the first
-instance was timed. Three runs pass.
+The current full-size table was made from the variant F synthesis of the
+current RTL (see Synthesis). It has 22,577 rows for 35,519 port bits on 59
+run instances, and 22,167 rows have a timed path. Both
+``fl_ingress_credit_return`` instances are flattened into ingress by that
+synthesis, so the ``ingress_credit`` run takes 500 ps on every port and has
+no module to check. The budget step took about 3 minutes (1 for the bits, 2
+for the timing with 30,416 boundary buffers). Under the allowance, the
+buffers, the 4 fF and the derate the whole block has -209.1 ps of worst
+setup slack, on 1,894 endpoints in seven run sequences. All of them start at
+one of two flops:
 
-.. list-table:: Run tops timed alone against the table (``make synth-budget-check``)
+* ``acc_trk_slot_mode_o`` of ``acc_slots``, through the tracker and the line
+  buffer into the slot state's ``slot_busy_o`` flops (-209.1 ps), the
+  manager's ``drain_slot_rd_o`` flops (-156.8 ps) and the home interface
+  (-49.1 ps),
+* ``wb_valid_o`` of ``acc_datapath``, through the manager, the line buffer's
+  WB and the home interface into the slot state's ``slot_cidx_o`` flops
+  (-143.2 ps), a line RAM write enable (-117.4 ps), the monitor (-72.0 ps)
+  and the tracker (-14.8 ps).
+
+``make synth-budget-check`` was run on the same netlist and table for the 15
+full-size run tops with a module of their own. Nine pass. Of the FP lanes
+and slices only the first instance was timed.
+
+.. list-table:: Full-size run tops timed alone against the table
    :header-rows: 1
    :widths: 20 15 65
 
@@ -2031,140 +2049,59 @@ instance was timed. Three runs pass.
      - Worst setup slack
      - Worst path
    * - ``acc_datapath``
-     - -689.4 ps
-     - ``rd_pass_i[7]`` to ``f1_held_q`` (flop)
+     - -68.8 ps
+     - ``wb_valid_o`` flop to ``wb_line_write_o``
    * - ``acc_manager``
-     - -80.9 ps
-     - ``slot_rd_q`` of ``acc_slots`` to a control copy in ``acc_datapath`` (flop to flop)
+     - -222.8 ps
+     - ``frame_rd_valid_q`` of ``acc_slots`` to ``f1_held_q`` of ``acc_datapath``
    * - ``acc_slots``
-     - -531.4 ps
-     - ``wb_pass_i[17]`` to ``wb_drain_commit_o``
+     - -101.9 ps
+     - ``acc_trk_slot_mode_o`` flop to its port
    * - ``barrier``
-     - -1.5 ps
-     - ``egr_bar_wake_ready_i`` to ``bar_csr_wake_o``
+     - -75.2 ps
+     - ``bar_trk_ready_o`` flop to its port
    * - ``csr``
-     - -36.0 ps
+     - +19.5 ps
      - ``apb_psel_i`` to ``apb_prdata_o[13]``
    * - ``egress``
-     - -695.6 ps
+     - +25.6 ps
      - ``lb_egr_rsp_i[618]`` to ``egr_ing_grant_ready_o``
-   * - ``ingress``
-     - +455.9 ps
-     - ``trk_ing_free_count_i[5]`` to ``ing_trk_alloc_valid_o``
    * - ``fp_datapath``
-     - -98.2 ps
-     - ``lb_fp_ctrl_i[9]`` to ``head_f2_q`` of lane 0, slice 0
+     - +413.7 ps
+     - ``lb_fp_a_i[461]`` to ``head_f2_q`` of lane 7, slice 0
    * - ``fp_lane``
-     - -55.0 ps
-     - ``lane_ctrl_i[9]`` to ``head_f2_q`` of slice 0
+     - +167.7 ps
+     - ``lane_fmt_f4_i[0]`` to ``lane_result_o[63]``
    * - ``fp_unit``
-     - +153.4 ps
+     - +206.5 ps
      - ``unit_a_i[13]`` to ``head_f2_q``
-   * - ``home_if``
-     - -415.5 ps
-     - ``home_hif_d_i[520]`` to ``hif_mon_fill_line_o[28]``
    * - ``ingress_beats``
-     - +201.9 ps
-     - ``pop_count_i[1]`` to ``odd_q``
-   * - ``ingress_decode``
-     - -507.1 ps
-     - ``req_i[178]`` to ``beats_o[1]``
-   * - ``ingress_retry``
-     - -32.5 ps
-     - ``lookup_rid_i[0]`` to ``lookup_granted_o``
+     - +239.2 ps
+     - ``pop_count_i[0]`` to ``odd_q``
    * - ``int_alu``
-     - -344.0 ps
-     - ``alu_operand_i[354]`` to ``alu_result_o[321]``
+     - +35.9 ps
+     - ``alu_line_i[201]`` to ``alu_result_o[172]``
    * - ``lb_response``
-     - -75.9 ps
-     - ``ex_desc_i[0]`` to ``ex_rsp_data_o[162]``
+     - +31.4 ps
+     - ``ex_desc_i[52]`` to ``ex_wb_o[100]``
    * - ``lb_slot_state``
-     - -20.6 ps
+     - -59.7 ps
      - ``issue_valid_i`` to ``slot_busy_o`` (flop)
    * - ``lb_wb``
-     - -836.9 ps
-     - ``acc_lb_wb_i[588]`` to ``write_valid_o``
+     - +21.4 ps
+     - ``acc_lb_wb_i[18]`` to ``write_mask_o[11]``
    * - ``line_buffer``
-     - -766.1 ps
-     - ``acc_lb_wb_i[588]`` to ``lb_hif_bank_wr_free_o[0]``
-   * - ``monitor``
-     - -19.2 ps
-     - ``egr_mon_wake_ready_i`` to ``mon_csr_broadcast_o``
-   * - ``tracker``
-     - -857.4 ps
-     - ``hif_trk_grant_i[6]`` to ``trk_hif_grant_txn_o[0]``
+     - -30.1 ps
+     - ``hif_lb_fill_i[544]`` to ``slot_cidx_o`` of the slot state (flop)
 
-Most of the failures come from buses whose fields have different time
-points. The late field sets the point of the whole bus, so an early field
-that passes straight through to an output is charged the late point. For
-example, ``hif_trk_grant_i`` of the tracker carries the slot (bits 5 to 1,
-point 2,168.6 ps), which goes to the slot records, and the tracker index
-(bits 11 to 6, 1,245.8 ps) and error bit, which go straight out on
-``trk_hif_grant_rid_o`` and ``trk_hif_grant_txn_o``. Such a bus must be
-split into two ports in the RTL. The buses concerned are these:
-
-.. list-table:: Buses to split
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Run and bus
-     - Early fields that fail
-     - Late fields that set the point
-   * - ``tracker`` ``hif_trk_grant_i``
-     - ``id``, ``err``
-     - ``slot``
-   * - ``lb_wb`` and ``line_buffer`` ``acc_lb_wb_i``
-     - ``line_write``, ``slot``
-     - ``flags_valid``, ``drain_commit``, ``flags``
-   * - ``line_buffer`` ``trk_lb_issue_i``
-     - ``slot``, ``desc.opcode``
-     - ``trk``
-   * - ``line_buffer`` ``acc_lb_inject_i``
-     - ``slot``
-     - ``second_half``, ``read_line``
-   * - ``line_buffer`` ``trk_lb_operand_i``
-     - ``mask``
-     - ``data``
-   * - ``egress`` ``lb_egr_rsp_i``
-     - ``rsp.rid``
-     - ``rsp.flags``
-   * - ``home_if`` ``home_hif_d_i``
-     - ``id``
-     - ``data``
-   * - ``home_if`` ``trk_hif_acq_i``
-     - ``line``
-     - ``id``
-   * - ``acc_slots`` ``wb_pass_i``
-     - ``kind``, ``last``
-     - ``acc``
-   * - ``ingress_decode`` ``req_i``
-     - ``opcode``, ``size``, ``addr`` bits 2 and 0
-     - ``rid``
-   * - ``int_alu`` ``alu_operand_i``
-     - ``data``
-     - ``mask``
-   * - ``lb_response`` ``ex_desc_i``
-     - ``opcode``, ``size``, ``offset``
-     - ``line``
-   * - ``fp_datapath`` ``lb_fp_ctrl_i`` and ``fp_lane`` ``lane_ctrl_i``
-     - ``fmt``
-     - ``ftz_out``, ``ftz_in``
-
-The ``acc_datapath``, ``acc_slots`` (``rd_units_i``) and ``acc_manager``
-failures are the infeasible paths above, which need a registered boundary
-in the RTL rather than a split. The failures of up to 61 ps on narrow
-ports (``barrier``, ``csr``, ``monitor``, ``ingress_retry``,
-``lb_slot_state``, the wake valid of ``egress``, the tracker's
-``hif_trk_slot_owned_i`` and ``home_hif_b_i`` of ``home_if``) lie on paths
-that are critical through both of their ports in the whole block. There the two points are exactly
-the derated delay apart, so the BUFx2 drive and the 4 fF load of the run
-take their time out of the margin of the derate. Layout runs without the
-derate, so these runs keep most of their 10% margin.
-
-The third group has no counterpart in the current RTL, where the slot block
-no longer takes the units and poison of an add from the datapath block (see
-Adds). Its rows stay in ``syn/port_budgets.txt`` until ``make synth`` writes
-the table again.
+Every failure but one lies on the infeasible paths above. Their bits have
+negative slack in the table, so each run on them is short by about half of
+that slack. These paths need a registered boundary in the RTL. The
+``acc_manager`` failure lies inside the run, from ``frame_rd_valid_q`` of
+``acc_slots`` into 447 flops of ``acc_datapath``. The budget timing, which
+puts a BUFx2 in front of the datapath's loads, meets this path, and in
+layout the two are separate blocks with buffers of their own. It has not
+been looked into further.
 
 Blocks
 ~~~~~~
