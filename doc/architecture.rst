@@ -1949,8 +1949,8 @@ The tracker drives its issue and acquire ports straight from its picks, and
 the line buffer takes the issue through its mux into the flops of its slot
 state. A unit run therefore has to know how much of the cycle its neighbour
 uses. ``make synth`` of variant F writes these shares for every bit of every
-port into ``syn/port_budgets_full.txt``, and we can also run this step alone with
-``make synth-budgets``. The synthesis keeps the boundary of every layout run
+port into ``syn/port_budgets_full.txt``, and we can also run this step alone
+with ``make synth-budgets``. The synthesis keeps the boundary of every layout run
 top (the units, and ingress retry, decode and beat buffer, the line buffer's
 WB, slot state and response, the FP lanes and slices, and the accumulate
 slots and datapath), so the step can find their ports in the whole-block
@@ -1961,9 +1961,9 @@ with its hierarchy and maps every port bit of every run instance to leaf
 pins, its driver for an output and its loads inside the instance for an
 input. It also lists every net that crosses from one run to another (the
 top level counts as a run of its own). ``syn/port_budgets.tcl`` then times
-the flat netlist, because ``insert_buffer`` crashes on the hierarchical
-database. Leaf pins have the same names in both. Three changes are made
-before timing:
+the flat netlist, where leaf pins have the same names. It makes its buffers
+with the network edit commands, because ``insert_buffer`` crashes on both
+links of this netlist. Three changes are made before timing:
 
 * each receiving run of a crossing net gets a ``BUFx2_ASAP7_75t_R`` in front
   of its loads, and the driving net gets 4 fF, which is what a run sees at
@@ -1994,7 +1994,8 @@ its 100 ps. A top with several instances (eight FP lanes, 32 FP slices)
 takes the latest P of each bit over its instances.
 
 A table has one row for each run of consecutive bits of one port that share
-a delay, for example ``acc_lb_fp_a_o[7:4]``. The runs at reduced sizes
+a delay, for example ``hif_lb_fill_i[543:32]`` of the line buffer. Most bits
+have a delay of their own, so most rows hold one bit. The runs at reduced sizes
 (``tracker``, ``home_if``, ``monitor``, ``ingress``, ``ingress_retry`` and
 ``ingress_decode``) have other field widths, so their rows cannot come from
 the full netlist. ``make synth SYN_SIZES=reduced`` makes a whole-block
@@ -2102,6 +2103,40 @@ that slack. These paths need a registered boundary in the RTL. The
 puts a BUFx2 in front of the datapath's loads, meets this path, and in
 layout the two are separate blocks with buffers of their own. It has not
 been looked into further.
+
+The reduced table was made from ``make synth SYN_SIZES=reduced`` of the same
+RTL. It has 3,001 rows for 7,805 port bits, and 2,971 rows have a timed
+path. Under the allowance, the buffers, the 4 fF and the derate that netlist
+has no negative slack. The budget step took about 1.5 minutes. All six
+reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
+
+.. list-table:: Reduced run tops timed alone against the table
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Run
+     - Worst setup slack
+     - Worst path
+   * - ``home_if``
+     - +18.9 ps
+     - ``home_hif_b_i[42]`` to ``hif_home_b_ready_o``
+   * - ``ingress``
+     - +373.2 ps
+     - ``trk_ing_free_count_i[1]`` to ``ing_trk_alloc_valid_o``
+   * - ``ingress_decode``
+     - +31.4 ps
+     - ``req_i[167]`` to ``alloc_o[189]``
+   * - ``ingress_retry``
+     - +34.7 ps
+     - ``lookup_rid_i[0]`` to ``lookup_granted_o``
+   * - ``monitor``
+     - +27.0 ps
+     - ``egr_mon_wake_ready_i`` to ``mon_csr_wake_o``
+   * - ``tracker``
+     - +22.5 ps
+     - ``hif_trk_slot_owned_i[1]`` to ``trk_bar_opcode_o[3]``
+
+No layout run has been made with either table yet.
 
 Blocks
 ~~~~~~
