@@ -1948,117 +1948,195 @@ Many paths between units do not start or end at a flop next to the port.
 The tracker drives its issue and acquire ports straight from its picks, and
 the line buffer takes the issue through its mux into the flops of its slot
 state. A unit run therefore has to know how much of the cycle its neighbour
-uses. ``make synth`` of variant F writes these shares into
-``syn/port_budgets.txt`` with ``syn/port_budgets.tcl``, which we can also
-run on its own with ``make synth-budgets``. The script links the whole-block
-netlist again with its hierarchy, because the synthesis keeps the boundary of
-every layout run top (the units, and ingress retry, decode and beat buffer,
-the line buffer's WB, slot state and response, the FP lanes and slices, and
-the accumulate slots and datapath). For every port of every instance of a
-run top it takes the worst path across the port at the WC corner and splits
-it into the delay before the port (from the launching flop) and the delay
-after it (to the capturing flop, setup included).
+uses. ``make synth`` of variant F writes these shares for every bit of every
+port into ``syn/port_budgets_full.txt``, and we can also run this step alone
+with ``make synth-budgets``. The synthesis keeps the boundary of every layout run
+top (the units, and ingress retry, decode and beat buffer, the line buffer's
+WB, slot state and response, the FP lanes and slices, and the accumulate
+slots and datapath), so the step can find their ports in the whole-block
+netlist.
 
-Each path keeps an allowance of 250 ps for the wires and buffers of the top
-level between the blocks. What is left of its slack is split evenly between
-the two sides, because the port buffers, drive and load that layout adds
-cost about as much on a short side as on a long one. For example, a path
-with 1,500 ps before the port and 550 ps after it has 450 ps of slack and
-200 ps to share, so the driving side gets 1,600 ps and the receiving side
-650 ps. The driving run then sees a maximum output delay of 900 ps (2,500 ps
-less its share), and the receiving run a maximum input delay of 1,850 ps.
-Where one end of
-the path is a port of the top, that end keeps its 500 ps and the unit gets
-all of the slack that is left. A port with no timed path across it (a
-constant, an unused output or ``rst_ni``) gets 500 ps.
+The step has two scripts. ``syn/port_budget_bits.tcl`` links the netlist
+with its hierarchy and maps every port bit of every run instance to leaf
+pins, its driver for an output and its loads inside the instance for an
+input. It also lists every net that crosses from one run to another (the
+top level counts as a run of its own). ``syn/port_budgets.tcl`` then times
+the flat netlist, where leaf pins have the same names. It makes its buffers
+with the network edit commands, because ``insert_buffer`` crashes on both
+links of this netlist. Three changes are made before timing:
 
-The table holds one budget per port, keyed by port name, so it also serves
-the runs at reduced sizes. A bus takes the longest delays before and after
-the port over all its bits and over every instance of its top (eight FP
-lanes and 32 FP slices). Buses joined by a net from an output of one run to
-an input of another form a group, and each group is split once from its
-longest delays. Folded bus by bus, a struct input such as the WB block's
-``acc_lb_wb_i`` took its longest delay after the port from one field while
-the accumulate datapath took its share from a shorter one, and 15 pairs of
-buses added up to more than the cycle. Within a group the two budgets of
-every pair add up to exactly the cycle less the allowance. The script
-checks this for every net from one run to another and fails without
-writing the table if a pair leaves less than the allowance.
+* each receiving run of a crossing net gets a ``BUFx2_ASAP7_75t_R`` in front
+  of its loads, and the driving net gets 4 fF, which is what a run sees at
+  its ports,
+* the net arc into that buffer gets an annotated delay of 100 ps, the
+  allowance for the wires and buffers of the level above,
+* late data cell delays are derated by 1.10, so that each run keeps a margin
+  for placement and wires in proportion to its own delay.
 
-The SDC reads the table for the design of the run and falls back to 500 ps
-for a port the table lacks, printing its name. The top keeps 500 ps on its
-fabric and home ports. A unit input is driven by a BUFx2 and a unit output
-drives 4 fF, about 20 µm of signal wire and one buffer input. Longer wires
-at the top level get buffers of their own, which the allowance pays for.
+Every bit then gets the time point P = A + S/2 from its arrival A (the later
+of rise and fall) and its slack S at the WC corner. An output bit is read at
+its driver, whose slack is the worst over every load of its net. An input
+bit is read at the inputs of the boundary buffers in front of its loads,
+where the run's own input port sits. A run gets P as the maximum delay of an
+input and the period less P as the maximum delay of an output, rounded up
+to 1 ps.
 
-The table was made from a synthesis of 662,598 cells with +155.1 ps of
-worst setup slack before placement. Of its 498 ports, 477 have a timed path.
-Both ``fl_ingress_credit_return`` instances are flattened into ingress by
-that synthesis, so the ``ingress_credit`` run takes 500 ps on every port.
-The groups with the least slack are below.
+P is the middle of the window between a pin's arrival and its required time.
+From one pin to the next on a path both ends of that window move on by at
+least the derated delay between them, and so does P. Because every bit has
+its own P, the budgets of the runs along any path never add up to more than
+the cycle. For example, a tracker output bit that arrives at 900 ps with
+400 ps of slack has P = 1,100 ps, and the tracker sees an output delay of
+1,400 ps. At the home interface the same bit reaches the boundary buffer at
+1,000 ps with at least 400 ps of slack, so its input delay is at least
+1,200 ps. Each run keeps 200 ps over its derated delay, and the wire keeps
+its 100 ps. A top with several instances (eight FP lanes, 32 FP slices)
+takes the latest P of each bit over its instances.
 
-.. list-table:: Groups with the least slack
+A table has one row for each run of consecutive bits of one port that share
+a delay, for example ``hif_lb_fill_i[543:32]`` of the line buffer. Most bits
+have a delay of their own, so most rows hold one bit. The runs at reduced sizes
+(``tracker``, ``home_if``, ``monitor``, ``ingress``, ``ingress_retry`` and
+``ingress_decode``) have other field widths, so their rows cannot come from
+the full netlist. ``make synth SYN_SIZES=reduced`` makes a whole-block
+synthesis at ``FL_REDUCED_SIZES`` with the same kept boundaries in
+``build/syn_F_reduced`` and writes ``syn/port_budgets_reduced.txt`` from it.
+Each table has a sizes column and holds the rows of the runs of its own
+sizes. A port with no timed path across it (a constant, an unused output or
+``rst_ni``) gets 500 ps.
+
+``syn/constraint.sdc`` reads the rows of the run top from the table of the
+run's own sizes (the third field of ``FL_RUN``, exported as ``FL_SIZES``)
+and falls back to 500 ps for a port the table lacks, printing its name. The
+top keeps 500 ps on its fabric and home ports.
+
+``make synth-budget-check`` times the synthesized module of every run top of
+one sizes alone (the first instance by name, children included) with
+``syn/constraint.sdc`` and the derate of the table. It prints each run's
+worst setup slack and the port pairs of its failing paths into
+``budget_check.txt`` of the synthesis folder, and it fails if a run has
+negative slack. Paths with negative slack in the budget timing itself cannot
+meet any budgets, and the budget step lists them with the runs they pass.
+
+The current full-size table was made from the variant F synthesis of the
+current RTL (see Synthesis). It has 22,577 rows for 35,519 port bits on 59
+run instances, and 22,167 rows have a timed path. Both
+``fl_ingress_credit_return`` instances are flattened into ingress by that
+synthesis, so the ``ingress_credit`` run takes 500 ps on every port and has
+no module to check. The budget step took about 3 minutes (1 for the bits, 2
+for the timing with 30,416 boundary buffers). Under the allowance, the
+buffers, the 4 fF and the derate the whole block has -209.1 ps of worst
+setup slack, on 1,894 endpoints in seven run sequences. All of them start at
+one of two flops:
+
+* ``acc_trk_slot_mode_o`` of ``acc_slots``, through the tracker and the line
+  buffer into the slot state's ``slot_busy_o`` flops (-209.1 ps), the
+  manager's ``drain_slot_rd_o`` flops (-156.8 ps) and the home interface
+  (-49.1 ps),
+* ``wb_valid_o`` of ``acc_datapath``, through the manager, the line buffer's
+  WB and the home interface into the slot state's ``slot_cidx_o`` flops
+  (-143.2 ps), a line RAM write enable (-117.4 ps), the monitor (-72.0 ps)
+  and the tracker (-14.8 ps).
+
+``make synth-budget-check`` was run on the same netlist and table for the 15
+full-size run tops with a module of their own. Nine pass. Of the FP lanes
+and slices only the first instance was timed.
+
+.. list-table:: Full-size run tops timed alone against the table
    :header-rows: 1
-   :widths: 40 12 12 12 12 12
+   :widths: 20 15 65
 
-   * - Ports
-     - Before
-     - After
-     - Slack
-     - Driving share
-     - Receiving share
-   * - ``rd_pass_o`` of ``acc_slots`` into ``rd_pass_i`` of ``acc_datapath``
-     - 1,444.2 ps
-     - 1,106.9 ps
-     - -51.1 ps
-     - 1,293.7 ps
-     - 956.3 ps
-   * - The tracker's ``trk_lb_issue_o`` into the line buffer and the
-       accumulate manager
-     - 1,888.1 ps
-     - 479.9 ps
-     - +132.0 ps
-     - 1,829.1 ps
-     - 420.9 ps
-   * - ``rd_units_o`` of ``acc_datapath`` into ``rd_units_i`` of
-       ``acc_slots``
-     - 2,066.1 ps
-     - 222.1 ps
-     - +211.7 ps
-     - 2,047.0 ps
-     - 203.0 ps
-   * - ``hif_trk_grant_o`` and ``hif_home_e_o`` of the home interface into
-       the tracker
-     - 1,377.2 ps
-     - 690.3 ps
-     - +432.5 ps
-     - 1,468.5 ps
-     - 781.6 ps
-   * - The tracker's ``trk_lb_issue_valid_o`` into the line buffer and
-       egress
-     - 1,510.0 ps
-     - 539.7 ps
-     - +450.3 ps
-     - 1,610.2 ps
-     - 639.8 ps
-   * - The tracker's ``trk_hif_acq_o`` into the home interface
-     - 1,001.8 ps
-     - 1,037.9 ps
-     - +460.4 ps
-     - 1,107.0 ps
-     - 1,143.0 ps
+   * - Run
+     - Worst setup slack
+     - Worst path
+   * - ``acc_datapath``
+     - -68.8 ps
+     - ``wb_valid_o`` flop to ``wb_line_write_o``
+   * - ``acc_manager``
+     - -222.8 ps
+     - ``frame_rd_valid_q`` of ``acc_slots`` to ``f1_held_q`` of ``acc_datapath``
+   * - ``acc_slots``
+     - -101.9 ps
+     - ``acc_trk_slot_mode_o`` flop to its port
+   * - ``barrier``
+     - -75.2 ps
+     - ``bar_trk_ready_o`` flop to its port
+   * - ``csr``
+     - +19.5 ps
+     - ``apb_psel_i`` to ``apb_prdata_o[13]``
+   * - ``egress``
+     - +25.6 ps
+     - ``lb_egr_rsp_i[618]`` to ``egr_ing_grant_ready_o``
+   * - ``fp_datapath``
+     - +413.7 ps
+     - ``lb_fp_a_i[461]`` to ``head_f2_q`` of lane 7, slice 0
+   * - ``fp_lane``
+     - +167.7 ps
+     - ``lane_fmt_f4_i[0]`` to ``lane_result_o[63]``
+   * - ``fp_unit``
+     - +206.5 ps
+     - ``unit_a_i[13]`` to ``head_f2_q``
+   * - ``ingress_beats``
+     - +239.2 ps
+     - ``pop_count_i[0]`` to ``odd_q``
+   * - ``int_alu``
+     - +35.9 ps
+     - ``alu_line_i[201]`` to ``alu_result_o[172]``
+   * - ``lb_response``
+     - +31.4 ps
+     - ``ex_desc_i[52]`` to ``ex_wb_o[100]``
+   * - ``lb_slot_state``
+     - -59.7 ps
+     - ``issue_valid_i`` to ``slot_busy_o`` (flop)
+   * - ``lb_wb``
+     - +21.4 ps
+     - ``acc_lb_wb_i[18]`` to ``write_mask_o[11]``
+   * - ``line_buffer``
+     - -30.1 ps
+     - ``hif_lb_fill_i[544]`` to ``slot_cidx_o`` of the slot state (flop)
 
-In the first three groups the folded path has less slack than the
-allowance, so both sides get less than they took in synthesis. Most of the
-1,444.2 ps before ``rd_pass_i`` is one INVx1 in the slot block that drives 37
-loads in the datapath (1,048.1 ps), because synthesis does not buffer a net
-across a kept boundary. Placement buffers it, so we expect the two runs to
-meet these shares. The layout runs show whether they do.
+Every failure but one lies on the infeasible paths above. Their bits have
+negative slack in the table, so each run on them is short by about half of
+that slack. These paths need a registered boundary in the RTL. The
+``acc_manager`` failure lies inside the run, from ``frame_rd_valid_q`` of
+``acc_slots`` into 447 flops of ``acc_datapath``. The budget timing, which
+puts a BUFx2 in front of the datapath's loads, meets this path, and in
+layout the two are separate blocks with buffers of their own. It has not
+been looked into further.
 
-The third group has no counterpart in the current RTL, where the slot block
-no longer takes the units and poison of an add from the datapath block (see
-Adds). Its rows stay in ``syn/port_budgets.txt`` until ``make synth`` writes
-the table again.
+The reduced table was made from ``make synth SYN_SIZES=reduced`` of the same
+RTL. It has 3,001 rows for 7,805 port bits, and 2,971 rows have a timed
+path. Under the allowance, the buffers, the 4 fF and the derate that netlist
+has no negative slack. The budget step took about 1.5 minutes. All six
+reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
+
+.. list-table:: Reduced run tops timed alone against the table
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Run
+     - Worst setup slack
+     - Worst path
+   * - ``home_if``
+     - +18.9 ps
+     - ``home_hif_b_i[42]`` to ``hif_home_b_ready_o``
+   * - ``ingress``
+     - +373.2 ps
+     - ``trk_ing_free_count_i[1]`` to ``ing_trk_alloc_valid_o``
+   * - ``ingress_decode``
+     - +31.4 ps
+     - ``req_i[167]`` to ``alloc_o[189]``
+   * - ``ingress_retry``
+     - +34.7 ps
+     - ``lookup_rid_i[0]`` to ``lookup_granted_o``
+   * - ``monitor``
+     - +27.0 ps
+     - ``egr_mon_wake_ready_i`` to ``mon_csr_wake_o``
+   * - ``tracker``
+     - +22.5 ps
+     - ``hif_trk_slot_owned_i[1]`` to ``trk_bar_opcode_o[3]``
+
+No layout run has been made with either table yet.
 
 Blocks
 ~~~~~~

@@ -1,10 +1,6 @@
 # Port budgets of the layout run tops from the whole-block netlist
 
 source $::env(SCRIPTS_DIR)/load.tcl
-
-# The flat database has lost the unit boundaries, so we link the netlist
-# again with its hierarchy to reach the port pins of every kept module.
-set ::env(OPENROAD_HIERARCHICAL) 1
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
 set reset_flops [get_cells -quiet {u_reset_sync.*}]
@@ -13,15 +9,23 @@ if { [llength $reset_flops] > 0 } {
 }
 
 # Budget rule
-# Each path between two runs keeps the allowance for the wires and buffers of
-# the level above. The rest of its slack is split evenly between the two
-# sides, because the port buffers, drive and load that layout adds cost
-# about the same on a short side as on a long one. A top-level port keeps its
-# own delay, so on a path from or to one the unit side gets all the slack
-# left. A port with no timed path across it keeps the default.
+# We time the whole block with an allowance on every net arc from one run
+# to another (the top level is a run too) and with late data cell delays
+# derated, so that each run keeps a margin in proportion to its own delay.
+# Every boundary bit then gets the time point P = A + S/2 from its arrival
+# and slack. Along any arc the later pin's P exceeds the earlier one's by at
+# least the derated delay between them, so budgets built from P add up
+# whichever path is worst at each pin.
 set period [get_property [get_clocks clk_i] period]
-set allowance 250.0
-set default_delay 500.0
+set allowance 100.0
+set derate 1.10
+set default_delay 500
+set buffer_cell BUFx2_ASAP7_75t_R
+set output_load 4
+set sizes $::env(FL_SIZES)
+set tops $::env(FL_BUDGET_TOPS)
+set start_time [clock seconds]
+fconfigure stdout -buffering line
 
 proc fl_time { value } {
   if { ![string is double -strict $value] || abs($value) > 1e6 } {
@@ -30,297 +34,337 @@ proc fl_time { value } {
   return $value
 }
 
-# Worst path across one port pin of an instance: the delay from the launch
-# to the port, the delay from the port to the capture (setup included), the
-# slack, whether either end is a top-level port, and the port pins of other
-# instances on the same net.
-proc fl_port_path { instance pin } {
-  set prefix "$instance/"
-  set length [string length $prefix]
-  set is_input [expr { [get_property $pin direction] == "input" }]
-  set driver ""
-  set driver_is_port 0
-  set worst_slack ""
-  set worst_is_port 0
-  set crossed {}
-  set pins [$pin connected_pin_iterator]
-  while { [$pins has_next] } {
-    set other [$pins next]
-    set name [get_full_name $other]
-    if { [get_property $other is_hierarchical] } {
-      lappend crossed $name
-      continue
-    }
-    set is_port [get_property $other is_port]
-    set direction [get_property $other direction]
-    if { $is_port ? $direction == "input" : $direction == "output" } {
-      set driver $other
-      set driver_is_port $is_port
-      continue
-    }
-    set inside [expr { !$is_port && [string equal -length $length $prefix $name] }]
-    if { $inside != $is_input } {
-      continue
-    }
-    set slack [fl_time [get_property $other slack_max]]
-    if { $slack != "" && ($worst_slack == "" || $slack < $worst_slack) } {
-      set worst_slack $slack
-      set worst_is_port $is_port
+proc fl_pin { name } {
+  set pin [sta::find_pin [regsub {^port:} $name {}]]
+  if { $pin == "NULL" || $pin == "" } {
+    error "port budgets: no pin $name in the flat netlist"
+  }
+  return $pin
+}
+
+# Bits and crossing nets from port_budget_bits.tcl
+set run_names {}
+set bits {}
+set nets {}
+set file [open $::env(FL_BUDGET_BITS) r]
+while { [gets $file line] >= 0 } {
+  switch -- [lindex $line 0] {
+    run { dict set run_names [lindex $line 1] 1 }
+    bit { lappend bits [lrange $line 1 end] }
+    net { lappend nets [lrange $line 1 end] }
+    default { error "port budgets: unparsed line in $::env(FL_BUDGET_BITS): $line" }
+  }
+}
+close $file
+
+# Innermost run around a leaf pin, "" for the top level
+set run_of_cell {}
+proc fl_run { pin_name } {
+  set cell [string range $pin_name 0 [expr { [string last "/" $pin_name] - 1 }]]
+  if { [dict exists $::run_of_cell $cell] } {
+    return [dict get $::run_of_cell $cell]
+  }
+  set scope $cell
+  set run ""
+  while { [set cut [string last "/" $scope]] > 0 } {
+    set scope [string range $scope 0 [expr { $cut - 1 }]]
+    if { [dict exists $::run_names $scope] } {
+      set run $scope
+      break
     }
   }
-  $pins finish
-  if { $driver == "" || $worst_slack == "" } {
-    return {}
+  dict set ::run_of_cell $cell $run
+  return $run
+}
+
+# Boundary buffers
+# A run sees a BUFx2 driving each of its inputs, so every receiving run of
+# a crossing net gets a BUFx2 in front of its loads, and the allowance goes
+# on the arc into that buffer. Top ports among the loads take the allowance
+# directly. The driving net gets the 4 fF that a run output drives. The buffers are made with the network edit commands, because
+# insert_buffer crashes on this netlist (dbBlock::makeNewName).
+set buffer_of {}
+set arcs {}
+set buffer_count 0
+foreach net $nets {
+  lassign $net driver_name groups ports
+  set driver [fl_pin $driver_name]
+  if { [get_property $driver is_port] } {
+    set driver_net [[$driver term] net]
+  } else {
+    set driver_net [get_nets -of_objects $driver]
   }
+  if { $driver_net == "" || $driver_net == "NULL" } {
+    error "port budgets: no net on $driver_name"
+  }
+  set targets {}
+  dict for {run loads} $groups {
+    set name "fl_boundary_buffer_$buffer_count"
+    make_instance $name $buffer_cell
+    set buffer_net [make_net "${name}_net"]
+    connect_pin $driver_net $name/A
+    connect_pin $buffer_net $name/Y
+    foreach load $loads {
+      set pin [fl_pin $load]
+      sta::disconnect_pin_cmd $pin
+      connect_pin $buffer_net $load
+    }
+    set input [fl_pin $name/A]
+    foreach load $loads {
+      dict set buffer_of $load $input
+    }
+    lappend targets $input
+    incr buffer_count
+  }
+  foreach port $ports {
+    lappend targets [fl_pin $port]
+  }
+  if { ![get_property $driver is_port] } {
+    set_load $output_load $driver_net
+  }
+  lappend arcs [list $driver $targets]
+}
+puts [format "port budgets: %d crossing nets, %d boundary buffers, %d s" [llength $arcs] $buffer_count \
+  [expr { [clock seconds] - $start_time }]]
+
+# Allowance and derate
+# The annotation needs the timing graph, which the first report builds.
+# Setup is timed at the WC corner only, so only WC gets the allowance.
+report_wns
+# We annotate the wire edges ourselves in one pass over each driver's
+# fanout, because set_assigned_delay searches the fanout again for every
+# load and did not finish on nets with thousands of loads.
+set scene [sta::find_scene WC]
+set arc_delay [sta::time_ui_sta $allowance]
+foreach arc $arcs {
+  lassign $arc driver loads
+  set targets {}
+  foreach load $loads {
+    foreach vertex [$load vertices] {
+      dict set targets $vertex 1
+    }
+  }
+  foreach vertex [$driver vertices] {
+    set edges [$vertex out_edge_iterator]
+    while { [$edges has_next] } {
+      set edge [$edges next]
+      if { [dict exists $targets [$edge to]] } {
+        foreach timing_arc [$edge timing_arcs] {
+          sta::set_arc_delay $edge $timing_arc $scene max $arc_delay
+        }
+      }
+    }
+    $edges finish
+  }
+}
+set_timing_derate -late -data -cell_delay $derate
+
+# Pin queries between partial updates of the timing took many minutes, so
+# the whole block is timed once here before any query.
+report_wns
+report_tns
+
+proc fl_arrival { pin } {
   set arrivals {}
   foreach edge {rise fall} {
-    set arrival [fl_time [get_property $driver arrival_max_$edge]]
+    set arrival [fl_time [get_property $pin arrival_max_$edge]]
     if { $arrival != "" } {
       lappend arrivals $arrival
     }
   }
   if { [llength $arrivals] == 0 } {
-    return {}
+    return ""
   }
-  set before [tcl::mathfunc::max {*}$arrivals]
-  set after [expr { $::period - $before - $worst_slack }]
-  return [list $before $after $worst_slack $driver_is_port $worst_is_port $crossed]
+  return [tcl::mathfunc::max {*}$arrivals]
 }
 
-proc fl_split { before after slack fixed_before fixed_after } {
-  set spare [expr { $slack - $::allowance }]
-  if { $fixed_before } {
-    return [list $before [expr { $after + $spare }]]
-  } elseif { $fixed_after } {
-    return [list [expr { $before + $spare }] $after]
+# An allowance that does not show in the arrival times would leave the
+# budgets silently too loose, so a sample of the arcs is checked first.
+set sampled 0
+foreach arc $arcs {
+  lassign $arc driver loads
+  set load [lindex $loads 0]
+  set before [fl_time [get_property $driver arrival_max_rise]]
+  set after [fl_time [get_property $load arrival_max_rise]]
+  if { $before == "" || $after == "" } {
+    continue
   }
-  return [list [expr { $before + $spare / 2 }] [expr { $after + $spare / 2 }]]
+  if { abs($after - $before - $allowance) > 0.5 } {
+    error "port budgets: [get_full_name $driver] -> [get_full_name $load] adds\
+      [format %.1f [expr { $after - $before }]] ps, not the allowance"
+  }
+  if { [incr sampled] == 50 } {
+    break
+  }
+}
+if { $sampled == 0 } {
+  error "port budgets: no timed arc between runs to check the allowance on"
 }
 
-# Run top instances
-set tops $::env(FL_BUDGET_TOPS)
-set instances {}
-foreach module_instance [[ord::get_db_block] getModInsts] {
-  set top [lindex [split [[$module_instance getMaster] getName] "\$"] 0]
-  if { [lsearch -exact $tops $top] >= 0 } {
-    lappend instances [list $top [$module_instance getHierarchicalName]]
+puts [format "port budgets: whole block timed, %d s" [expr { [clock seconds] - $start_time }]]
+
+# Time points
+# An output bit is read at its driver, whose slack is the worst over every
+# load of its net. An input bit is read at the boundary buffers in front of
+# its loads inside the instance, which is where the run's own input port
+# sits. Each bit takes the latest P over the instances of its top.
+set points {}
+foreach bit $bits {
+  lassign $bit top name direction driver_name inside
+  if { [lsearch -exact $tops $top] < 0 } {
+    continue
   }
-}
-
-# Paths by port
-# An entry keeps the longest delays before and after the port over its bits
-# and over every instance of its top, and the bit with the least slack.
-set budgets {}
-set port_of_pin {}
-set crossings {}
-foreach entry $instances {
-  lassign $entry top escaped
-  set instance [sta::find_instance $escaped]
-  set instance_name [get_full_name $instance]
-  set pins [$instance pin_iterator]
-  while { [$pins has_next] } {
-    set pin [$pins next]
-    set bit [get_name [$pin port]]
-    set port [regsub {\[[0-9]+\]$} $bit {}]
-    if { $port == "clk_i" } {
-      continue
-    }
-    set key [list $top $port]
-    if { ![dict exists $budgets $key] } {
-      dict set budgets $key [dict create direction [get_property $pin direction] bits {} \
-        before "" after "" fixed_before 0 fixed_after 0 worst {} delay ""]
-    }
-    set bits [dict get $budgets $key bits]
-    if { [lsearch -exact $bits $bit] < 0 } {
-      dict set budgets $key bits [lappend bits $bit]
-    }
-    set pin_name [get_full_name $pin]
-    dict set port_of_pin $pin_name $key
-
-    set path [fl_port_path $instance_name $pin]
-    if { $path == {} } {
-      continue
-    }
-    lassign $path before after slack fixed_before fixed_after crossed
-    if { [dict get $budgets $key direction] == "output" } {
-      dict set crossings $pin_name $crossed
-    }
-    set entry [dict get $budgets $key]
-    foreach field {before after} {
-      set value [set $field]
-      if { [dict get $entry $field] == "" || $value > [dict get $entry $field] } {
-        dict set entry $field $value
+  set key [list $top $name]
+  if { ![dict exists $points $key] } {
+    dict set points $key [list $direction "" ""]
+  }
+  if { $driver_name == "" } {
+    continue
+  }
+  set pins {}
+  if { $direction == "input" } {
+    foreach load $inside {
+      if { [dict exists $buffer_of $load] } {
+        dict set pins [dict get $buffer_of $load] 1
+      } else {
+        dict set pins [fl_pin $load] 1
       }
     }
-    dict set entry fixed_before [expr { [dict get $entry fixed_before] || $fixed_before }]
-    dict set entry fixed_after [expr { [dict get $entry fixed_after] || $fixed_after }]
-    set worst [dict get $entry worst]
-    if { $worst == {} || $slack < [lindex $worst 1] } {
-      dict set entry worst [list $pin_name $slack $before $after]
-    }
-    dict set budgets $key $entry
-  }
-  $pins finish
-}
-
-# Groups
-# Ports joined by a net from an output of one run to an input of another
-# form a group, which is folded into one path with the longest delays before
-# and after the port over all its bits. Every port of a group then gets its
-# side of the same split, so one pair of budgets per bus holds for every bit
-# and every net between the buses.
-set group_of {}
-proc fl_group { key } {
-  while { [dict exists $::group_of $key] } {
-    set key [dict get $::group_of $key]
-  }
-  return $key
-}
-
-dict for {pin_name crossed} $crossings {
-  set driver_group [fl_group [dict get $port_of_pin $pin_name]]
-  foreach other $crossed {
-    if { ![dict exists $port_of_pin $other] } {
-      continue
-    }
-    set load_key [dict get $port_of_pin $other]
-    if { [dict get $budgets $load_key direction] != "input" || [dict get $budgets $load_key worst] == {} } {
-      continue
-    }
-    set load_group [fl_group $load_key]
-    if { $load_group != $driver_group } {
-      dict set group_of $load_group $driver_group
-    }
-  }
-}
-
-set groups {}
-dict for {key entry} $budgets {
-  if { [dict get $entry worst] == {} } {
-    continue
-  }
-  set group [fl_group $key]
-  if { ![dict exists $groups $group] } {
-    dict set groups $group [dict create before 0.0 after 0.0 fixed_before 0 fixed_after 0]
-  }
-  set fold [dict get $groups $group]
-  foreach field {before after} {
-    dict set fold $field [expr { max([dict get $fold $field], [dict get $entry $field]) }]
-  }
-  foreach field {fixed_before fixed_after} {
-    dict set fold $field [expr { [dict get $fold $field] || [dict get $entry $field] }]
-  }
-  dict set groups $group $fold
-}
-
-# Budgets
-foreach key [dict keys $budgets] {
-  set entry [dict get $budgets $key]
-  if { [dict get $entry worst] == {} } {
-    continue
-  }
-  set fold [dict get $groups [fl_group $key]]
-  set before [dict get $fold before]
-  set after [dict get $fold after]
-  set slack [expr { $period - $before - $after }]
-  lassign [fl_split $before $after $slack [dict get $fold fixed_before] \
-    [dict get $fold fixed_after]] budget_before budget_after
-  if { [dict get $entry direction] == "input" } {
-    set delay [expr { $period - $budget_after }]
   } else {
-    set delay [expr { $period - $budget_before }]
+    dict set pins [fl_pin $driver_name] 1
   }
-  dict set entry slack $slack
-  dict set entry group_before $before
-  dict set entry group_after $after
-  dict set entry budget_before $budget_before
-  dict set entry budget_after $budget_after
-  dict set entry delay [expr { ceil($delay * 10) / 10.0 }]
-  dict set budgets $key $entry
+  set arrival ""
+  set slack ""
+  foreach pin [dict keys $pins] {
+    set pin_arrival [fl_arrival $pin]
+    set pin_slack [fl_time [get_property $pin slack_max]]
+    if { $pin_arrival == "" || $pin_slack == "" } {
+      continue
+    }
+    if { $arrival == "" || $pin_arrival > $arrival } {
+      set arrival $pin_arrival
+    }
+    if { $slack == "" || $pin_slack < $slack } {
+      set slack $pin_slack
+    }
+  }
+  if { $arrival == "" } {
+    continue
+  }
+  set point [expr { $arrival + $slack / 2.0 }]
+  lassign [dict get $points $key] direction latest least
+  if { $latest == "" || $point > $latest } {
+    set latest $point
+  }
+  if { $least == "" || $slack < $least } {
+    set least $slack
+  }
+  dict set points $key [list $direction $latest $least]
 }
 
-proc fl_delay { key } {
-  set delay [dict get $::budgets $key delay]
-  if { $delay == "" } {
+# Delays are rounded up to 1 ps, which never gives a run more time than its
+# time point allows.
+proc fl_delay { direction point } {
+  if { $point == "" } {
     return $::default_delay
   }
-  return $delay
+  if { $direction == "input" } {
+    return [expr { int(ceil($point - 1e-6)) }]
+  }
+  return [expr { int(ceil($::period - $point - 1e-6)) }]
 }
 
-# Check
-# On every net from an output of one run to an input of another, the time
-# that the two runs may take inside must leave the allowance free.
-set checked 0
-set failures {}
-dict for {pin_name crossed} $crossings {
-  set driver_key [dict get $port_of_pin $pin_name]
-  foreach other $crossed {
-    if { ![dict exists $port_of_pin $other] } {
+# Rows
+# Consecutive bits of one port with the same delay share a row.
+set ports {}
+dict for {key figures} $points {
+  lassign $key top name
+  lassign $figures direction point slack
+  set index -1
+  set port $name
+  regexp {^(.*)\[([0-9]+)\]$} $name -> port index
+  dict lappend ports [list $top $port] [list $index [fl_delay $direction $point] $slack $direction]
+}
+set rows {}
+set timed 0
+foreach key [lsort -index 0 [lsort -index 1 [dict keys $ports]]] {
+  lassign $key top port
+  set run {}
+  foreach bit [concat [lsort -integer -index 0 [dict get $ports $key]] {{{} {} {} {}}}] {
+    lassign $bit index delay slack direction
+    lassign $run low high run_delay run_slack run_direction
+    if { $run != {} && $index == $high + 1 && $delay == $run_delay && ($slack == "") == ($run_slack == "") } {
+      set high $index
+      if { $slack != "" && $slack < $run_slack } {
+        set run_slack $slack
+      }
+      set run [list $low $high $run_delay $run_slack $run_direction]
       continue
     }
-    set load_key [dict get $port_of_pin $other]
-    if { [dict get $budgets $load_key direction] != "input" } {
-      continue
+    if { $run != {} } {
+      set name [expr { $low < 0 ? $port : ($low == $high ? "$port\[$low\]" : "$port\[$high:$low\]") }]
+      set shown [expr { $run_slack == "" ? "-" : [format %.1f $run_slack] }]
+      lappend rows [list $sizes $top $name [expr { $run_direction == "input" ? "in" : "out" }] $run_delay $shown]
+      if { $run_slack != "" } {
+        incr timed
+      }
     }
-    if { [dict get $budgets $load_key delay] == "" } {
-      continue
-    }
-    incr checked
-    set inside [expr { 2 * $period - [fl_delay $driver_key] - [fl_delay $load_key] }]
-    if { $inside + $allowance > $period + 0.05 } {
-      lappend failures [format "%s -> %s: %.1f ps inside the two runs" $pin_name $other $inside]
-    }
+    set run [list $index $index $delay $slack $direction]
   }
 }
 
 # Table
-set keys [lsort -index 0 [lsort -index 1 [dict keys $budgets]]]
 set table_name $::env(FL_PORT_BUDGETS)
 set table [open $table_name.tmp w]
-puts $table "# Generated by syn/port_budgets.tcl in make synth from the variant F netlist. Do not edit."
-puts $table "# Maximum port delays (ps) for the layout runs, with [format %.0f $allowance] ps of each path kept for top-level wires."
-puts $table "# Slack, before and after give the folded path of the port's group, whose two budgets add up to the cycle less the allowance."
-puts $table [format "# %-22s %-32s %-4s %5s %8s %8s %8s %8s" top port dir bits delay slack before after]
-foreach key $keys {
-  set entry [dict get $budgets $key]
-  set direction [expr { [dict get $entry direction] == "input" ? "in" : "out" }]
-  if { [dict get $entry worst] == {} } {
-    set figures [format "%8s %8s %8s" - - -]
-  } else {
-    set figures [format "%8.1f %8.1f %8.1f" [dict get $entry slack] [dict get $entry group_before] \
-      [dict get $entry group_after]]
-  }
-  puts $table [format "%-24s %-32s %-4s %5d %8.1f %s" {*}$key $direction \
-    [llength [dict get $entry bits]] [fl_delay $key] $figures]
+puts $table "# Generated by syn/port_budgets.tcl from the variant F netlist at $sizes sizes\
+  (make synth[expr { $sizes == "full" ? "" : " SYN_SIZES=$sizes" }]). Do not edit."
+puts $table [format "# Maximum port delays (ps) for the layout runs: %.0f ps allowance per arc between runs into a\
+  %s in front of the loads of each receiving run, %.0f fF on each driver, late cell delays derated by %.2f,\
+  time point P = A + S/2 per bit and the latest over the instances of a top, input delay P, output delay\
+  period - P, rounded up to 1 ps. Slack is the least over the bits of a row." $allowance $buffer_cell\
+  $output_load $derate]
+puts $table [format "# %-7s %-24s %-36s %-4s %6s %8s" sizes top port dir delay slack]
+foreach row $rows {
+  puts $table [format "%-9s %-24s %-36s %-4s %6d %8s" {*}$row]
 }
 close $table
+file rename -force $table_name.tmp $table_name
+puts [format "port budgets: %d rows of %s sizes for %d port bits, %d rows with a timed path, %d s" \
+  [llength $rows] $sizes [dict size $points] $timed [expr { [clock seconds] - $start_time }]]
 
-# Summary
-set timed {}
-set short 0
-foreach key $keys {
-  set entry [dict get $budgets $key]
-  if { [dict get $entry worst] != {} } {
-    lappend timed [concat $key [dict get $entry worst] [dict get $entry budget_before] \
-      [dict get $entry budget_after]]
-    if { [dict get $entry slack] < $allowance } {
-      incr short
+# Infeasible paths
+# A path with negative slack here cannot meet the allowance and the derate
+# whatever the budgets are. The paths are grouped by the runs they pass, and
+# each group shows its worst path with its arrival on entering each run.
+set paths [find_timing_paths -path_delay max -slack_max 0 -sort_by_slack -scenes WC \
+  -group_path_count 10000 -endpoint_path_count 1]
+set groups {}
+foreach path $paths {
+  set runs {}
+  set entries {}
+  set last "-"
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    set run [expr { [get_property $pin is_port] ? "top" : [fl_run [get_full_name $pin]] }]
+    if { $run == "" } {
+      set run "top"
+    }
+    if { $run != $last } {
+      lappend runs $run
+      lappend entries [format "%s@%.1f" $run [get_property $point arrival]]
+      set last $run
     }
   }
+  if { ![dict exists $groups $runs] } {
+    dict set groups $runs [list 0 [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]] [join $entries " > "]]
+  }
+  dict set groups $runs [lreplace [dict get $groups $runs] 0 0 [expr { [lindex [dict get $groups $runs] 0] + 1 }]]
 }
-puts [format "port budgets: %d ports of %d run instances, %d with a timed path, %d below the allowance" \
-  [llength $keys] [llength $instances] [llength $timed] $short]
-puts "worst bit of each port: slack, delay before and after it, and the budgets of its group"
-puts [format "%9s %9s %9s %9s %9s  %s" slack before after budget budget port]
-foreach row [lrange [lsort -real -index 3 $timed] 0 29] {
-  lassign $row top port pin_name slack before after budget_before budget_after
-  puts [format "%9.1f %9.1f %9.1f %9.1f %9.1f  %s %s (%s)" $slack $before $after \
-    $budget_before $budget_after $top $port $pin_name]
+puts [format "port budgets: %d endpoints with negative slack under the allowance and derate, in %d run sequences" \
+  [llength $paths] [dict size $groups]]
+dict for {runs figures} $groups {
+  lassign $figures count slack start end entries
+  puts [format "%9.1f %5d  %s -> %s via %s" $slack $count $start $end $entries]
 }
-puts "port budgets: $checked port pairs checked"
-if { [llength $failures] > 0 } {
-  puts [join [lrange $failures 0 49] "\n"]
-  file delete $table_name.tmp
-  error "port budgets: [llength $failures] port pairs leave less than the allowance"
-}
-file rename -force $table_name.tmp $table_name
+puts "port budgets: [expr { [clock seconds] - $start_time }] s"
