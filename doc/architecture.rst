@@ -1630,11 +1630,9 @@ area script, because the speed script had not finished after 64 minutes. The
 units keep their boundaries in synthesis, and so do the
 tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces, and the tops of the layout runs inside
-units, for the port budgets. The variant F figures below come from a clone
-of 7e52252, which has the current RTL, and that run took 25 minutes with the
-port budgets on four cores. The variant I figures come from a clean clone of
-257d5ec, before the retry and barrier changes and the extra boundaries, and
-that run took 50 minutes on a machine shared with layout runs.
+units, for the port budgets. Both variants below were synthesized from the
+current RTL on two cores of a machine shared with other runs. Variant F
+took 27 minutes (25 for synthesis) and variant I 12 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1653,7 +1651,7 @@ that run took 50 minutes on a machine shared with layout runs.
      - 12,967
      - 0
      - 11,419.1
-     - 78,458
+     - 83,868
      - 12,967
      - 0
    * - Tracker
@@ -1661,15 +1659,15 @@ that run took 50 minutes on a machine shared with layout runs.
      - 13,702
      - 9
      - 24,221.8
-     - 145,058
-     - 13,510
+     - 144,721
+     - 13,574
      - 9
    * - of which the pick
      - 96,768
      - 4,144
      - 0
      - 10,646.7
-     - 50,756
+     - 53,051
      - 4,144
      - 0
    * - of which the search
@@ -1677,7 +1675,7 @@ that run took 50 minutes on a machine shared with layout runs.
      - 0
      - 0
      - 2,700.5
-     - 26,174
+     - 26,175
      - 0
      - 0
    * - Home interface
@@ -1685,7 +1683,7 @@ that run took 50 minutes on a machine shared with layout runs.
      - 8,603
      - 0
      - 7,490.6
-     - 54,552
+     - 55,038
      - 8,571
      - 0
    * - Line buffer
@@ -1693,15 +1691,15 @@ that run took 50 minutes on a machine shared with layout runs.
      - 15,321
      - 16
      - 28,830.8
-     - 65,832
-     - 6,995
+     - 68,882
+     - 6,997
      - 16
    * - of which the integer ALU
      - 21,025
      - 0
      - 0
      - 2,091.0
-     - 21,582
+     - 21,231
      - 0
      - 0
    * - of which the FP datapath
@@ -1713,10 +1711,10 @@ that run took 50 minutes on a machine shared with layout runs.
      - --
      - --
    * - Accumulate manager
-     - 46,761
-     - 5,109
+     - 46,947
+     - 5,126
      - 32
-     - 13,296.8
+     - 13,303.5
      - --
      - --
      - --
@@ -1725,15 +1723,15 @@ that run took 50 minutes on a machine shared with layout runs.
      - 1,727
      - 3
      - 4,765.7
-     - 8,435
-     - 1,723
+     - 8,484
+     - 1,727
      - 3
    * - Monitors
-     - 33,061
+     - 33,122
      - 4,172
      - 1
-     - 7,185.8
-     - 33,372
+     - 7,186.4
+     - 33,180
      - 4,172
      - 1
    * - Egress
@@ -1741,51 +1739,51 @@ that run took 50 minutes on a machine shared with layout runs.
      - 2,647
      - 9
      - 4,063.6
-     - 12,383
-     - 2,494
+     - 12,998
+     - 2,647
      - 9
    * - Registers
      - 11,097
      - 1,746
      - 0
      - 1,502.3
-     - 3,000
-     - 424
+     - 3,063
+     - 425
      - 0
    * - Top level (reset synchronizer)
      - 9
      - 2
      - 0
      - 1.2
-     - 14
+     - 6
      - 2
      - 0
    * - Total
-     - 662,351
-     - 65,996
+     - 662,598
+     - 66,013
      - 70
-     - 102,777.6
-     - 401,104
-     - 50,858
+     - 102,784.9
+     - 410,240
+     - 51,082
      - 38
 
 The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is +152.5 ps in variant F and +414.4 ps in variant I,
+The worst setup slack is +22.4 ps in variant F and +540.3 ps in variant I,
 so both meet 2.5 ns before placement. In variant F the ten worst paths run
 between the two kept blocks of the accumulate manager, from the slot
-block's ``slot_rd_q`` and ``frame_rd_valid_q`` into the datapath block's
-lane control copies, F1 holding registers and operand valids (+152.5 ps to
-+223.4 ps). Before the layout run tops kept their boundaries, the worst
-paths of variant F ran from the tracker's slot index (``slot_q``) through
-the pick into the line buffer's slot busy bits and in-flight counts
-(+417.7 ps on f9938c8).
+block's ``frame_rd_valid_q`` and ``slot_rd_q`` into the datapath block's F1
+holding registers, lane control copies and operand valids (+22.4 ps to
++214.0 ps). On the worst path one INVx1 in the slot block drives 43 loads
+in the datapath block and takes 1,078 ps, almost half of the path, because
+synthesis does not buffer a net across a kept boundary. The port budget step puts a buffer at
+every such boundary (see Port budgets), and meets these paths.
 
 The pick still selects the accumulate state of a line slot for each of the 64
-trackers every cycle, which is why it is 98,031 cells in variant F against
-52,494 in variant I, where that state is constant.
+trackers every cycle, which is why it is 96,768 cells in variant F against
+53,051 in variant I, where that state is constant.
 
 The manager alone was synthesized before and after the change of its
 decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
@@ -1815,18 +1813,11 @@ so it reaches only flops, its own and, through one gate, the age matrix of
 the recall and eviction drains. No path from it is among the ten worst of
 the whole-block run of variant F.
 
-With the boundaries of the layout run tops kept as well (see Port
-budgets), the worst setup slack of variant F is +152.5 ps. Its worst path
-runs from the accumulate slot block's ``slot_rd_q`` through an INVx1 that
-drives 37 loads in the datapath block, because synthesis does not buffer a
-net across a kept boundary.
-
-The worst paths of variant I start at the tracker valids and its ordered
-predecessor pointers. They run into the acquire table of the home interface
-(+414.4 ps and +584.7 ps), the line buffer's slot busy and in-flight counts
-(+508.5 ps and +516.3 ps), the home interface's ``slot_first_q``
-(+517.0 ps), the tracker's own issue and slot records (+527.5 to +607.5 ps)
-and egress (+633.5 ps).
+The worst paths of variant I start at the tracker's ordered predecessor
+pointers (``stream_pred_q``) and valids. They run into the line buffer's
+slot busy bits and in-flight counts (+540.3 ps and +547.0 ps), the acquire
+table of the home interface (+575.9 ps), the tracker's own slot records
+(+586.3 ps) and the line buffer's EX register (+591.4 ps).
 
 Hold at the fast corner is -1.9 ps in both variants, on
 flops that drive a RAM macro pin with no gate between. In variant F these

@@ -111,20 +111,22 @@ faults with their tests and proved M32 equivalent with eqy, waiving none.
 
 `make synth` times the whole block with ideal clocks before placement (setup at
 the slow corner, hold at the fast one, ABC's area script), and in variant F
-writes the port budgets of the layout runs. `syn/config.mk` keeps the
-boundaries of the layout run tops inside units as well as the units. With
-them, variant F of the current RTL meets 2.5 ns with +152.5 ps, less than
-the 250 ps that the port budgets keep for top-level wires. Its worst path
-runs from the accumulate slot block's `slot_rd_q` through an INVx1 that
-drives 37 loads in the datapath block, because synthesis does not buffer a
-net across a kept boundary. Variant I was last synthesized on older RTL,
-before the retry and barrier changes and without the extra boundaries. The
-Architecture document's Area and timing section gives the figures by unit.
+writes the full-size port budgets of the layout runs. `syn/config.mk` keeps the
+boundaries of the units and of the layout run tops inside them. Both variants
+meet 2.5 ns on the current RTL. The worst path of variant F runs between the
+accumulate slot and datapath blocks through an INVx1 that drives 43 loads
+across the kept boundary, which synthesis does not buffer. The Architecture
+document's Area and timing section gives the figures by unit and the worst
+paths.
 
-| variant | RTL | cells | flops | macros | area | worst setup slack at 2.5 ns | run time | target |
+| variant | cells | flops | macros | area | worst setup slack at 2.5 ns | worst hold slack | run time | target |
 |---|---|---|---|---|---|---|---|---|
-| F | 7e52252 (current) | 662,351 | 65,996 | 70 | 102,778 µm² | +152.5 ps | 25 min with the budgets | `make synth SYN_VARIANT=F` |
-| I | 257d5ec | 401,104 | 50,858 | 38 | 66,180 µm² | +414.4 ps | 50 min | `make synth SYN_VARIANT=I` |
+| F | 662,598 | 66,013 | 70 | 102,785 µm² | +22.4 ps | -1.9 ps | 27 min | `make synth SYN_VARIANT=F` |
+| I | 410,240 | 51,082 | 38 | 67,305 µm² | +540.3 ps | -1.9 ps | 12 min | `make synth SYN_VARIANT=I` |
+
+`make synth SYN_SIZES=reduced` synthesizes variant F at the reduced sizes with
+the same boundaries for the port budgets of the runs at reduced sizes (about
+6 minutes).
 
 ## Layout
 
