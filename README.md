@@ -199,17 +199,24 @@ the earlier attempts.
 requires every valid, ready and credit output (at the top also `irq_o`,
 `apb_pready_o` and `apb_pslverr_o`) to be known for 2,000 cycles after reset.
 `make gls-top-test` runs top-level tests under Verilator on the reduced top,
-rebuilt by Yosys from the Liberty cell functions. The reduced tops have not
-been synthesized again since the retry and barrier changes.
+rebuilt by Yosys from the Liberty cell functions, and `make gls-top-test-all`
+runs every top-level and register row of the variant there. Every figure
+below comes from the current RTL (7eee47a; the variant I reduced top and the
+three units are the same at 7efe08b).
 
-| netlist | target | RTL | result |
-|---|---|---|---|
-| fl_barrier, fl_egress and fl_tracker, synthesized | `make gls-barrier gls-egress gls-tracker` | 7e52252, the current RTL of these units | 5, 8 and 14 control outputs known |
-| fl_barrier, fl_egress and fl_tracker, routed | `make gls-routed-barrier gls-routed-egress`, and `gls-routed-tracker` with `GLS_NETLIST=` | their layout runs, on RTL before the barrier send-back | 4, 8 and 14 control outputs known. The tracker netlist was taken from its run's work folder before `make pnr-check` read the run |
-| reduced top of variant I, 179,204 cells | `make gls-top` | ea1bb76 | 13 control outputs known |
-| reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | ea1bb76 | `int_scalar` and `apb_regs` pass. Of the 94 rows of `gls-top-test-all`, 83 pass and 11 fail, each printing the same lines as RTL at the same sizes |
-| reduced top of variant F, 360,251 cells | `make gls-top GLS_VARIANT=F` | f9938c8 | 13 control outputs known |
-| reduced top of variant F, 360,251 cells | `make gls-top-test GLS_VARIANT=F`, and the 168 variant F rows run by hand on its build | f9938c8 | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass with the lines and FP results of RTL at the same sizes. Of the 168 rows, 148 pass and 20 fail, each printing the same lines as RTL at the same sizes |
+| netlist | target | result |
+|---|---|---|
+| fl_barrier, fl_egress and fl_tracker, synthesized (9,233, 15,655 and 9,773 cells) | `make gls-barrier gls-egress gls-tracker` | 5, 8 and 14 control outputs known |
+| reduced top of variant I, 180,263 cells, 28,815 flops, 18 macros | `make gls-top` | 13 control outputs known (6 min) |
+| reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | `int_scalar` and `apb_regs` pass. Of the 102 rows, 80 pass and 22 fail, each printing the same lines as RTL at the same sizes, and all 22 pass on RTL at full size (see Known issues) |
+| reduced top of variant F, 363,843 cells, 50,229 flops, 18 macros | `make gls-top GLS_VARIANT=F` | 13 control outputs known (19 min) |
+| reduced top of variant F | `make gls-top-test GLS_VARIANT=F` | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass with the lines of RTL at the same sizes, and their FP logs (4,788 and 2,335 results) equal those of RTL byte for byte |
+
+`gls-top-test-all` of variant F was not run on the current RTL. The five
+`hot_line_recall_rate` rows need requesters 40 to 55, which the reduced sizes
+do not have. In the run above their submit loop ran without end and was
+stopped by a memory limit, and the test now fails at once with a message
+instead.
 
 ## Known issues
 
@@ -229,5 +236,5 @@ been synthesized again since the retry and barrier changes.
 | `make pnr` does not pass, so release 1.0 is not named. With the port budgets, `tracker` (-485.8 ps) and `home_if` (-15.9 ps) fail and only `lb_slot_state` of the three runs made passes. The other 19 runs have not been made with the budgets, and the earlier runs without them leave `acc_datapath` (109 slew violations and one short), `line_buffer` (congested in global routing) and `acc_manager` unfinished. The top level (reset synchronizer, ties and buffers) has no run | One delay per port cannot meet the current RTL with 250 ps per crossing. A path from the accumulate datapath's `wb_valid_o` flop crosses five run boundaries (manager, WB stage, line buffer, home interface) into the slot state or the tracker's `slot_q` with 792.5 ps and 918.3 ps of slack, less than five allowances, and `hif_trk_grant_i` is late on that path but early on the feedthrough from `home_d_i` through the tracker to `trk_hif_grant_rid_o`. A rule that splits each path's slack over all its crossings still fails 26 feedthrough checks on this netlist, 10 of them even with no allowance, so the fix needs registered boundaries in the RTL on these chains and on the `rd_pass`/`rd_units` loop between the accumulate slots and datapath |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
-| Eleven variant I rows and twenty variant F rows fail on the reduced tops, on gates and RTL alike. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test now checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). The product is built at full size only |
+| 22 of the 102 variant I rows fail on the reduced top, on gates and RTL alike, and pass on RTL at full size. Eleven are the rows that the Test Plan lists. Of the others, `hot_line_recall_rate` (five rows) needs requesters 40 to 55, `recall_worst_first_op` (two rows) ends at its watchdog with a line never recalled, `cas_sizes:1` gets ST_CAS_FAIL where its expected statuses assume no RETRY, and `recall_storm_c_held:1` to `:3` leave 625 to 938 requests open after 200,000 cycles (with three rounds instead of the default every request ends, at about 46 cycles a request and 396 RETRY for 480 requests). The variant F rows were last run on older RTL, when 20 of 168 failed the same way. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). With 8 trackers unordered requests are retried far more often. Whether the retry hold window of 64 cycles sets the pace of `recall_storm_c_held` there was not looked into. The product is built at full size only |
 | `.ci/run` has not been timed on a quiet machine or on eight cores since lint, elaboration and the proofs moved beside the builds. Its last run (commit 15aa35b) passed in 50.0 minutes on two cores against the Test Plan's aim of 90, and the last eight-core run (commit 257d5ec) took 42.2 minutes against the aim of 30 | The two-core run shared the machine with layout runs. On two cores `make bins` took 15.0 minutes, `make test` 12.7 and `make mutants` 21.1 |
