@@ -2605,7 +2605,15 @@ and the CPU seconds of the step's processes. Every job count follows
 ``nproc``, which honours the CPU affinity, so a run under ``taskset -c 6,7``
 behaves as on a 2-core machine.
 
-The last 2-core run, on commit 01a544a with lint, elaboration and the
+The last 2-core run was made on a clean clone of commit 16f1f45 with an
+empty HOME under ``taskset -c 0,1``, while layout runs used cores 2 to 7. It
+passed every step in 48 minutes 2 s. The foreground steps took 49 s
+(``make fpref``), 776 s (``make -j2 bins``), 699 s (``make test``) and
+1,345 s (``make mutants``), and lint, elaboration and the proofs ran beside
+them in 40 s, 38 s and 215 s. An unattended run on all eight cores of the
+same machine, on commit 7efe08b, took 11.2 minutes.
+
+An earlier 2-core run, on commit 01a544a with lint, elaboration and the
 proofs beside the builds, took 43 minutes 21 s (see "What was run"). The
 2-core run before it was made on a clean clone of commit ea1bb76 with an
 empty HOME, under ``taskset -c 6,7`` and without ``nice``, on the shared

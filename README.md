@@ -97,15 +97,18 @@ both variants where the feature exists, or the result of `make accuracy`.
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991, and 0.497 lane-wise 64-byte requests (7.96 FP32 adds per cycle) | `acc_target_hot_line` |
 | median BF16 error of direct adds over accumulate mode, reductions of 64 to 4,096 terms | at least 4 | 82.5 over 10,000 (20.6 and 0.25 ulp), 89.0 over 512 | `make accuracy`, `make test` |
 
-In the last full run of `.ci/run` (commit 15aa35b, on a clean clone with an
+In the last full run of `.ci/run` (commit 16f1f45, on a clean clone with an
 empty HOME under `taskset -c 0,1`, beside layout runs on the other cores), every
-step passed in 50.0 minutes. `make test` passed 622 runs with no known failure,
-`make coverage` counted 99.2% of the RTL's lines and 99.6% of its branches
-over both variants, every unit above 90% and no cover point below its
-minimum, with two unreachable default arms excluded in
-`dv/coverage/exclusions.txt`. `make mutants` caught 33 of the 34 planted
-faults with their tests and proved M32 equivalent with eqy, waiving none.
-`make formal` passed all 14 runs. Later commits change documents only.
+step passed in 48.0 minutes. `make test` passed 622 runs with no known failure
+and `check_log.py` matched 2,776,953 FP results, `make coverage` counted 99.1%
+of the RTL's lines and 99.6% of its branches over both variants, every unit
+above 90% and no cover point below its minimum, with two unreachable default
+arms excluded in `dv/coverage/exclusions.txt`. `make mutants` caught 33 of the
+34 planted faults with their tests and proved M32 equivalent with eqy, waiving
+none. `make formal` passed all 14 runs. On two cores `make bins` took 12.9
+minutes, `make test` 11.7 and `make mutants` 22.4. An unattended run on all
+eight cores of this machine (commit 7efe08b) took 11.2 minutes, against the
+Test Plan's aim of 30. Later commits change documents only.
 
 ## Synthesis
 
@@ -237,4 +240,3 @@ instead.
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | 22 of the 102 variant I rows fail on the reduced top, on gates and RTL alike, and pass on RTL at full size. Eleven are the rows that the Test Plan lists. Of the others, `hot_line_recall_rate` (five rows) needs requesters 40 to 55, `recall_worst_first_op` (two rows) ends at its watchdog with a line never recalled, `cas_sizes:1` gets ST_CAS_FAIL where its expected statuses assume no RETRY, and `recall_storm_c_held:1` to `:3` leave 625 to 938 requests open after 200,000 cycles (with three rounds instead of the default every request ends, at about 46 cycles a request and 396 RETRY for 480 requests). The variant F rows were last run on older RTL, when 20 of 168 failed the same way. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). With 8 trackers unordered requests are retried far more often. Whether the retry hold window of 64 cycles sets the pace of `recall_storm_c_held` there was not looked into. The product is built at full size only |
-| `.ci/run` has not been timed on a quiet machine or on eight cores since lint, elaboration and the proofs moved beside the builds. Its last run (commit 15aa35b) passed in 50.0 minutes on two cores against the Test Plan's aim of 90, and the last eight-core run (commit 257d5ec) took 42.2 minutes against the aim of 30 | The two-core run shared the machine with layout runs. On two cores `make bins` took 15.0 minutes, `make test` 12.7 and `make mutants` 21.1 |
