@@ -2127,7 +2127,7 @@ reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
      - +22.5 ps
      - ``hif_trk_slot_owned_i[1]`` to ``trk_bar_opcode_o[3]``
 
-No layout run has been made with either table yet.
+The README's Layout table gives the layout runs made with these tables.
 
 Blocks
 ~~~~~~
@@ -2408,163 +2408,27 @@ not recorded.
        detailed route took 13.4 GB and had not finished when last
        recorded.
 
+   * - Ten unit runs with one budget per bus
+     - 667ebd1
+     - The first table gave each port bus one budget from the worst path
+       across it, with 250 ps of each path kept for the top level and the
+       rest split evenly. Nine of the ten runs failed, every one on a path
+       from an input straight to an output, which the rule charged the
+       budgets of two different paths: ``lb_wb`` -676.1 ps, ``acc_slots``
+       -665.3 ps, ``int_alu`` -587.5 ps, ``lb_response`` -491.4 ps,
+       ``tracker`` -485.8 ps, ``egress`` -401.0 ps, ``barrier`` -291.9 ps,
+       ``ingress_retry`` -163.7 ps and ``home_if`` -15.9 ps.
+       ``lb_slot_state`` passed with +41.0 ps. This led to the budgets per
+       bit.
+
 With the stop split between the two units, the third ``acc_slots`` run and
-the second ``home_if`` run left the stop path about 25 ps short of 2.5 ns.
-The current ``home_if`` run, with the reordering C queue, still had the
-160 ps budget of its commit's SDC on the stop output, which is its worst
-path. The port budgets give that output 1,443.5 ps, which only loosens the
-path.
-The current ``acc_slots`` run, the sixth, has the pick's requests
-registered (DR-35). It kept +602.4 ps of setup slack after clock tree
-synthesis and ended with +522.3 ps after routing, so the paths that failed
-the fourth and fifth runs are gone. ``fp_datapath``, with one copy of the
-valid and control per lane (DR-36), is the first parent run to pass its
-check, so the power connection and pin access of a placed block work at
-least there. Every earlier run of the ``line_buffer`` and ``acc_manager``
-parents was made on a machine whose results were not kept.
-
-Changes since the runs
-~~~~~~~~~~~~~~~~~~~~~~
-
-The holds now leave out the pick's action (see Holds). The synthesis step of
-``make pnr-acc_slots`` (the ABC speed script), timed before placement with
-the script of ``make synth``, gave these figures at the WC corner before and
-after that change. The fifth ``acc_slots`` run was the first with it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - ``fl_acc_slots``
-     - Cells
-     - Worst slack
-     - From the stop flops
-     - Into the holds
-   * - Holds with the action
-     - 23,248
-     - +540.3 ps
-     - +540.3 ps, into the tracker holds
-     - +540.3 ps, from the stop flops
-   * - Holds without the action
-     - 22,434
-     - +566.1 ps
-     - +575.3 ps, into ``state_q``
-     - +1414.1 ps, from the input ``wb_pass_i``
-
-After the change no path runs from the stop flops into the holds, and the
-worst paths run from the accumulate slot lines (``line_q``) through the
-victim choice and the pick into the records (``state_q``, ``slot_valid_o``,
-``line_q``), as they did just behind the holds before.
-
-The recall order of the drains (see Frames) was measured the same way. Its
-synthesis gave the row below, and the row above was read again from the
-earlier run, whose RTL differs from the one before the change only in
-comments.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - ``fl_acc_slots``
-     - Cells
-     - Worst slack
-     - From the stop flops
-     - Into the holds
-   * - Round robin within a class
-     - 22,434
-     - +566.1 ps
-     - +575.3 ps, into ``state_q``
-     - +1414.1 ps, from the input ``wb_pass_i``
-   * - Recall order in classes 0 and 1
-     - 27,112
-     - +635.6 ps, from the input ``lb_acc_slot_busy_i``
-     - +693.4 ps, into ``line_q``
-     - +1412.0 ps, from the input ``wb_pass_i``
-
-The age matrix adds 496 flops and about 4,700 cells, 22% of the block's
-area. Between flops the worst slack is +679.3 ps, and the worst path from
-the matrix flops has +1191.3 ps, so the matrix is not on the critical path
-before placement. The worst paths into the round-robin pointer went from
-+721.5 ps to +725.5 ps. Slack that rises after logic is added comes from
-ABC mapping the pick differently, so we read these figures as no loss, not
-as a gain. The fifth ``acc_slots`` run was the first with the change.
-
-The runs on 261484c, 3ac9f7c and 3ab6599 differ from the current RTL of their
-unit only in a new constant in ``fl_pkg``. Figures made on older RTL stand
-for the current RTL where Yosys proves the
-unit unchanged. The README's Layout table names the commit of each run.
-The runs on 4ecde7c and the ``home_if`` run (commit d10f878, whose
-``fl_home_release.sv`` Yosys proves equal to the later form) rest on these
-proofs. After 4ecde7c
-the RTL had a clean-up that keeps its logic: named widths in place of
-literal ones, one statement per line in the FP lane, an explicit enable on
-the ``late_q`` stages of the accumulate datapath and an elaboration check in
-``fl_ram_1r1w``. Yosys proves every changed module equal to its form at
-4ecde7c with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``,
-flattened for ``fl_csr``, ``fl_fp_lane``, ``fl_fp_widen``, ``fl_ram_1r1w``
-and ``fl_home_release``, and module by module with the submodules as opaque
-cells for the rest. In ``fl_acc_datapath`` the ``late_q`` flops are left
-out of the pairing, and ``equiv_simple -seq 6`` proves all 3,566 cells,
-because ``equiv_induct`` cannot see through the opaque FP cell.
-
-The fifth ``acc_slots`` run, with the holds and the recall order above,
-ended at -68.7 ps on 626 endpoints after routing, on paths from the add
-flags of RD (``u_issue.add_slot_rd_o``) into the frame records
-(``u_frames.frame_q``) and from the stop flops into the next-IS busy flop
-(``u_frames.next_busy_o``). The pick now registers its requests and grants
-them one cycle later (see Frames). Timed the same way before placement, the
-two forms compare as follows, with the arrival of each path at its flop.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 14 16 16 18
-
-   * - ``fl_acc_slots``
-     - Cells
-     - Worst slack
-     - Add flags into ``frame_q``
-     - Stop flops into ``next_busy_o``
-     - Longest between flops
-   * - Action in one cycle
-     - 27,112
-     - +635.6 ps
-     - 1,743.7 ps
-     - 1,733.8 ps
-     - 1,786.1 ps, ``line_q`` to ``line_q``
-   * - Requests registered
-     - 23,207
-     - +1,071.3 ps
-     - 668.5 ps
-     - 815.9 ps
-     - 1,178.4 ps, ``line_q`` to ``u_pick.first2_q``
-
-The two paths of the fifth run now cross less than half of the logic they
-crossed. The longest paths from the same flops end in the registered
-requests after the wanted actions and the age filter or the round robin,
-1,148.4 ps from the add flags and 1,162.1 ps from the stop flops, about two
-thirds of the old paths. The worst slack of the new form is on the path
-from the input ``wb_valid_i`` to the output ``acc_csr_drain_flags_o``.
-
-The flow was then taken to the end of global routing in a scratch folder
-with two cores (``make ... grt`` with the ``acc_slots`` run and
-``FL_AS_BLOCK=1``, the stock flow and the project's config and SDC). At the
-WC corner the worst setup slack was +602.4 ps after clock tree synthesis
-and +533.9 ps after global routing and its repair, from the stop flops
-through the wanted actions and the round robin into the registered request
-of the last class (``u_pick.first2_q``). The paths of the fifth run had
-+1,396.5 ps (add flags into ``frame_q``) and +1,268.7 ps (stop flops into
-``next_busy_o``). No setup or hold violation was left, and the worst hold
-slack was +25.7 ps. The sixth ``make pnr-acc_slots`` run, on this RTL,
-passes with +522.3 ps of setup slack at WC and +22.0 ps of hold slack at BC
-after routing.
-
-Four later changes alter logic: the holds without the pick's action, the
-recall order of the drains and the registered pick requests in the
-accumulate manager, the per-lane FP control, and the cleared fields of
-ingress decode. The ``acc_slots``, ``fp_datapath``, ``ingress_decode`` and
-``ingress`` runs of the README were made with them. ``acc_manager``,
-``acc_datapath`` and ``line_buffer`` have no finished run on the current
-RTL.
+the second ``home_if`` run left the stop path about 25 ps short of 2.5 ns,
+which led to the registered stop. The sixth ``acc_slots`` run, the first
+with the pick's requests registered (DR-35), ended with +522.3 ps after
+routing with 500 ps on its ports, so the paths that failed the fourth and
+fifth runs were gone. ``fp_datapath``, with one copy of the valid and
+control per lane (DR-36), was the first parent run to pass its check, so
+the power connection and pin access of a placed block work at least there.
 
 Runs that do not pass
 ~~~~~~~~~~~~~~~~~~~~~

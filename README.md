@@ -142,59 +142,44 @@ below was read by `make pnr-check`, which fails a run on negative slack at
 either corner, any slew, capacitance, DRC or antenna violation, an unrouted
 net, or an unreadable report.
 
-A unit port takes its maximum delay from `syn/port_budgets.txt`, which `make
-synth` writes from the worst path across the port in the whole block. Each
-such path keeps 250 ps for the wires and buffers of the top level, and the
-rest of its slack is split evenly between the two units. Unit inputs are
-driven by a BUFx2 and unit outputs drive 4 fF. The minimum delays are 30 ps
-on inputs and -20 ps on outputs, and the fabric and home ports of the top
-keep 500 ps maximum. The Architecture document's Layout section gives the
-rule and the tightest ports. The first runs with the port budgets (current RTL, commit 667ebd1 of
-`syn/port_budgets.txt`) are below. Both failures are on paths that pass
-through the unit from an input to an output, whose input and output budgets
-together leave less than the unit's own delay (see Known issues).
+A unit port takes its maximum delays bit by bit from `syn/port_budgets_full.txt`
+or, for the runs at reduced sizes, `syn/port_budgets_reduced.txt`. `make synth`
+writes them from the whole-block netlist of the same sizes. In that timing
+every net from one run to another gets a BUFx2 in front of the receiving run
+and 100 ps for the wires and buffers of the top level, late cell delays are
+derated by 1.10, and each bit gets the middle of the window between its
+arrival and its required time, so the budgets along any path add up to no
+more than the cycle. Unit inputs are driven by a BUFx2 and unit outputs drive
+4 fF. The minimum delays are 30 ps on inputs and -20 ps on outputs, and the
+fabric and home ports of the top keep 500 ps maximum. Two families of paths
+have negative slack in that timing at full size, so no budgets can meet them
+(-209.1 ps from the accumulate slot block's `acc_trk_slot_mode_o` through the
+tracker and the line buffer into the slot state, and -143.2 ps from the
+accumulate datapath's `wb_valid_o` through the WB stage, the line buffer and
+the home interface into the slot state). `make synth-budget-check` times the
+synthesized module of each run top against its rows with the same derate: 9
+of the 15 full-size tops pass and all 6 reduced tops. The Architecture
+document's Port budgets section gives the rule and these figures.
 
-| run | top (sizes) | RTL | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
-|---|---|---|---|---|---|---|---|---|
-| `make pnr-tracker` | fl_tracker (reduced) | 667ebd1 | 13,873 | -485.8 ps | +17.8 ps | 0 | 0 | fails on `hif_trk_grant_i` to `trk_hif_grant_rid_o` |
-| `make pnr-home_if` | fl_home_if (reduced) | 667ebd1 | 18,287 | -15.9 ps | +18.5 ps | 0 | 0 | fails on `lb_hif_bank_wr_free_i` to `hif_trk_grant_o` |
-| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 667ebd1 | 11,772 | +41.0 ps | +26.6 ps | 0 | 0 | pass |
+The runs below were made from commit b6676e1, whose RTL and tables are the
+current ones.
 
-The other runs have not been made with the port budgets. Those in the table
-below were made before them, with 500 ps on unit ports (160 ps on the stop
-output in the `home_if` run), on the RTL that the RTL column names. Since
-then the barrier, tracker, egress, WB and ingress RTL has changed.
+| run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|
+| `make pnr-tracker` | fl_tracker (reduced) | 13,680 | +22.9 ps | +19.1 ps | 0 | 0 | pass |
+| `make pnr-home_if` | fl_home_if (reduced) | 17,834 | -22.9 ps | +16.0 ps | 0 | 0 | fails on `home_hif_b_i` to `hif_mon_notice_line_o` (6 endpoints) |
+| `make pnr-egress` | fl_egress (full) | 18,134 | +54.1 ps | +9.4 ps | 0 | 0 | pass |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 28,183 | -106.4 ps | +24.9 ps | 0 | 0 | fails on its flops into `acc_trk_slot_hold_o` and `acc_trk_slot_snap_o`, which reach the tracker's issue pick like the first family above |
+| `make pnr-barrier` | fl_barrier (full) | 9,548 | -45.7 ps | +2.9 ps | 0 | 0 | fails on its flop into `bar_trk_room_o`, which reaches the tracker's issue pick like the first family above |
 
-| run | top (sizes) | RTL | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
-|---|---|---|---|---|---|---|---|---|
-| `make pnr-barrier` | fl_barrier (full) | 4ecde7c | 9,531 | +1204.2 ps | +3.2 ps | 0 | 0 | pass |
-| `make pnr-csr` | fl_csr (full) | 4ecde7c | 11,570 | +806.2 ps | +32.3 ps | 0 | 0 | pass |
-| `make pnr-egress` | fl_egress (full) | 4ecde7c | 18,721 | +833.3 ps | +5.7 ps | 0 | 0 | pass |
-| `make pnr-int_alu` | fl_int_alu (full, block) | 261484c | 19,435 | +21.7 ps | +52.8 ps | 0 | 0 | pass |
-| `make pnr-fp_unit` | fl_fp_unit (full) | 4ecde7c | 5,647 | +438.4 ps | +36.9 ps | 0 | 0 | pass |
-| `make pnr-fp_lane` | fl_fp_lane (full, block) | 261484c | 11,421 | +533.1 ps | +42.2 ps | 0 | 0 | pass |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 3ac9f7c | 9,867 | +227.2 ps | +15.8 ps | 0 | 0 | pass, with one copy of the valid and control per lane |
-| `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 4ecde7c | 2,793 | +830.6 ps | +26.8 ps | 0 | 0 | pass |
-| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 261484c | 6,174 | +572.0 ps | +20.6 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 261484c | 24,126 | +877.2 ps | +31.7 ps | 0 | 0 | pass |
-| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 4ecde7c | 44 | +1381.5 ps | +34.7 ps | 0 | 0 | pass |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 261484c | 18,583 | +349.2 ps | +35.6 ps | 0 | 0 | pass |
-| `make pnr-tracker` | fl_tracker (reduced) | 4ecde7c | 13,798 | +187.3 ps | +21.5 ps | 0 | 0 | pass |
-| `make pnr-home_if` | fl_home_if (reduced) | d10f878 | 18,643 | +27.3 ps | +18.5 ps | 0 | 0 | pass |
-| `make pnr-lb_wb` | fl_lb_wb (full, block) | 261484c | 23,015 | +393.6 ps | +32.1 ps | 0 | 0 | pass |
-| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | ea1bb76 | 11,749 | +1285.7 ps | +32.6 ps | 0 | 0 | pass |
-| `make pnr-lb_response` | fl_lb_response (full, block) | ea1bb76 | 6,070 | +486.9 ps | +20.0 ps | 0 | 0 | pass |
-| `make pnr-line_buffer` | fl_line_buffer (full, 4 blocks) | 8b5aec7 | 24,965 before placement | | | | | fails: global routing still congested at its sixth extra iteration (over 20,000 congested gcells after five, half of them over `lb_wb`), stopped |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 3ab6599 | 27,315 | +522.3 ps | +22.0 ps | 0 | 0 | pass, sixth run, with the registered pick requests |
-| `make pnr-acc_datapath` | fl_acc_datapath (full, block) | 05be1a0 | 36,547 | +133.0 ps | +15.4 ps | 1 | 0 | fails: 109 max-slew violations (worst 54.3 ps over) and one M4 short at a RAM macro's edge, second run |
-| `make pnr-acc_manager` | fl_acc_manager (full, 2 blocks) | | | | | | | not finished: started on the failing `acc_datapath` abstract when this was written |
-| `make pnr-monitor` | fl_monitor (reduced) | 4ecde7c | 25,471 | +804.7 ps | +35.3 ps | 0 | 0 | pass |
+The other 17 runs have not been made with these budgets yet. With one budget
+per port bus (commit 667ebd1 of the old table) nine of ten runs failed, every
+one on a path from an input straight to an output (see the Architecture
+document's Earlier runs). Runs made before any budgets gave every unit port
+500 ps, which the RTL does not bear out, so their figures no longer stand.
 
-The RTL column gives the commit of the unit's RTL when it ran. The barrier,
-tracker, egress, WB stage, line buffer and ingress RTL has changed since, and
-no equivalence proof of the other units against the current RTL was run. The
-Architecture document's Layout section gives the blocks, the port budgets and
-the earlier attempts.
+`make gls-routed-barrier`, `gls-routed-egress` and `gls-routed-tracker` pass on
+the routed netlists of these runs, with 5, 8 and 14 control outputs known.
 
 ## Gate-level checks
 
@@ -236,7 +221,7 @@ instead.
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release, a response's full 3-cycle wait or a barrier request issued again after it was sent back (first reached at step 9; a run to depth 11 by hand found no counterexample). The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass, so release 1.0 is not named. With the port budgets, `tracker` (-485.8 ps) and `home_if` (-15.9 ps) fail and only `lb_slot_state` of the three runs made passes. The other 19 runs have not been made with the budgets, and the earlier runs without them leave `acc_datapath` (109 slew violations and one short), `line_buffer` (congested in global routing) and `acc_manager` unfinished. The top level (reset synchronizer, ties and buffers) has no run | One delay per port cannot meet the current RTL with 250 ps per crossing. A path from the accumulate datapath's `wb_valid_o` flop crosses five run boundaries (manager, WB stage, line buffer, home interface) into the slot state or the tracker's `slot_q` with 792.5 ps and 918.3 ps of slack, less than five allowances, and `hif_trk_grant_i` is late on that path but early on the feedthrough from `home_d_i` through the tracker to `trk_hif_grant_rid_o`. A rule that splits each path's slack over all its crossings still fails 26 feedthrough checks on this netlist, 10 of them even with no allowance, so the fix needs registered boundaries in the RTL on these chains and on the `rd_pass`/`rd_units` loop between the accumulate slots and datapath |
+| `make pnr` does not pass, so release 1.0 is not named. With budgets per bit, `tracker` (+22.9 ps) and `egress` (+54.1 ps) pass, and `acc_slots` (-106.4 ps), `barrier` (-45.7 ps) and `home_if` (-22.9 ps) fail. The other 17 runs have not been made with these budgets. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` through the tracker's issue pick and the line buffer into the slot state (-209.1 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-143.2 ps). The `acc_slots` and `barrier` runs fail on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. `home_if` misses on a path from the home's B port straight through to the monitor |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | 22 of the 102 variant I rows fail on the reduced top, on gates and RTL alike, and pass on RTL at full size. Eleven are the rows that the Test Plan lists. Of the others, `hot_line_recall_rate` (five rows) needs requesters 40 to 55, `recall_worst_first_op` (two rows) ends at its watchdog with a line never recalled, `cas_sizes:1` gets ST_CAS_FAIL where its expected statuses assume no RETRY, and `recall_storm_c_held:1` to `:3` leave 625 to 938 requests open after 200,000 cycles (with three rounds instead of the default every request ends, at about 46 cycles a request and 396 RETRY for 480 requests). The variant F rows were last run on older RTL, when 20 of 168 failed the same way. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). With 8 trackers unordered requests are retried far more often. Whether the retry hold window of 64 cycles sets the pace of `recall_storm_c_held` there was not looked into. The product is built at full size only |
