@@ -175,8 +175,10 @@ current ones.
 | `make pnr-monitor` | fl_monitor (reduced) | 25,446 | +21.4 ps | +25.7 ps | 0 | 0 | pass |
 | `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,269 | +45.5 ps | +27.1 ps | 0 | 0 | pass |
 | `make pnr-lb_wb` | fl_lb_wb (full, block) | 22,822 | -234.1 ps | +28.9 ps | 0 | 0 | fails on 151 paths from `slot_epoch_i` and its neighbours straight to `lb_egr_rsp_o`, which `make synth-budget-check` met with +21.4 ps under the derate |
+| `make pnr-csr` | fl_csr (full) | 11,594 | +0.7 ps | +30.0 ps | 0 | 0 | pass |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 12,082 | -34.7 ps | +22.7 ps | 0 | 0 | fails on 544 endpoints, from `issue_valid_i` and `fill_slot_i`, the ends of the two families above |
 
-The other 13 runs have not been made with these budgets yet. With one budget
+The other 11 runs have not been made with these budgets yet. With one budget
 per port bus (commit 667ebd1 of the old table) nine of ten runs failed, every
 one on a path from an input straight to an output (see the Architecture
 document's Earlier runs). Runs made before any budgets gave every unit port
