@@ -2433,6 +2433,14 @@ the power connection and pin access of a placed block work at least there.
 Runs that do not pass
 ~~~~~~~~~~~~~~~~~~~~~
 
+The ``acc_datapath`` run with the per-bit budgets reached global routing and
+was stopped there, because its detailed route needs 17 to 20 GB and other
+runs shared the machine. The repair after global routing estimated
+-277.7 ps of setup slack at ``wb_line_write_o``, on the path from
+``wb_valid_o`` that no budgets can meet (see Port budgets). ``acc_manager``
+needs that block and was not started. The figures below come from the runs
+before the per-bit budgets.
+
 The second ``acc_datapath`` run (see Blocks for its floorplan) ended global
 routing with no overflow and 28.9% of the tracks in use. Its detailed route
 needed 17 to 20 GB, left 15,651 violations after its first pass and 3,899
