@@ -179,8 +179,10 @@ current ones.
 | `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 12,082 | -34.7 ps | +22.7 ps | 0 | 0 | fails on 544 endpoints, from `issue_valid_i` and `fill_slot_i`, the ends of the two families above |
 | `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,430 | +75.7 ps | +50.0 ps | 0 | 0 | pass |
 | `make pnr-lb_response` | fl_lb_response (full, block) | 7,484 | -149.4 ps | +16.0 ps | 0 | 0 | fails on 491 paths from `ex_line_i` straight to `ex_rsp_data_o`, which `make synth-budget-check` met with +31.4 ps under the derate |
+| `make pnr-fp_unit` | fl_fp_unit (full) | 5,682 | +22.8 ps | +45.7 ps | 0 | 0 | pass |
+| `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,815 | +29.3 ps | +33.4 ps | 0 | 0 | pass |
 
-The other 9 runs have not been made with these budgets yet. With one budget
+The other 7 runs have not been made with these budgets yet. With one budget
 per port bus (commit 667ebd1 of the old table) nine of ten runs failed, every
 one on a path from an input straight to an output (see the Architecture
 document's Earlier runs). Runs made before any budgets gave every unit port
