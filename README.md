@@ -183,8 +183,9 @@ current ones.
 | `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,815 | +29.3 ps | +33.4 ps | 0 | 0 | pass |
 | `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 7,505 | -122.3 ps | +16.0 ps | 0 | 0 | fails on 532 paths, all from inputs straight to outputs (the unit has no flops), worst `req_i` to `unsupported_o`, which `make synth-budget-check` met with +31.4 ps under the derate |
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 43 | +1386.5 ps | +26.1 ps | 0 | 0 | pass, with 500 ps on every port because synthesis flattens it into ingress |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,320 | -42.7 ps | +28.2 ps | 0 | 0 | fails on 3 paths from `lb_fp_a_i` into the inputs of lane 4, where the lane's own budget leaves the parent's wires too little |
 
-The other 5 runs have not been made with these budgets yet. With one budget
+The other 4 runs have not been made with these budgets yet. With one budget
 per port bus (commit 667ebd1 of the old table) nine of ten runs failed, every
 one on a path from an input straight to an output (see the Architecture
 document's Earlier runs). Runs made before any budgets gave every unit port
