@@ -185,11 +185,19 @@ current ones.
 | `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 43 | +1386.5 ps | +26.1 ps | 0 | 0 | pass, with 500 ps on every port because synthesis flattens it into ingress |
 | `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,320 | -42.7 ps | +28.2 ps | 0 | 0 | fails on 3 paths from `lb_fp_a_i` into the inputs of lane 4, where the lane's own budget leaves the parent's wires too little |
 
-The other 4 runs have not been made with these budgets yet. With one budget
-per port bus (commit 667ebd1 of the old table) nine of ten runs failed, every
-one on a path from an input straight to an output (see the Architecture
-document's Earlier runs). Runs made before any budgets gave every unit port
-500 ps, which the RTL does not bear out, so their figures no longer stand.
+`acc_datapath` was stopped in global routing, because its detailed route
+needs 17 to 20 GB and other runs shared the machine. The repair after global
+routing estimated -277.7 ps at `wb_line_write_o`. `acc_manager` needs that
+block and was not started. `line_buffer` was still removing overflow in
+global routing after 13 extra iterations when these figures were
+written, as in its earlier run (see the Architecture document's Runs that do
+not pass). `ingress` had not finished its detailed route.
+
+With one budget per port bus (commit 667ebd1 of the old table) nine of ten
+runs failed, every one on a path from an input straight to an output (see
+the Architecture document's Earlier runs). Runs made before any budgets gave
+every unit port 500 ps, which the RTL does not bear out, so their figures no
+longer stand.
 
 `make gls-routed-barrier`, `gls-routed-egress` and `gls-routed-tracker` pass on
 the routed netlists of these runs, with 5, 8 and 14 control outputs known.
