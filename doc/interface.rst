@@ -785,15 +785,16 @@ owed queue if it was not in it.
 
 In every cycle in which the owed queue is not empty and a free unreserved
 tracker exists, ingress grants one credit to the requester at the head of the
-queue. A held request with ``credit`` 0 can take a tracker only from the
-cycle after the owed queue has emptied, so a grant and a newcomer never
-compete for the last free tracker. This happens whether or not a tracker has just freed. The grant
+queue. This happens whether or not a tracker has just freed. The grant
 decrements ``owed[R]``, reserves a tracker, and sends R to the tail of the
 queue if it is still owed. Requesters are therefore served in the order they
 first got RETRY, one credit per turn, and a requester owed several credits
-goes round again behind the others. At most one grant is made per cycle.
-Grants wait for RSP in a short queue, and while three grants are waiting no
-new grant is made, so a tracker can stay free while RSP credits are withheld.
+goes round again behind the others. At most one grant is made per cycle. A
+held request with ``credit`` 0 can take a tracker only from the cycle after
+the owed queue has emptied, so a grant and a newcomer never compete for the
+last free tracker. Grants wait for RSP in a short queue, and while three
+grants are waiting no new grant is made, so a tracker can stay free while RSP
+credits are withheld.
 
 A grant leaves on RSP as the ``credit_grant`` bit of a COMP or RETRY flit to
 the same requester when one is leaving, and otherwise as a CREDIT flit of its
@@ -818,10 +819,7 @@ ordered r2 before it resends r1, r2 gets RETRY at once, so r1 and r2 keep
 their order when both are resent.
 
 Because a newcomer waits at the head instead of being retried at once, the
-unit leaves retry as soon as the owed credits are granted. Retrying every
-newcomer while a credit is owed would cost each accepted request a second
-header and two more RSP flits, which RSP has no room for at one request per
-cycle, so the owed queue would never empty.
+unit leaves retry as soon as the owed credits are granted.
 
 Floating point
 ==============
