@@ -142,6 +142,7 @@ module fl_tracker_fv
       .acc_trk_slot_key_i     (acc_slot_key_i),
       .acc_trk_slot_snap_i    (acc_slot_snap_i),
       .acc_trk_slot_hold_i    (acc_slot_hold_i),
+      .acc_trk_slot_refused_i ('0),
       .acc_trk_is_busy_i      (acc_is_busy_i),
       .acc_trk_next_busy_i    (acc_next_busy_i),
       .trk_acc_prep_valid_o   (prep_valid),

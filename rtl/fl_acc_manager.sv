@@ -21,6 +21,7 @@ module fl_acc_manager
     output acc_key_t  [NUM_SLOT-1:0] acc_trk_slot_key_o,
     output logic      [NUM_SLOT-1:0] acc_trk_slot_snap_o,
     output logic      [NUM_SLOT-1:0] acc_trk_slot_hold_o,
+    output logic      [NUM_SLOT-1:0] acc_trk_slot_refused_o,
     output logic                     acc_trk_is_busy_o,
     output logic                     acc_trk_next_busy_o,
     input  logic                     trk_acc_prep_valid_i,
@@ -51,6 +52,9 @@ module fl_acc_manager
     output acc_wb_t                       acc_lb_wb_o,
 
     // Home interface
+    input  logic                hif_acc_fill_valid_i,
+    input  slot_idx_t           hif_acc_fill_slot_i,
+    input  line_poison_t        hif_acc_fill_poison_i,
     input  logic [NUM_SLOT-1:0] hif_acc_stop_i,
     input  logic [NUM_SLOT-1:0] hif_acc_recall_i,
     output logic [NUM_SLOT-1:0] acc_hif_slot_hold_o
@@ -85,6 +89,7 @@ module fl_acc_manager
       .acc_trk_slot_key_o         (acc_trk_slot_key_o),
       .acc_trk_slot_snap_o        (acc_trk_slot_snap_o),
       .acc_trk_slot_hold_o        (acc_trk_slot_hold_o),
+      .acc_trk_slot_refused_o     (acc_trk_slot_refused_o),
       .acc_trk_is_busy_o          (acc_trk_is_busy_o),
       .acc_trk_next_busy_o        (acc_trk_next_busy_o),
       .trk_acc_prep_valid_i       (trk_acc_prep_valid_i),
@@ -97,6 +102,9 @@ module fl_acc_manager
       .trk_acc_operand_mask_i     (trk_acc_operand_i.mask),
       .lb_acc_slot_busy_i         (lb_acc_slot_busy_i),
       .lb_acc_poisoned_i          (lb_acc_poisoned_i),
+      .hif_acc_fill_valid_i       (hif_acc_fill_valid_i),
+      .hif_acc_fill_slot_i        (hif_acc_fill_slot_i),
+      .hif_acc_fill_poison_i      (hif_acc_fill_poison_i),
       .hif_acc_stop_i             (hif_acc_stop_i),
       .hif_acc_recall_i           (hif_acc_recall_i),
       .acc_hif_slot_hold_o        (acc_hif_slot_hold_o),

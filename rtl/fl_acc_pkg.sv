@@ -42,10 +42,13 @@ package fl_acc_pkg;
     PREP_CARRY = 2'd3
   } acc_prep_e;
 
+  // An opening carries the chunks of its add, so that an add refused for
+  // poison opens nothing
   typedef struct packed {
-    slot_idx_t slot;
-    acc_prep_e kind;
-    acc_key_t  key;
+    slot_idx_t    slot;
+    acc_prep_e    kind;
+    acc_key_t     key;
+    line_poison_t chunks;
   } acc_prep_t;
 
   // Injected pass as the line buffer sees it at IS
@@ -133,6 +136,15 @@ package fl_acc_pkg;
   // Wide format of a storage format
   function automatic fp_fmt_e acc_wide_fmt(fp_fmt_e fmt);
     return (fmt == FMT_FP32) ? FMT_FP64 : FMT_FP32;
+  endfunction
+
+  // Poison chunks a byte mask touches
+  function automatic line_poison_t acc_chunks(byte_mask_t bytes);
+    line_poison_t chunks;
+    for (int c = 0; c < LINE_POISON_W; c++) begin
+      chunks[c] = |bytes[CHUNK_W/8*c+:CHUNK_W/8];
+    end
+    return chunks;
   endfunction
 
   // Storage bytes of a line covered by a unit mask

@@ -2,9 +2,10 @@
 // accumulate slots and their records, grant one action per cycle among the
 // requests of stopped slots, trackers and opening victims, a cycle after the
 // request, and run the frames that inject opening, combine and commit passes
-// at IS two cycles after their grant. The tracker issue and the passes in
-// RD, and the holds, are in their own modules. The ends of frames and adds
-// come back from WB.
+// at IS two cycles after their grant. An opening whose add touches a poisoned
+// chunk of the line is refused when it comes in and opens nothing. The
+// tracker issue and the passes in RD, and the holds, are in their own
+// modules. The ends of frames and adds come back from WB.
 module fl_acc_slots
   import fl_pkg::*;
   import fl_acc_pkg::*;
@@ -19,6 +20,7 @@ module fl_acc_slots
     output acc_key_t   [NUM_SLOT-1:0] acc_trk_slot_key_o,
     output logic       [NUM_SLOT-1:0] acc_trk_slot_snap_o,
     output logic       [NUM_SLOT-1:0] acc_trk_slot_hold_o,
+    output logic       [NUM_SLOT-1:0] acc_trk_slot_refused_o,
     output logic                      acc_trk_is_busy_o,
     output logic                      acc_trk_next_busy_o,
     input  logic                      trk_acc_prep_valid_i,
@@ -35,6 +37,9 @@ module fl_acc_slots
     input logic                lb_acc_poisoned_i,
 
     // Home interface
+    input  logic                hif_acc_fill_valid_i,
+    input  slot_idx_t           hif_acc_fill_slot_i,
+    input  line_poison_t        hif_acc_fill_poison_i,
     input  logic [NUM_SLOT-1:0] hif_acc_stop_i,
     input  logic [NUM_SLOT-1:0] hif_acc_recall_i,
     output logic [NUM_SLOT-1:0] acc_hif_slot_hold_o,
@@ -97,6 +102,9 @@ module fl_acc_slots
   acc_prep_e [NUM_SLOT-1:0] prep_kind_d;
   acc_key_t [NUM_SLOT-1:0] prep_key_q;
   acc_key_t [NUM_SLOT-1:0] prep_key_d;
+  line_poison_t [NUM_SLOT-1:0] poison_q;
+  logic [NUM_SLOT-1:0] refused_q;
+  logic [NUM_SLOT-1:0] refused_d;
 
   // Accumulate slot records
   acc_state_e [NUM_ACC-1:0] state_q;
@@ -342,6 +350,7 @@ module fl_acc_slots
     prep_valid_d = prep_valid_q;
     prep_kind_d = prep_kind_q;
     prep_key_d = prep_key_q;
+    refused_d = refused_q;
     state_d = state_q;
     line_d = line_q;
     key_d = key_q;
@@ -412,10 +421,27 @@ module fl_acc_slots
     end
 
     // New requests from the trackers
-    if (trk_acc_prep_valid_i) begin
-      prep_valid_d[trk_acc_prep_i.slot] = 1'b1;
-      prep_kind_d[trk_acc_prep_i.slot]  = trk_acc_prep_i.kind;
-      prep_key_d[trk_acc_prep_i.slot]   = trk_acc_prep_i.key;
+    // An opening for an add that touches a poisoned chunk only drains the
+    // line if another key has it open, and marks the line slot refused. The
+    // add then issues as an ordinary FP add and is answered ST_ERR_POISON.
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (trk_acc_prep_valid_i && (trk_acc_prep_i.slot == SLOT_W'(s))) begin
+        logic refused;
+        refused = (trk_acc_prep_i.kind == PREP_OPEN) &&
+            ((trk_acc_prep_i.chunks & poison_q[s]) != '0);
+        prep_valid_d[s] = 1'b1;
+        prep_kind_d[s] = refused ? PREP_DRAIN : trk_acc_prep_i.kind;
+        prep_key_d[s] = trk_acc_prep_i.key;
+        refused_d[s] = refused;
+      end
+    end
+
+    // The refused add clears its mark when it issues
+    if (trk_acc_issue_valid_i) begin
+      refused_d[trk_acc_issue_slot_i] = 1'b0;
+    end
+    if (hif_acc_fill_valid_i) begin
+      refused_d[hif_acc_fill_slot_i] = 1'b0;
     end
 
     // Records for the holds, before the action
@@ -507,6 +533,7 @@ module fl_acc_slots
       prep_valid_q <= '0;
       prep_kind_q <= '0;
       prep_key_q <= '0;
+      refused_q <= '0;
       state_q <= '0;
       line_q <= '0;
       key_q <= '0;
@@ -527,6 +554,7 @@ module fl_acc_slots
       prep_valid_q <= prep_valid_d;
       prep_kind_q <= prep_kind_d;
       prep_key_q <= prep_key_d;
+      refused_q <= refused_d;
       state_q <= state_d;
       line_q <= line_d;
       key_q <= key_d;
@@ -540,7 +568,17 @@ module fl_acc_slots
     end
   end
 
+  // Poison of each owned line, as granted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+    end else if (hif_acc_fill_valid_i) begin
+      poison_q[hif_acc_fill_slot_i] <= hif_acc_fill_poison_i;
+    end
+  end
+
   assign acc_trk_slot_mode_o = mode_q;
+  assign acc_trk_slot_refused_o = refused_q;
   assign acc_trk_slot_key_o = line_key_q;
   assign acc_trk_slot_snap_o = snap_q & ~read_slot_rd;
 

@@ -195,6 +195,7 @@ module fl_amo
   acc_key_t [NUM_SLOT-1:0] acc_trk_slot_key;
   logic [NUM_SLOT-1:0] acc_trk_slot_snap;
   logic [NUM_SLOT-1:0] acc_trk_slot_hold;
+  logic [NUM_SLOT-1:0] acc_trk_slot_refused;
   logic acc_trk_is_busy;
   logic acc_trk_next_busy;
   logic trk_acc_prep_valid;
@@ -286,6 +287,7 @@ module fl_amo
     .acc_trk_slot_key_i       (acc_trk_slot_key),
     .acc_trk_slot_snap_i      (acc_trk_slot_snap),
     .acc_trk_slot_hold_i      (acc_trk_slot_hold),
+    .acc_trk_slot_refused_i   (acc_trk_slot_refused),
     .acc_trk_is_busy_i        (acc_trk_is_busy),
     .acc_trk_next_busy_i      (acc_trk_next_busy),
     .trk_acc_prep_valid_o     (trk_acc_prep_valid),
@@ -438,6 +440,7 @@ module fl_amo
       .acc_trk_slot_key_o         (acc_trk_slot_key),
       .acc_trk_slot_snap_o        (acc_trk_slot_snap),
       .acc_trk_slot_hold_o        (acc_trk_slot_hold),
+      .acc_trk_slot_refused_o     (acc_trk_slot_refused),
       .acc_trk_is_busy_o          (acc_trk_is_busy),
       .acc_trk_next_busy_o        (acc_trk_next_busy),
       .trk_acc_prep_valid_i       (trk_acc_prep_valid),
@@ -461,6 +464,9 @@ module fl_amo
       .fp_acc_result_i            (lb_acc_fp_result),
       .fp_acc_flags_i             (lb_acc_fp_flags),
       .acc_lb_wb_o                (acc_lb_wb),
+      .hif_acc_fill_valid_i       (hif_lb_fill_valid),
+      .hif_acc_fill_slot_i        (hif_lb_fill.slot),
+      .hif_acc_fill_poison_i      (hif_lb_fill.poison),
       .hif_acc_stop_i             (hif_acc_stop),
       .hif_acc_recall_i           (hif_acc_recall),
       .acc_hif_slot_hold_o        (acc_hif_slot_hold)
@@ -476,6 +482,7 @@ module fl_amo
     assign acc_trk_slot_key = '0;
     assign acc_trk_slot_snap = '0;
     assign acc_trk_slot_hold = '0;
+    assign acc_trk_slot_refused = '0;
     assign acc_trk_is_busy = 1'b0;
     assign acc_trk_next_busy = 1'b0;
     assign acc_lb_inject_valid = 1'b0;

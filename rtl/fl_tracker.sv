@@ -44,6 +44,7 @@ module fl_tracker
     input acc_key_t [NUM_SLOT-1:0] acc_trk_slot_key_i,
     input logic [NUM_SLOT-1:0] acc_trk_slot_snap_i,
     input logic [NUM_SLOT-1:0] acc_trk_slot_hold_i,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_refused_i,
     input logic acc_trk_is_busy_i,
     input logic acc_trk_next_busy_i,
     output logic trk_acc_prep_valid_o,
@@ -80,6 +81,7 @@ module fl_tracker
   logic [NUM_TRK-1:0] long_q;
   logic [ARG_W-1:0] arg_q[NUM_TRK];
   logic [1:0] halves_q[NUM_TRK];
+  line_poison_t chunks_q[NUM_TRK];
   logic [NUM_TRK-1:0] chain_wait_q;
   trk_idx_t chain_pred_q[NUM_TRK];
   logic [NUM_TRK-1:0] chain_tail_q;
@@ -220,6 +222,7 @@ module fl_tracker
       .slot_i            (slot_q),
       .err_home_i        (err_home_q),
       .halves_i          (halves_q),
+      .chunks_i          (chunks_q),
       .arg_i             (arg_q),
       .slot_owned_i      (hif_trk_slot_owned_i),
       .slot_urgent_i     (hif_trk_slot_urgent_i),
@@ -235,6 +238,7 @@ module fl_tracker
       .acc_slot_key_i    (acc_trk_slot_key_i),
       .acc_slot_snap_i   (acc_trk_slot_snap_i),
       .acc_slot_hold_i   (acc_trk_slot_hold_i),
+      .acc_slot_refused_i(acc_trk_slot_refused_i),
       .acc_is_busy_i     (acc_trk_is_busy_i),
       .acc_next_busy_i   (acc_trk_next_busy_i),
       .prep_valid_o      (trk_acc_prep_valid_o),
@@ -494,6 +498,7 @@ module fl_tracker
       desc_q[alloc_idx] <= alloc_desc;
       arg_q[alloc_idx] <= ing_trk_alloc_i.arg;
       halves_q[alloc_idx] <= alloc_halves;
+      chunks_q[alloc_idx] <= acc_chunks(ing_trk_alloc_i.operand.mask);
     end
   end
 

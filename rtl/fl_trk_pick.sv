@@ -27,6 +27,7 @@ module fl_trk_pick
     input slot_idx_t slot_i[NUM_TRK],
     input logic [NUM_TRK-1:0] err_home_i,
     input logic [1:0] halves_i[NUM_TRK],
+    input line_poison_t chunks_i[NUM_TRK],
     input logic [ARG_W-1:0] arg_i[NUM_TRK],
 
     // Issue gating
@@ -46,6 +47,7 @@ module fl_trk_pick
     input acc_key_t [NUM_SLOT-1:0] acc_slot_key_i,
     input logic [NUM_SLOT-1:0] acc_slot_snap_i,
     input logic [NUM_SLOT-1:0] acc_slot_hold_i,
+    input logic [NUM_SLOT-1:0] acc_slot_refused_i,
     input logic acc_is_busy_i,
     input logic acc_next_busy_i,
     output logic prep_valid_o,
@@ -99,6 +101,7 @@ module fl_trk_pick
   logic           [NUM_TRK-1:0] slot_open;
   logic           [NUM_TRK-1:0] unit_open;
   logic           [NUM_TRK-1:0] acc_add;
+  logic           [NUM_TRK-1:0] acc_refused;
   acc_key_t                     head_key        [  NUM_TRK];
   logic           [NUM_TRK-1:0] slot_held;
   acc_prep_e                    prep_kind       [  NUM_TRK];
@@ -120,6 +123,7 @@ module fl_trk_pick
   logic           [NUM_TRK-1:0] pick_onehot;
   logic                         issue_long;
   logic                         issue_acc_add;
+  logic                         issue_refused;
   req_desc_t                    issue_desc;
   logic           [  ARG_W-1:0] issue_arg;
 
@@ -152,12 +156,15 @@ module fl_trk_pick
              (!long_i[i] && stream_wait_i[i] && (history_q[k].trk == stream_pred_i[i])));
       end
 
-      // Work the manager has to do before the head can issue
+      // Work the manager has to do before the head can issue. The manager
+      // answers the opening of an add refused for poison by marking its line
+      // slot refused instead, and the add then issues as an ordinary FP add.
       prep_need[i] = 1'b0;
       prep_kind[i] = PREP_DRAIN;
       if (acc_add[i]) begin
         prep_kind[i] = PREP_OPEN;
-        prep_need[i] = !acc_slot_mode_i[slot_i[i]] || (acc_slot_key_i[slot_i[i]] != head_key[i]);
+        prep_need[i] = acc_slot_mode_i[slot_i[i]] ? (acc_slot_key_i[slot_i[i]] != head_key[i]) :
+            !acc_slot_refused_i[slot_i[i]];
       end else if (desc_i[i].opcode == OP_READ) begin
         prep_kind[i] = PREP_SNAP;
         prep_need[i] = acc_slot_mode_i[slot_i[i]] && !acc_slot_snap_i[slot_i[i]];
@@ -170,6 +177,8 @@ module fl_trk_pick
       prep_need[i] = prep_need[i] && slot_valid_i[i] && !err_home_i[i] && !lineless_i[i];
       slot_held[i] = slot_valid_i[i] && acc_slot_hold_i[slot_i[i]];
       two_pass[i] = acc_add[i] && (halves_i[i] == 2'b11);
+      acc_refused[i] = acc_add[i] && slot_valid_i[i] && !err_home_i[i] &&
+          !acc_slot_mode_i[slot_i[i]];
 
       prep_ready[i] = head_i[i] && !stream_hold_i[i] && slot_open[i] && prep_need[i] &&
           !slot_held[i] && !err_home_i[i];
@@ -192,7 +201,7 @@ module fl_trk_pick
     acc_prep_t candidate;
     prep_o = '0;
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      candidate = '{slot: slot_i[i], kind: prep_kind[i], key: head_key[i]};
+      candidate = '{slot: slot_i[i], kind: prep_kind[i], key: head_key[i], chunks: chunks_i[i]};
       prep_o |= prep_onehot[i] ? candidate : '0;
     end
   end
@@ -270,7 +279,8 @@ module fl_trk_pick
     logic [NUM_TRK-1:0] column;
     issue_slot_valid_o = (pick_onehot & slot_valid_i) != '0;
     issue_long = (pick_onehot & long_i) != '0;
-    issue_acc_add = (pick_onehot & acc_add) != '0;
+    issue_refused = (pick_onehot & acc_refused) != '0;
+    issue_acc_add = ((pick_onehot & acc_add) != '0) && !issue_refused;
     for (int unsigned b = 0; b < SLOT_W; b++) begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         column[i] = pick_onehot[i] && slot_i[i][b];
@@ -301,6 +311,7 @@ module fl_trk_pick
     issue_o.slot = issue_slot_valid_o ? issue_slot_o : '0;
     issue_o.err_home = (pick_onehot & err_home_i) != '0;
     issue_o.desc = issue_desc;
+    issue_o.desc.acc = issue_desc.acc && !issue_refused;
   end
 
   // Barrier and monitor issue

@@ -54,6 +54,7 @@ module fl_gls_tracker_tb;
       .acc_trk_slot_key_i       ('0),
       .acc_trk_slot_snap_i      ('0),
       .acc_trk_slot_hold_i      ('0),
+      .acc_trk_slot_refused_i   ('0),
       .acc_trk_is_busy_i        (1'b0),
       .acc_trk_next_busy_i      (1'b0),
       .trk_acc_prep_valid_o     (acc_prep_valid),

@@ -114,6 +114,7 @@ module fl_acc_manager_tb;
       .acc_trk_slot_key_o         (key),
       .acc_trk_slot_snap_o        (snap),
       .acc_trk_slot_hold_o        (hold),
+      .acc_trk_slot_refused_o     (),
       .acc_trk_is_busy_o          (is_busy),
       .acc_trk_next_busy_o        (next_busy),
       .trk_acc_prep_valid_i       (prep_valid),
@@ -137,6 +138,9 @@ module fl_acc_manager_tb;
       .fp_acc_result_i            (fp_result),
       .fp_acc_flags_i             (fp_flags),
       .acc_lb_wb_o                (wb),
+      .hif_acc_fill_valid_i       (1'b0),
+      .hif_acc_fill_slot_i        ('0),
+      .hif_acc_fill_poison_i      ('0),
       .hif_acc_stop_i             (stop),
       .hif_acc_recall_i           (stop | recalled),
       .acc_hif_slot_hold_o        (release_hold)
@@ -418,7 +422,7 @@ module fl_acc_manager_tb;
             prep_done = 1;
             last_prep[l] = cycle;
             prep_valid <= 1'b1;
-            prep <= '{slot: SLOT_W'(l), kind: kind, key: queue[l][0].key};
+            prep <= '{slot: SLOT_W'(l), kind: kind, key: queue[l][0].key, chunks: '0};
             if (kind == PREP_OPEN && open_start[l] < 0) begin
               open_start[l] = cycle;
               open_class[l] = 2;
@@ -696,7 +700,7 @@ module fl_acc_manager_tb;
 
   task automatic directed_prep(int l, acc_prep_e kind, acc_key_t k);
     prep_valid = 1'b1;
-    prep = '{slot: SLOT_W'(l), kind: kind, key: k};
+    prep = '{slot: SLOT_W'(l), kind: kind, key: k, chunks: '0};
   endtask
 
   task automatic directed_add(int l, acc_key_t k, bit both_halves);

@@ -144,6 +144,7 @@ module fl_tracker_tb;
       .acc_trk_slot_key_i       ('0),
       .acc_trk_slot_snap_i      ('0),
       .acc_trk_slot_hold_i      ('0),
+      .acc_trk_slot_refused_i   ('0),
       .acc_trk_is_busy_i        (acc_is_busy),
       .acc_trk_next_busy_i      (acc_next_busy),
       .trk_acc_prep_valid_o     (),
