@@ -1236,6 +1236,12 @@ Events
      - The tracker asks for an opening. The manager drains the line with a
        ``cidx`` and flags to DRAIN_FLAGS, frees the slot and then opens as
        above.
+   * - Opening for an add that touches a poisoned chunk
+     - The manager takes the request as a drain, which does nothing on a
+       line in normal mode, and marks the line slot refused. The add then
+       issues as an ordinary FP add, which the line buffer answers
+       ST_ERR_POISON. No slot is bound, FTZ is not read and no victim is
+       drained.
    * - READ
      - The tracker asks for a snapshot. A combine frame writes the touched
        bytes of the line RAM and keeps the partials. At its last WB the
@@ -1282,8 +1288,8 @@ Interfaces
 ----------
 
 The trackers decide, for the chain head of each line slot, whether it needs
-the manager first. An accumulate add needs an opening when its line slot is
-not in accumulate mode or has another key. A READ needs a snapshot when the
+the manager first. An accumulate add needs an opening when its line slot has
+another key, or is not in accumulate mode and not marked refused. A READ needs a snapshot when the
 line slot is in accumulate mode and no snapshot is ready. A DRAIN needs a
 carried drain, and any other line operation a drain, when the line slot is
 in accumulate mode. Such a head does not issue. The trackers send one
@@ -1295,6 +1301,17 @@ four-cycle gap behind an FP operation, because those matter only when it
 issues. Only accumulate adds of the right key, a READ with a snapshot
 ready and a DRAIN after its carried drain ever issue to a line slot in
 accumulate mode.
+
+An add is refused for poison exactly when its operand mask touches a
+poisoned chunk of the line, and the poison of an owned line changes only at
+its grant. The trackers therefore keep the chunks of each request's mask
+from allocation and send them with the opening request, and the manager
+keeps a copy of each line slot's poison from the home interface's fill. The
+manager decides when the request comes in, before any slot is bound. An
+accumulate add issued to a line slot marked refused and not in accumulate
+mode goes out with ``acc`` cleared, so the line buffer and the manager treat
+it as an ordinary FP add. The mark is cleared by the next issue to the line
+slot and by its next fill.
 
 .. list-table:: Manager and trackers
    :header-rows: 1
@@ -1314,6 +1331,10 @@ accumulate mode.
    * - ``acc_trk_slot_hold_o[s]``
      - flop
      - Nothing may issue to *s*
+   * - ``acc_trk_slot_refused_o[s]``
+     - flop
+     - The opening asked for the head of *s* was refused for poison. The
+       head issues as an ordinary FP add once *s* is not in accumulate mode.
    * - ``acc_trk_is_busy_o``
      - flop, IS
      - An injected pass, or the half 1 pass of a two-pass add, takes IS in
@@ -1324,7 +1345,8 @@ accumulate mode.
    * - ``trk_acc_prep_valid_i``, ``trk_acc_prep_i``
      - IS
      - Request for line slot, kind (opening, snapshot, carried drain,
-       drain) and the head's format and rounding mode. Always accepted.
+       drain), the head's format and rounding mode, and the 8-byte chunks
+       its operand mask touches. Always accepted.
    * - ``trk_acc_issue_valid_i``, ``trk_acc_issue_i``,
        ``trk_acc_issue_halves_i``
      - IS
@@ -1394,6 +1416,11 @@ lookup takes the line address from the home interface's slot tags.
    * - Signal
      - Cycle
      - Meaning
+   * - ``hif_acc_fill_valid_i``, ``hif_acc_fill_slot_i``,
+       ``hif_acc_fill_poison_i``
+     - grant
+     - The fill of a line slot at its grant, with the line's poison bits,
+       as the line buffer gets it
    * - ``hif_acc_stop_i[s]``, ``hif_acc_recall_i[s]``
      - flop
      - Line slot *s* is stopped for release (state SLOT_DRAIN), and whether
