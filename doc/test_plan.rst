@@ -239,6 +239,9 @@ as well and are not repeated there.
        ``dr23_poison_hot_acc``, ``dr24_drain_beside_release``,
        ``dr25_lru_victim``, ``acc_rows_pow2``, ``acc_rows_slots``,
        ``acc_rows_interleave`` (see Partial rows of accumulate lines),
+       ``acc_edge_refused_open_ftz``, ``acc_edge_refused_open_victim``
+       (adds refused for poison on a line in normal mode, see Accumulate
+       lines beside busy neighbours),
        ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
    * - Recalls of accumulate lines beside adds, openings, slot evictions,
@@ -451,7 +454,9 @@ hold whatever cycle the unit takes a decision in inside. The home model
 checks the recall bound on every recall during which C was ready whenever it
 was valid, the replay checks the results, flags and commit order of every
 line, and each test ends by comparing STICKY and DRAIN_FLAGS with the model
-after a recall of every line.
+after a recall of every line. Two more tests of the file check that an add
+refused for poison on a line in normal mode opens nothing, so neither the
+FTZ value it meets nor the eight slots it finds in use can matter.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +542,28 @@ after a recall of every line.
        release that drained them. In variant I the accumulate adds, DRAINs
        and FP ops are refused inside the streams, and at least 100 ordered
        requests must be refused.
+   * - ``acc_edge_refused_open_ftz``
+     - A line is granted with chunk 7 poisoned, and a lane-wise swap writes
+       FP32 subnormals into bytes 0 to 55 (0x0030_00nn in element n, negative
+       in elements 0 and 2). An FP32 accumulate add to offset 60 is refused
+       with FTZ 0, FTZ is written to 0xF while the unit is idle, and four
+       FP32 adds under RNE with subnormal operands then open the line at
+       elements 0 to 3. The first of them must take the index right after
+       the refusal. A READ of bytes 0 to 31 must return 0x8000_0000, +0, +0
+       and +0 in elements 0 to 3, elements 4 to 7 as written, and flags 0,
+       and STICKY must stay 0. A second line is refused with FTZ 0xF and
+       opened with FTZ 0, and must return the exact sums 0x8030_0F0F,
+       0x0050_0F10, 0x801F_F0F3 and 0x002F_F0F4.
+   * - ``acc_edge_refused_open_victim``
+     - Lines 0 to 7 each open with one FP32 add of 1.0 to 1.0, in that
+       order, so line 0 is the least recently used. Line 8 is acquired in
+       normal mode by a READ of bytes 0 to 7 with chunk 7 poisoned, and an
+       FP32 accumulate add to its offset 60 is refused. READs of bytes 0 to
+       3 of lines 0 to 7 must then return 2.0 with no drain index after each
+       line's add, and CNT_DRAIN must not move. An integer add on line 8 must
+       take the index right after the refusal. A clean add on line 8 then
+       opens it as the ninth line, and a READ of line 0 must show one drain
+       index and CNT_DRAIN must rise by 1.
 
 The five tests were run on the RTL of commit 261484c. We built both
 top-level binaries with ``make JOBS=2`` and ran ``python3 dv/run_tests.py
@@ -609,6 +636,19 @@ other runs whose names contain ``acc_edge_`` or ``recall``, and
 ``dr12_recall_vs_evict`` and ``dr22_first_add_recall``, passed as well (42
 in variant F and 24 in variant I), as did ``unit.acc_manager`` (three
 seeds). The rest of the list was not run with this change.
+
+The two tests of refused adds were run on the RTL of commit d278376 with
+``python3 dv/run_tests.py --jobs 1 --only acc_edge_refused_open`` (seeds 1
+and 2). All four runs failed, and both tests are listed in
+``dv/tests/known_failures.txt``. In both, the refused add opened
+accumulate mode inside the unit. In ``acc_edge_refused_open_ftz`` the first
+line returned the unflushed sums (element 0 read 0x8030_0F0F where
+0x8000_0000 was expected) and the second line returned zeros where the
+exact sums were expected. The reference model reported the same two READs
+and the data released at the final recall. In
+``acc_edge_refused_open_victim`` line 0 showed a drain index between its
+add and its READ, CNT_DRAIN rose by 1 at the refusal, and the later clean
+opening of line 8 drained no line. The rest of the list was not run.
 
 Partial rows of accumulate lines
 --------------------------------

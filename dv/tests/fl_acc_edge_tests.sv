@@ -619,6 +619,135 @@ package fl_acc_edge_tests_pkg;
       finish_accumulate('{1, 2, 3, 4, 5, 6, 7, 8}, "after eight recalls behind releases");
     endtask
 
+    // Adds refused for poison on a line in normal mode
+
+    // The line is written with FP32 subnormals except in its poisoned chunk 7. An add to
+    // chunk 7 is refused under the FTZ value refused_ftz, FTZ is then set to open_ftz, and
+    // four adds to elements 0 to 3 open the line. The refused add never opened it, so only
+    // open_ftz may decide whether the line values and operands are flushed.
+    task refused_open_round(line_addr_t line, logic [3:0] refused_ftz, logic [3:0] open_ftz,
+                            string what);
+      byte_mask_t clean = 64'h00FF_FFFF_FFFF_FFFF;
+      logic [31:0] operands[4] = '{32'h8000_0F0F, 32'h0020_0F0F, 32'h0010_0F0F, 32'h8000_0F0F};
+      logic [31:0] kept[4] = '{32'h8030_0F0F, 32'h0050_0F10, 32'h801F_F0F3, 32'h002F_F0F4};
+      logic [31:0] flushed[4] = '{32'h8000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000};
+      bit flush = open_ftz[1];
+      line_data_t image = '0;
+      fl_req fill;
+      fl_req refused;
+      fl_req adds[4];
+      fl_req read;
+
+      // Subnormals 0x0030_00nn, negative in elements 0 and 2
+      for (int e = 0; e < 14; e++)
+        image[32*e+:32] = (e == 0 || e == 2 ? 32'h8000_0000 : 32'h0) | 32'h0030_0000 | 32'(e);
+      set_ftz(refused_ftz);
+      env.force_poison[line] = 8'h80;
+      fill = submit(make_vec(1, OP_SWAP, 1'b0, SZ_4, line, clean, image));
+      wait_idle();
+      refused = submit(make_acc(1, FMT_FP32, RM_RNE, line, 15, 64'h0000_0F0F));
+      wait_idle();
+
+      set_ftz(open_ftz);
+      foreach (adds[e]) adds[e] = submit(make_acc(1, FMT_FP32, RM_RNE, line, e, operands[e]));
+      read = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+      wait_idle();
+
+      expect_status(fill, ST_OK);
+      expect_status(refused, ST_ERR_POISON);
+      expect_flags(refused, FL_NONE, what);
+      foreach (adds[e]) expect_status(adds[e], ST_OK);
+      expect_drains(refused, adds[0], 0, $sformatf("%s, opening after the refused add", what));
+      expect_status(read, ST_OK);
+      expect_flags(read, FL_NONE, what);
+      for (int e = 0; e < 4; e++)
+        expect_element(read, e, FMT_FP32, flush ? flushed[e] : kept[e],
+                       $sformatf("%s, FTZ 0x%01h at the refusal and 0x%01h at the opening", what,
+                                 refused_ftz, open_ftz));
+      for (int e = 4; e < 8; e++)
+        expect_element(read, e, FMT_FP32, image[32*e+:32], $sformatf("%s, untouched", what));
+      expect_sticky(1, FL_NONE, what);
+    endtask
+
+    task test_acc_edge_refused_open_ftz();
+      start_test();
+      require_accumulate();
+      refused_open_round(line_at(13300), 4'h0, 4'hF, "flush set after the refused add");
+      refused_open_round(line_at(13301), 4'hF, 4'h0, "flush cleared after the refused add");
+      set_ftz(4'h0);
+      finish_accumulate('{1}, "after the refused openings");
+    endtask
+
+    // Lines 0 to 7 accumulate, opened in that order, so line 0 is the least recently used.
+    // An add refused for poison on line 8 in normal mode does not open it and must drain no
+    // line. Only the opening add on line 8 that follows later may take line 0's slot.
+    task test_acc_edge_refused_open_victim();
+      logic [63:0] one = fp_const(FMT_FP32, FK_ONE);
+      line_data_t image = '0;
+      line_addr_t lines[9];
+      fl_req opens[8];
+      fl_req reads[8];
+      fl_req refused;
+      fl_req later_op;
+      fl_req opening;
+      fl_req victim_read;
+      int unsigned drains;
+      start_test();
+      require_accumulate();
+      foreach (lines[i]) lines[i] = line_at(13320 + i);
+      for (int e = 0; e < 16; e++) image[32*e+:32] = one;
+
+      // Eight lines open in turn
+      for (int i = 0; i < 8; i++) fill_line(1, lines[i], image);
+      wait_idle();
+      foreach (opens[i]) begin
+        opens[i] = submit(make_acc(1, FMT_FP32, RM_RNE, lines[i], 0, one));
+        wait_idle();
+      end
+
+      // Line 8 owned in normal mode, then the refused add
+      env.force_poison[lines[8]] = 8'h80;
+      void'(submit(make_req(1, OP_READ, 1'b1, SZ_8, {lines[8], 6'd0})));
+      wait_idle();
+      read_count(REG_CNT_DRAIN, drains);
+      refused = submit(make_acc(1, FMT_FP32, RM_RNE, lines[8], 15, one));
+      wait_idle();
+      foreach (reads[i]) begin
+        reads[i] = submit(make_req(1, OP_READ, 1'b1, SZ_4, {lines[i], 6'd0}));
+        wait_idle();
+      end
+
+      foreach (opens[i]) expect_status(opens[i], ST_OK);
+      expect_status(refused, ST_ERR_POISON);
+      expect_flags(refused, FL_NONE, "refused add");
+      foreach (reads[i]) begin
+        string what = $sformatf("line %0d after the refused add on line 8", i);
+        expect_status(reads[i], ST_OK);
+        expect_drains(opens[i], reads[i], 0, what);
+        expect_element(reads[i], 0, FMT_FP32, 64'h4000_0000, what);
+      end
+      expect_count_step(REG_CNT_DRAIN, drains, 0, "refused add on line 8");
+
+      // Line 8 never opened, so an integer op on it takes no drain index
+      read_count(REG_CNT_DRAIN, drains);
+      later_op = submit(make_scalar(1, OP_ADD, 1'b0, SZ_4, {lines[8], 6'd0}, 128'h1));
+      wait_idle();
+      expect_status(later_op, ST_OK);
+      expect_drains(refused, later_op, 0, "integer op after the refused add");
+      expect_count_step(REG_CNT_DRAIN, drains, 0, "integer op on line 8");
+
+      // A clean add on line 8 is the ninth opening and drains line 0
+      opening = submit(make_acc(1, FMT_FP32, RM_RNE, lines[8], 1, one));
+      wait_idle();
+      victim_read = submit(make_req(1, OP_READ, 1'b1, SZ_4, {lines[0], 6'd0}));
+      wait_idle();
+      expect_status(opening, ST_OK);
+      expect_drains(reads[0], victim_read, 1, "line 0 after the ninth opening");
+      expect_element(victim_read, 0, FMT_FP32, 64'h4000_0000, "line 0 after its drain");
+      expect_count_step(REG_CNT_DRAIN, drains, 1, "ninth opening");
+      finish_accumulate('{1}, "after the refused add beside eight lines");
+    endtask
+
     // Ordered and unordered streams across recalls
 
     // Requesters 1 to 3 send ordered streams and 4 and 5 unordered ones over four accumulate
@@ -772,6 +901,8 @@ package fl_acc_edge_tests_pkg;
         "acc_edge_eight_held": test_acc_edge_eight_held();
         "acc_edge_eight_releases": test_acc_edge_eight_releases();
         "acc_edge_streams": test_acc_edge_streams();
+        "acc_edge_refused_open_ftz": test_acc_edge_refused_open_ftz();
+        "acc_edge_refused_open_victim": test_acc_edge_refused_open_victim();
         default: super.run_test(name);
       endcase
     endtask
