@@ -234,7 +234,6 @@ instead.
 |---|---|
 | Lane-wise requests miss or just meet the scalar targets: an integer fetch takes 9 cycles to its last data beat against 8, an FP fetch takes its full 12, and accumulate adds reach at most 0.5 requests per cycle on one line. Direct FP ops to one line issue at most one every four cycles, even on disjoint bytes | Lane-wise requests carry two operand beats and their fetches return two data beats, and the latency targets are read as the scalar case. Forwarding carries whole line images, so an FP op must see the previous FP result on its line |
 | Integer fetches to a hot accumulate line more often than every 20 cycles take its rate below 0.9. Accumulate adds mixed into distinct-line traffic take that rate below 0.55 (0.523 at 5% of requests), and with more than eight lines accumulating an opening can wait hundreds of cycles | An integer fetch there costs two issue cycles, because its WB slot needs an idle cycle. A mixed add opens and later drains a slot and acquires its line twice, and victims drain one at a time. The default mix leaves such adds out, because accumulate mode has its own target |
-| An accumulate add answered ST_ERR_POISON that opens a line's slot latches the flush-to-zero bit there, and a later add of the same format reuses the slot, so an FTZ write between the two is not seen, although the specification opens the line only at its first add not answered ST_ERR_POISON. With all eight slots in use, such an add also drains the least recently used accumulate line | Found by reading the RTL. `acc_edge_refused_open_ftz` and `acc_edge_refused_open_victim` show the two cases and are listed as known failures |
 | The barrier unit takes at most one request every four cycles. While the fabric withholds SNP credits long enough to fill the wake queue, timeouts run late, and a request that would close a generation goes back to its tracker each time it issues without room (4,764 of 12,373 issues in the barrier unit testbench's backpressure test). Held closes keep their trackers, so once they hold all 64 (192 closes sent while SNP credits were withheld, in a copy of `bar_close_waits_alone` run once) every new request gets RETRY until wakes flow | Its two single-port RAMs run in four-cycle frames shared with the timeout sweeper, and a generation closes only when its wake has room. A sent-back close becomes ready again whenever the barrier unit reports room, and several can then race for one place. No barrier throughput is specified, and the Interface Specification states the RETRY case |
 | A recall waits up to 8 cycles for the first operation after a grant, so while RSP credits are withheld that operation can lose the line and acquire it again. In a recall storm with C held, each acknowledge after the first can be passed by up to three releases of other lines once C opens, within the specification's limits | The cap keeps the recall bound independent of the fabric. Writebacks and evictions may hold three of the four C queue places, and more places need more 512-bit storage |
 | A header waiting out the retry hold window blocks the ingress queue and resends with a granted credit included, and a credit grant can reach a requester before the RETRY that caused it. A newcomer also waits there while any credit is owed, so if every free tracker is reserved for granted credits whose resends queue behind it, it waits out its whole window before its RETRY lets them in, one window per such newcomer. No test has shown this case. An unordered MON_ARM sent while an earlier MON_DISARM of its line is in flight can be applied first and then removed, with no wake | The ingress queue is in order, and RETRY flits and grants leave it on separate paths, so requesters must accept either order. The specification leaves unordered monitor requests unordered, and only `mon_arm_passes_disarm` checks that case, because the sync model expects no wake there |
