@@ -637,18 +637,15 @@ other runs whose names contain ``acc_edge_`` or ``recall``, and
 in variant F and 24 in variant I), as did ``unit.acc_manager`` (three
 seeds). The rest of the list was not run with this change.
 
-The two tests of refused adds were run on the RTL of commit d278376 with
-``python3 dv/run_tests.py --jobs 1 --only acc_edge_refused_open`` (seeds 1
-and 2). All four runs failed, and both tests are listed in
-``dv/tests/known_failures.txt``. In both, the refused add opened
-accumulate mode inside the unit. In ``acc_edge_refused_open_ftz`` the first
-line returned the unflushed sums (element 0 read 0x8030_0F0F where
-0x8000_0000 was expected) and the second line returned zeros where the
-exact sums were expected. The reference model reported the same two READs
-and the data released at the final recall. In
-``acc_edge_refused_open_victim`` line 0 showed a drain index between its
-add and its READ, CNT_DRAIN rose by 1 at the refusal, and the later clean
-opening of line 8 drained no line. The rest of the list was not run.
+The two tests of refused adds fail on the RTL of commit d278376, before the
+manager refused such openings: there the refused add opened accumulate mode,
+so in ``acc_edge_refused_open_ftz`` the first line returned the unflushed
+sums (element 0 read 0x8030_0F0F where 0x8000_0000 was expected) and the
+second line zeros where the exact sums were expected, and in
+``acc_edge_refused_open_victim`` line 0 was drained at the refusal and the
+later clean opening of line 8 drained no line. Both pass on the current RTL
+(``python3 dv/run_tests.py --only acc_edge_`` in variant F, with the other
+accumulate edge tests).
 
 Partial rows of accumulate lines
 --------------------------------
