@@ -238,7 +238,9 @@ as well and are not repeated there.
        ``dr21_two_pass_then_drain``, ``dr22_first_add_recall``,
        ``dr23_poison_hot_acc``, ``dr24_drain_beside_release``,
        ``dr25_lru_victim``, ``acc_rows_pow2``, ``acc_rows_slots``,
-       ``acc_rows_interleave`` (see Partial rows of accumulate lines),
+       ``acc_rows_interleave``, ``acc_rows_refused_two_pass``,
+       ``acc_rows_refused_other_key``, ``acc_rows_refused_back_to_back``
+       (see Partial rows of accumulate lines),
        ``acc_edge_refused_open_ftz``, ``acc_edge_refused_open_victim``
        (adds refused for poison on a line in normal mode, see Accumulate
        lines beside busy neighbours),
@@ -248,8 +250,8 @@ as well and are not repeated there.
        READ and DRAIN
      - ``acc_recall_after_add``, ``acc_recall_at_open``,
        ``acc_recall_lru_victim``, ``acc_recall_slot_taken``,
-       ``acc_recall_with_probe``, ``acc_recall_eight_ninth`` (see Recalls of
-       accumulate lines)
+       ``acc_recall_with_probe``, ``acc_recall_eight_ninth``,
+       ``acc_recall_refused_add`` (see Recalls of accumulate lines)
      - ``fl_acc_manager_chk.sv``, ``fl_home_if_chk.sv``,
        ``fl_egress_chk.sv``
    * - The same rules while other accumulate lines are busy, under held RSP
@@ -406,6 +408,18 @@ appear in each test.
        leaves when the REQ queue lets it. The worst recall must stay within
        RECALL_BOUND, and in round 0 the ninth line must still be
        accumulating afterwards.
+   * - ``acc_recall_refused_add``
+     - An accumulate add to a line in normal mode is refused on its
+       poisoned chunk 7, scalar, lane-wise on half 1 or two-pass, and the
+       line is recalled from 4 cycles before to 24 cycles after its header.
+       In every shape the recall must come before the add (which is then
+       refused at index 0 of the next epoch, because the grant brings the
+       poison back), while the add is in flight, and after its response.
+       CNT_DRAIN must not move until the line is released. FTZ is then
+       flipped while the unit is idle, the home grants the line clean with a
+       subnormal in its last element, and four adds, the second of them
+       two-pass, must open it at index 0, read the new FTZ and drain to
+       exact sums.
 
 ``recall_storm_c_held`` runs 30 rounds of random integer traffic over 56
 lines, more than the 32 line slots hold, so lines are evicted all the time.
@@ -713,6 +727,63 @@ too. The reference model computes every expected value.
        direct FP op. Variant I refuses these requests in ``fp_unsupported``,
        ``acc_rand_mix`` and ``acc_cidx_wrap``, so this test is listed for
        variant F only.
+   * - ``acc_rows_refused_two_pass``
+     - A two-pass add, its mask over both halves, is refused on a line in
+       normal mode whose chunk 7 is poisoned. FTZ of the add's format is
+       then flipped while the unit is idle, and four adds open the line and
+       are drained. The probe must show the new FTZ, and the refused add
+       must leave no drain index and no step in CNT_DRAIN. Twelve rounds
+       cover FP32, FP16 and BF16 with FTZ turned on and off. In the last six,
+       eight other lines are open first, and READ probes must show none of
+       them drained for the refused add and the least recently used one
+       drained for the opening.
+   * - ``acc_rows_refused_other_key``
+     - An FP32 RNE accumulate line takes a refused add of another format or
+       rounding mode, scalar, lane-wise on half 1 or two-pass. Its drain
+       must take the index just before the refused add, and a READ behind
+       it must take none. FTZ is then flipped while the unit is idle, and the
+       line opens again with the refused add's key, with FP32 RNE or with a
+       third key, where the probe must show the new FTZ. In the nine crowded
+       rounds seven other lines are open beside it. An eighth then opens and
+       must find the slot that the drain freed, so no line is drained, and
+       the opening that follows drains the least recently used of the eight.
+   * - ``acc_rows_refused_back_to_back``
+     - A refused add (scalar, lane-wise on half 1 or two-pass) and the
+       opening add of the same key leave one requester back to back, with
+       six more adds behind them, and in half of the rounds a second
+       refused add comes right after the opening. The opening must take the
+       index right after the refused add, the probe must match the FTZ in
+       force, and with eight other lines open exactly the least recently
+       used one must be drained. The test fails when an opening header
+       arrives more than four cycles after the refused one.
+
+The last three tests share a probe of the FTZ bit that an opening reads, on
+lines whose chunk 7 the home grants poisoned. Element 0 holds the smallest
+subnormal and takes the smallest normal value as the opening add, element 1
+holds the smallest normal and takes the smallest subnormal, and the elements
+at bytes 16 and 40 take the same two pairs in one two-pass add. Element 2
+holds 1.5 times the smallest normal and takes its negation. With the flush
+the four pairs drain to the smallest normal and element 2 to +0, and the
+DRAIN returns underflow and inexact. Without it the pairs drain to one unit
+above the smallest normal and element 2 to half the smallest normal, and the
+DRAIN returns no flag. Every sum is exact, so the rounding mode does not
+matter, and the reference model checks every other byte.
+
+These three tests and ``acc_recall_refused_add`` were run with seeds 1 and 2
+on the RTL of commit d278376, with ``python3 dv/run_tests.py --only
+refused_``. ``acc_rows_refused_two_pass`` failed with both seeds and is
+listed in ``dv/tests/known_failures.txt``. In every round the opening
+flushed, or did not, as FTZ stood when the two-pass add was refused, and in
+every crowded round the refused add drained line 0 of the group and raised
+CNT_DRAIN. The other six runs passed. In ``acc_rows_refused_other_key`` the
+refused add drained the line at the index before its own in every round, the
+eighth line found a free slot and the opening that followed drained line 0.
+In ``acc_rows_refused_back_to_back`` the opening header came one cycle after
+the refused one in all 18 rounds. An opening at the refused add reads the
+same FTZ and drains the same victim as one at the add behind it, so that test
+cannot tell the two apart. ``acc_recall_refused_add`` saw no drain counted
+for any recall that followed a refused add, and each clean opening read the
+new FTZ. ``make test`` and the other rows were not run with these tests.
 
 Targets
 -------

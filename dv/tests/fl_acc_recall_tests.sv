@@ -468,6 +468,140 @@ package fl_acc_recall_tests_pkg;
       finish_accumulate('{1, 2, 3, 4, 5, 6, 7, 8, 9}, "after eight recalls beside a ninth line");
     endtask
 
+    // A refused add on a line in normal mode, with the line recalled from four cycles before
+    // its header to 24 cycles after it, so the recall lands before the add, while it is in
+    // flight and after its response. The add opens nothing, so no recall may find a drain.
+    // FTZ is flipped while the unit is idle, the home grants the line again without poison,
+    // and the adds that open it must read the new FTZ.
+    task test_acc_recall_refused_add();
+      line_addr_t line = line_at(12600);
+      int unsigned seen[int];
+      int unsigned moved[3] = '{0, 0, 0};
+      int unsigned answered_first[3] = '{0, 0, 0};
+      int unsigned in_flight[3] = '{0, 0, 0};
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 20;
+      for (int shape = 0; shape < 3; shape++)
+        for (int setting = -4; setting <= 24; setting++) begin
+          fp_fmt_e fmt = fp_fmt_e'(1 + (shape + setting + 4) % 3);
+          round_mode_e rm = round_mode_e'((setting + 4) % 5);
+          int unsigned bytes = 1 << fp_size(fmt);
+          int unsigned last_element = LINE_BYTES / bytes - 1;
+          logic [63:0] one = fp_const(fmt, FK_ONE);
+          logic [63:0] two = one + (64'd1 << man_bits(fmt));
+          logic [63:0] three = two + (64'd1 << (man_bits(fmt) - 1));
+          logic [63:0] normal = fp_const(fmt, FK_MIN_NORM);
+          logic [3:0] fmt_bit = 4'b0001 << fmt;
+          bit ftz = (shape + setting + 4) % 2 == 1;
+          byte_mask_t ends = ((64'd1 << bytes) - 64'd1) |
+                             (((64'd1 << bytes) - 64'd1) << (LINE_BYTES - bytes));
+          line_data_t ones = '0;
+          line_data_t clean;
+          line_data_t operand = '0;
+          fl_req fill;
+          fl_req refused;
+          fl_req adds[$];
+          fl_req behind[$];
+          fl_req drain;
+          fl_req read;
+          int unsigned drains;
+          int gap;
+          longint taken;
+          string where;
+          for (int e = 0; e <= int'(last_element); e++)
+            ones = fl_ref_model::put_bytes(ones, e * bytes, bytes, 128'(one));
+          operand = fl_ref_model::put_bytes(operand, 0, bytes, 128'(one));
+          clean = fl_ref_model::put_bytes(ones, last_element * bytes, bytes,
+                                          128'(fp_const(fmt, FK_MIN_SUB)));
+
+          // Chunk 7 comes poisoned from the home
+          set_ftz(ftz ? fmt_bit : 4'b0000);
+          env.force_poison[line] = 8'h80;
+          fill = submit(make_vec(1, OP_SWAP, 1'b1, SZ_8, line, 64'h00FF_FFFF_FFFF_FFFF, ones));
+          wait_idle();
+          read_count(REG_CNT_DRAIN, drains);
+
+          unique case (shape)
+            0: refused = make_acc(1, fmt, rm, line, last_element, one);
+            1: refused = make_acc_vec(1, fmt, rm, line, 64'hFFFF_FFFF_0000_0000, ones);
+            default: refused = make_acc_vec(1, fmt, rm, line, '1, ones);
+          endcase
+          send_around_recall(refused, behind, line, setting, gap);
+          taken = env.recall_taken[line];
+          wait_idle();
+          wait_home_quiet();
+          seen[shape * 1000 + gap]++;
+          where = $sformatf("shape %0d %s %s, recall %0d cycles after the header", shape,
+                            fmt.name(), rm.name(), gap);
+          expect_status(refused, ST_ERR_POISON);
+          if (refused.rsp.epoch == fill.rsp.epoch) begin
+            expect_drains(fill, refused, 0, where);
+          end else begin
+            moved[shape]++;
+            if (refused.rsp.cidx != '0)
+              env.error($sformatf("%s: refused add at (%0d, %0d) after the recall, expected index 0",
+                                  where, refused.rsp.epoch, refused.rsp.cidx));
+          end
+          if (refused.done && refused.t_done < taken) answered_first[shape]++;
+          else if (refused.rsp.epoch == fill.rsp.epoch) in_flight[shape]++;
+
+          // A grant after the recall carries the poison back, so that epoch ends here too
+          if (env.owned_lines.exists(line)) begin
+            recall_line(line);
+            wait_home_quiet();
+          end
+          expect_count_step(REG_CNT_DRAIN, drains, 0, {where, ", drains before the clean grant"});
+
+          // The home's copy is rewritten clean with a subnormal last element, so the opening
+          // add shows the FTZ bit it read
+          env.mem_poison[line] = '0;
+          env.mem_data[line] = fl_ref_model::put_bytes(env.mem_data[line], 56, 8,
+                                                       128'(clean[511:448]));
+          set_ftz(ftz ? 4'b0000 : fmt_bit);
+          read_count(REG_CNT_DRAIN, drains);
+          adds.push_back(submit(make_acc(1, fmt, rm, line, last_element, normal)));
+          adds.push_back(submit(make_acc_vec(1, fmt, rm, line, ends, operand)));
+          adds.push_back(submit(make_acc(1, fmt, rm, line, 1, one)));
+          adds.push_back(submit(make_acc(1, fmt, rm, line, 1, one)));
+          drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+          read = submit(make_req(1, OP_READ, 1'b1, SZ_64, {line, 6'd0}));
+          wait_idle();
+          foreach (adds[i]) expect_status(adds[i], ST_OK);
+          if (adds[0].done && (adds[0].rsp.cidx != '0 || adds[0].rsp.epoch == refused.rsp.epoch))
+            env.error($sformatf("%s: first add after the clean grant at (%0d, %0d), refused add at (%0d, %0d)",
+                                where, adds[0].rsp.epoch, adds[0].rsp.cidx, refused.rsp.epoch,
+                                refused.rsp.cidx));
+          for (int i = 1; i < adds.size(); i++) expect_drains(adds[i-1], adds[i], 0, where);
+          expect_drains(adds[$], drain, 0, {where, ", DRAIN"});
+          expect_status(read, ST_OK);
+          expect_flags(drain, FL_NONE, where);
+          expect_element(read, 0, fmt, two, where);
+          expect_element(read, 1, fmt, three, where);
+          expect_element(read, last_element, fmt, ftz ? normal | 64'd1 : normal,
+                         {where, $sformatf(", FTZ %0d at the opening", !ftz)});
+          expect_count_step(REG_CNT_DRAIN, drains, 1, {where, ", DRAIN after the clean grant"});
+          recall_line(line);
+          wait_home_quiet();
+          $display("fl_tb: %s, refused add at (%0d, %0d) answered %0d cycles after the header, fill at (%0d, %0d), clean opening at (%0d, %0d)",
+                   where, refused.rsp.epoch, refused.rsp.cidx, refused.t_done - refused.t_sent,
+                   fill.rsp.epoch, fill.rsp.cidx, adds[0].rsp.epoch, adds[0].rsp.cidx);
+        end
+      show_gaps(seen, "refused add");
+      for (int shape = 0; shape < 3; shape++) begin
+        $display("fl_tb: shape %0d, refused add after the recall %0d times, answered before it %0d, in flight when it came %0d",
+                 shape, moved[shape], answered_first[shape], in_flight[shape]);
+        if (moved[shape] == 0 || answered_first[shape] == 0 || in_flight[shape] == 0)
+          env.error($sformatf("cover: shape %0d, the recall did not cross the refused add both ways",
+                              shape));
+      end
+      expect_gaps(seen, 3, -4, 24, "refused add");
+      $display("fl_tb: worst recall %0d cycles", env.recall_worst);
+      set_ftz(4'b0000);
+      finish_accumulate('{1}, "after recalls around refused adds");
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "acc_recall_after_add": test_acc_recall_after_add();
@@ -476,6 +610,7 @@ package fl_acc_recall_tests_pkg;
         "acc_recall_slot_taken": test_acc_recall_slot_taken();
         "acc_recall_with_probe": test_acc_recall_with_probe();
         "acc_recall_eight_ninth": test_acc_recall_eight_ninth();
+        "acc_recall_refused_add": test_acc_recall_refused_add();
         default: super.run_test(name);
       endcase
     endtask

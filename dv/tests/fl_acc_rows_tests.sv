@@ -488,11 +488,438 @@ package fl_acc_rows_tests_pkg;
       finish_test();
     endtask
 
+    // Refused adds on lines in normal mode
+
+    // Bytes of the elements that start at the given offsets
+    function byte_mask_t element_mask(fp_fmt_e fmt, int unsigned offsets[$]);
+      int unsigned bytes = 1 << fp_size(fmt);
+      byte_mask_t mask = '0;
+      foreach (offsets[i]) for (int b = 0; b < int'(bytes); b++) mask[offsets[i] + b] = 1'b1;
+      return mask;
+    endfunction
+
+    // Each probe element pairs the smallest subnormal with the smallest normal value, so the
+    // drained element shows whether the opening flushed. The element at twice the element
+    // size ends tiny and exact, which only a flush turns into +0 with underflow and inexact.
+    function line_data_t probe_image(fp_fmt_e fmt);
+      int unsigned bytes = 1 << fp_size(fmt);
+      logic [63:0] tiny = fp_const(fmt, FK_MIN_SUB);
+      logic [63:0] normal = fp_const(fmt, FK_MIN_NORM);
+      logic [63:0] normal_and_half = normal | (normal >> 1);
+      line_data_t image = {random_beat(), random_beat()};
+      image = fl_ref_model::put_bytes(image, 0, bytes, 128'(tiny));
+      image = fl_ref_model::put_bytes(image, bytes, bytes, 128'(normal));
+      image = fl_ref_model::put_bytes(image, 2 * bytes, bytes, 128'(normal_and_half));
+      image = fl_ref_model::put_bytes(image, 16, bytes, 128'(tiny));
+      image = fl_ref_model::put_bytes(image, 24, bytes, 128'(fp_const(fmt, FK_ONE)));
+      image = fl_ref_model::put_bytes(image, 40, bytes, 128'(normal));
+      image = fl_ref_model::put_bytes(image, 48, bytes, 128'(fp_const(fmt, FK_ONE)));
+      return image;
+    endfunction
+
+    // The opening add and one add into each other partial, the third of them two-pass
+    function fl_req probe_add(int unsigned rid, fp_fmt_e fmt, round_mode_e rm, line_addr_t line,
+                              int k);
+      int unsigned bytes = 1 << fp_size(fmt);
+      logic [63:0] tiny = fp_const(fmt, FK_MIN_SUB);
+      logic [63:0] normal = fp_const(fmt, FK_MIN_NORM);
+      line_data_t operand = '0;
+      unique case (k)
+        0: return make_acc(rid, fmt, rm, line, 0, normal);
+        1: return make_acc(rid, fmt, rm, line, 1, tiny);
+        2: begin
+          operand = fl_ref_model::put_bytes(operand, 16, bytes, 128'(normal));
+          operand = fl_ref_model::put_bytes(operand, 40, bytes, 128'(tiny));
+          return make_acc_vec(rid, fmt, rm, line, element_mask(fmt, '{16, 40}), operand);
+        end
+        default: return make_acc(rid, fmt, rm, line, 2, normal | fp_sign(fmt));
+      endcase
+    endfunction
+
+    // Probe elements after the DRAIN, read back as bytes 0 to 31 and 32 to 47
+    function void expect_probe(fl_req low, fl_req high, fl_req drain, fp_fmt_e fmt, bit ftz,
+                               string what);
+      int unsigned bytes = 1 << fp_size(fmt);
+      logic [63:0] normal = fp_const(fmt, FK_MIN_NORM);
+      logic [63:0] sum = ftz ? normal : normal | 64'd1;
+      string where = $sformatf("%s, FTZ %0d at the opening", what, ftz);
+      expect_element(low, 0, fmt, sum, where);
+      expect_element(low, 1, fmt, sum, where);
+      expect_element(low, 2, fmt, ftz ? 64'd0 : normal >> 1, where);
+      expect_element(low, 16 / bytes, fmt, sum, where);
+      expect_element(high, 8 / bytes, fmt, sum, where);
+      expect_flags(drain, ftz ? FL_UF | FL_NX : FL_NONE, where);
+    endfunction
+
+    // A refused add that must not move the line. Shape 0 is scalar on chunk 7, shape 1
+    // lane-wise on half 1 and shape 2 two-pass.
+    function fl_req refused_add(int unsigned rid, fp_fmt_e fmt, round_mode_e rm, line_addr_t line,
+                                int unsigned shape);
+      int unsigned bytes = 1 << fp_size(fmt);
+      unique case (shape)
+        0: return make_acc(rid, fmt, rm, line, 56 / bytes, fp_random(fmt));
+        1: return make_acc_vec(rid, fmt, rm, line, element_mask(fmt, '{32, 56}), fp_image(fmt));
+        default: return make_acc_vec(rid, fmt, rm, line, element_mask(fmt, '{24, 56}),
+                                     fp_image(fmt));
+      endcase
+    endfunction
+
+    // Fills a line whose chunk 7 the home grants poisoned
+    task fill_poisoned(int unsigned rid, line_addr_t line, line_data_t image);
+      env.force_poison[line] = 8'h80;
+      void'(submit(make_vec(rid, OP_SWAP, 1'b0, SZ_8, line, 64'h00FF_FFFF_FFFF_FFFF, image)));
+      wait_idle();
+    endtask
+
+    function void expect_done_ok(fl_req adds[$], string what);
+      foreach (adds[i]) expect_acc_status(adds[i], ST_OK);
+      for (int i = 1; i < adds.size(); i++) expect_drains(adds[i-1], adds[i], 0, what);
+    endfunction
+
+    // A group of eight other lines, opened in turn from requester 2 so that line 0 of the
+    // group is the least recently used accumulate line
+    fl_req group_reads[3][8];
+
+    task open_group(int unsigned base, int unsigned count);
+      for (int i = 0; i < 8; i++)
+        void'(submit(make_req(2, OP_DRAIN, 1'b0, SZ_64, {line_at(base + i), 6'd0})));
+      wait_idle();
+      for (int i = 0; i < int'(count); i++) begin
+        void'(submit(make_acc(2, FMT_FP32, RM_RNE, line_at(base + i), 1 + i % 8,
+                              fp_const(FMT_FP32, FK_ONE))));
+        wait_idle();
+      end
+    endtask
+
+    task read_group(int unsigned base, int unsigned stage);
+      for (int i = 0; i < 8; i++) begin
+        group_reads[stage][i] = submit(make_req(2, OP_READ, 1'b1, SZ_4,
+                                                {line_at(base + i), 6'd0}));
+        wait_idle();
+      end
+    endtask
+
+    // Drain indices over the lines of the group between two stages of READs. Only the
+    // victim may show one, and -1 names none.
+    function void expect_group_drains(int unsigned from, int unsigned to, int unsigned lines,
+                                      int victim, string what);
+      for (int i = 0; i < int'(lines); i++)
+        expect_drains(group_reads[from][i], group_reads[to][i], i == victim ? 1 : 0,
+                      $sformatf("%s, line %0d of the group", what, i));
+    endfunction
+
+    // Lines of the group that left drain indices, with their counts
+    function string group_drained(int unsigned from, int unsigned to, int unsigned lines);
+      string names = "none";
+      for (int i = 0; i < int'(lines); i++) begin
+        int seen = drains_between(group_reads[from][i], group_reads[to][i]);
+        if (seen == 0) continue;
+        if (names == "none") names = $sformatf("%0d (%0d)", i, seen);
+        else names = {names, $sformatf(", %0d (%0d)", i, seen)};
+      end
+      return names;
+    endfunction
+
+    // A two-pass add refused on half 1 of a line in normal mode, then a change of FTZ while
+    // the unit is idle, then the adds that open the line. The opening must read the new FTZ,
+    // and with eight other lines open only the opening may drain one of them.
+    task test_acc_rows_refused_two_pass();
+      int unsigned group = 11720;
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int round = 0; round < 12; round++) begin
+        bit crowded = round >= 6;
+        bit ftz_before = (round / 3) % 2 == 0;
+        fp_fmt_e fmt = fp_fmt_e'(1 + round % 3);
+        round_mode_e rm = round_mode_e'(round % 5);
+        logic [3:0] fmt_bit = 4'b0001 << fmt;
+        line_addr_t line = line_at(11700 + round);
+        byte_mask_t mask = round % 2 == 0 ? '1 : element_mask(fmt, '{24, 56});
+        int unsigned drains;
+        fl_req refused;
+        fl_req adds[$];
+        fl_req drain;
+        fl_req low;
+        fl_req high;
+        string what = $sformatf("round %0d %s %s", round, fmt.name(), rm.name());
+
+        if (crowded) what = {what, " beside eight lines"};
+        set_ftz(ftz_before ? fmt_bit : 4'b0000);
+        fill_poisoned(1, line, probe_image(fmt));
+        if (crowded) begin
+          open_group(group, 8);
+          read_group(group, 0);
+        end
+        read_count(REG_CNT_DRAIN, drains);
+        refused = submit(make_acc_vec(1, fmt, rm, line, mask, fp_image(fmt)));
+        wait_idle();
+        if (crowded) read_group(group, 1);
+        expect_count_step(REG_CNT_DRAIN, drains, 0, {what, ", refused two-pass add"});
+
+        set_ftz(ftz_before ? 4'b0000 : fmt_bit);
+        read_count(REG_CNT_DRAIN, drains);
+        for (int k = 0; k < 4; k++) adds.push_back(submit(probe_add(1, fmt, rm, line, k)));
+        drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+        low = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+        high = submit(make_req(1, OP_READ, 1'b1, SZ_16, {line, 6'd32}));
+        wait_idle();
+        if (crowded) read_group(group, 2);
+
+        expect_status(refused, ST_ERR_POISON);
+        expect_flags(refused, FL_NONE, what);
+        expect_drains(refused, adds[0], 0, {what, ", opening after the refused add"});
+        expect_done_ok(adds, what);
+        expect_drains(adds[$], drain, 0, {what, ", DRAIN"});
+        expect_probe(low, high, drain, fmt, !ftz_before, what);
+        expect_count_step(REG_CNT_DRAIN, drains, crowded ? 2 : 1, what);
+        if (crowded) begin
+          expect_group_drains(0, 1, 8, -1, {what, ", refused add"});
+          expect_group_drains(1, 2, 8, 0, {what, ", opening"});
+          $display("fl_tb: %s, group lines drained for the refused add %s, for the opening %s",
+                   what, group_drained(0, 1, 8), group_drained(1, 2, 8));
+        end
+        $display("fl_tb: %s, refused add at (%0d, %0d), opening at (%0d, %0d), DRAIN flags 0x%02h",
+                 what, refused.rsp.epoch, refused.rsp.cidx, adds[0].rsp.epoch, adds[0].rsp.cidx,
+                 drain.rsp.flags);
+        recall_line(line);
+        wait_home_quiet();
+      end
+      set_ftz(4'b0000);
+      check_sticky('{1, 2});
+      recall_every_line();
+      expect_drain_flags(env.model.drain_flags_expected(), "after the refused two-pass adds");
+      finish_test();
+    endtask
+
+    // An FP32 RNE accumulate line takes a refused add of another format or rounding mode,
+    // which drains it and leaves it in normal mode. A READ follows, FTZ changes while the
+    // unit is idle, and the line opens again with the refused add's key, with FP32 RNE or
+    // with a third key. In the crowded rounds seven other lines are open beside it, and an
+    // eighth opens after the refusal, which must find the slot the drain freed.
+    task test_acc_rows_refused_other_key();
+      int unsigned group = 11830;
+      logic [63:0] one = fp_const(FMT_FP32, FK_ONE);
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int round = 0; round < 18; round++) begin
+        int unsigned form = round % 3;
+        int unsigned shape = (round / 3) % 3;
+        bit crowded = round >= 9;
+        bit ftz_before = round % 2 == 1;
+        fp_fmt_e refused_fmt = fp_fmt_e'(1 + (round + 1) % 3);
+        round_mode_e refused_rm = round_mode_e'(1 + round % 4);
+        fp_fmt_e fmt = refused_fmt;
+        round_mode_e rm = refused_rm;
+        logic [3:0] fmt_bit;
+        line_addr_t line = line_at(11800 + round);
+        line_data_t image;
+        line_data_t operand = '0;
+        int unsigned drains;
+        fl_req last;
+        fl_req refused;
+        fl_req after;
+        fl_req newcomer;
+        fl_req adds[$];
+        fl_req drain;
+        fl_req low;
+        fl_req high;
+        string what;
+        if (form == 1) begin
+          fmt = FMT_FP32;
+          rm = RM_RNE;
+        end else if (form == 2) begin
+          fmt = refused_fmt == FMT_FP16 ? FMT_BF16 : FMT_FP16;
+          rm = round_mode_e'(round % 5);
+        end
+        fmt_bit = 4'b0001 << fmt;
+        what = $sformatf("round %0d, %s %s refused, %s %s opens", round, refused_fmt.name(),
+                         refused_rm.name(), fmt.name(), rm.name());
+        if (crowded) what = {what, " beside seven lines"};
+
+        // The FP32 adds work on words 6, 7, 12 and 13, away from the probe elements
+        image = probe_image(fmt);
+        image[32*6+:32] = one[31:0];
+        image[32*7+:32] = one[31:0];
+        image[32*12+:32] = one[31:0];
+        image[32*13+:32] = one[31:0];
+        operand[32*6+:32] = one[31:0];
+        operand[32*12+:32] = one[31:0];
+        operand[32*13+:32] = one[31:0];
+        set_ftz(ftz_before ? fmt_bit : 4'b0000);
+        fill_poisoned(1, line, image);
+        if (crowded) open_group(group, 7);
+        void'(submit(make_acc(1, FMT_FP32, RM_RNE, line, 6, one)));
+        void'(submit(make_acc(1, FMT_FP32, RM_RNE, line, 7, one)));
+        last = submit(make_acc_vec(1, FMT_FP32, RM_RNE, line, 64'h00FF_0000_0F00_0000, operand));
+        wait_idle();
+        if (crowded) read_group(group, 0);
+
+        // The refused add drains the line, and the READ finds it in normal mode
+        read_count(REG_CNT_DRAIN, drains);
+        refused = submit(refused_add(1, refused_fmt, refused_rm, line, shape));
+        wait_idle();
+        after = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+        wait_idle();
+        expect_count_step(REG_CNT_DRAIN, drains, 1, {what, ", drain by the refused add"});
+        if (crowded) begin
+          read_count(REG_CNT_DRAIN, drains);
+          newcomer = submit(make_acc(2, FMT_FP32, RM_RNE, line_at(group + 7), 3, one));
+          wait_idle();
+          read_group(group, 1);
+          expect_count_step(REG_CNT_DRAIN, drains, 0, {what, ", eighth line opening"});
+        end
+
+        set_ftz(ftz_before ? 4'b0000 : fmt_bit);
+        read_count(REG_CNT_DRAIN, drains);
+        for (int k = 0; k < 4; k++) adds.push_back(submit(probe_add(1, fmt, rm, line, k)));
+        drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+        low = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+        high = submit(make_req(1, OP_READ, 1'b1, SZ_16, {line, 6'd32}));
+        wait_idle();
+        if (crowded) read_group(group, 2);
+
+        expect_status(refused, ST_ERR_POISON);
+        expect_flags(refused, FL_NONE, what);
+        expect_drains(last, refused, 1, {what, ", refused add"});
+        expect_drains(refused, after, 0, {what, ", READ after the refused add"});
+        expect_status(after, ST_OK);
+        expect_drains(after, adds[0], 0, {what, ", opening"});
+        expect_done_ok(adds, what);
+        expect_drains(adds[$], drain, 0, {what, ", DRAIN"});
+        expect_probe(low, high, drain, fmt, !ftz_before, what);
+        expect_count_step(REG_CNT_DRAIN, drains, crowded ? 2 : 1, what);
+        if (crowded) begin
+          expect_group_drains(0, 1, 7, -1, {what, ", eighth line opening"});
+          expect_drains(group_reads[0][7], newcomer, 0, {what, ", eighth line opening"});
+          expect_drains(newcomer, group_reads[1][7], 0, {what, ", eighth line opening"});
+          expect_group_drains(1, 2, 8, 0, {what, ", opening again"});
+          $display("fl_tb: %s, group lines drained for the eighth opening %s, for the opening again %s",
+                   what, group_drained(0, 1, 7), group_drained(1, 2, 8));
+        end
+        $display("fl_tb: %s, last add at (%0d, %0d), refused add at (%0d, %0d), READ at (%0d, %0d), opening at (%0d, %0d), DRAIN flags 0x%02h",
+                 what, last.rsp.epoch, last.rsp.cidx, refused.rsp.epoch, refused.rsp.cidx,
+                 after.rsp.epoch, after.rsp.cidx, adds[0].rsp.epoch, adds[0].rsp.cidx,
+                 drain.rsp.flags);
+        recall_line(line);
+        wait_home_quiet();
+      end
+      set_ftz(4'b0000);
+      check_sticky('{1, 2});
+      recall_every_line();
+      expect_drain_flags(env.model.drain_flags_expected(), "after the refused adds of another key");
+      finish_test();
+    endtask
+
+    // A refused add on a line in normal mode with the opening add of the same key right
+    // behind it, and more adds after that. The line must open at the second add, as if the
+    // refused one had never come. Some rounds refuse one more add just after the opening.
+    task test_acc_rows_refused_back_to_back();
+      int unsigned group = 11930;
+      int unsigned header_gaps[int];
+      start_test();
+      require_accumulate();
+      env.home_latency_min = 20;
+      env.home_latency_max = 40;
+      for (int round = 0; round < 18; round++) begin
+        int unsigned shape = (round / 3) % 3;
+        bit crowded = round >= 9;
+        bit ftz = round % 2 == 1;
+        bit refuse_again = (round / 2) % 2 == 1;
+        fp_fmt_e fmt = fp_fmt_e'(1 + round % 3);
+        round_mode_e rm = round_mode_e'(round % 5);
+        int unsigned bytes = 1 << fp_size(fmt);
+        logic [63:0] one = fp_const(fmt, FK_ONE);
+        line_addr_t line = line_at(11900 + round);
+        int unsigned drains;
+        fl_req refused;
+        fl_req again;
+        fl_req adds[$];
+        fl_req drain;
+        fl_req low;
+        fl_req high;
+        string what = $sformatf("round %0d %s %s shape %0d", round, fmt.name(), rm.name(), shape);
+
+        if (crowded) what = {what, " beside eight lines"};
+        set_ftz(ftz ? 4'b0001 << fmt : 4'b0000);
+        fill_poisoned(1, line, probe_image(fmt));
+        if (crowded) begin
+          open_group(group, 8);
+          read_group(group, 0);
+        end
+        read_count(REG_CNT_DRAIN, drains);
+
+        // One requester and no wait, so the headers follow each other on REQ
+        refused = submit(refused_add(1, fmt, rm, line, shape));
+        adds.push_back(submit(probe_add(1, fmt, rm, line, 0)));
+        if (refuse_again) again = submit(refused_add(1, fmt, rm, line, shape));
+        for (int k = 1; k < 4; k++) adds.push_back(submit(probe_add(1, fmt, rm, line, k)));
+        adds.push_back(submit(make_acc(1, fmt, rm, line, 24 / bytes, one)));
+        adds.push_back(submit(make_acc(1, fmt, rm, line, 48 / bytes, one)));
+        adds.push_back(submit(make_acc(1, fmt, rm, line, 24 / bytes, one)));
+        drain = submit(make_req(1, OP_DRAIN, 1'b0, SZ_64, {line, 6'd0}));
+        low = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd0}));
+        high = submit(make_req(1, OP_READ, 1'b1, SZ_32, {line, 6'd32}));
+        wait_idle();
+        if (crowded) read_group(group, 1);
+        if (refused.sent && adds[0].sent) header_gaps[int'(adds[0].t_sent - refused.t_sent)]++;
+
+        expect_status(refused, ST_ERR_POISON);
+        expect_flags(refused, FL_NONE, what);
+        foreach (adds[i]) expect_acc_status(adds[i], ST_OK);
+        expect_drains(refused, adds[0], 0, {what, ", opening behind the refused add"});
+        if (refuse_again) begin
+          expect_status(again, ST_ERR_POISON);
+          expect_drains(adds[0], again, 0, {what, ", refused add after the opening"});
+          expect_drains(again, adds[1], 0, {what, ", add after the second refusal"});
+        end else begin
+          expect_drains(adds[0], adds[1], 0, what);
+        end
+        for (int i = 2; i < adds.size(); i++) expect_drains(adds[i-1], adds[i], 0, what);
+        expect_drains(adds[$], drain, 0, {what, ", DRAIN"});
+        expect_probe(low, high, drain, fmt, ftz, what);
+        expect_element(low, 24 / bytes, fmt, fp_const(fmt, FK_ONE) + (64'd1 << man_bits(fmt)) +
+                       (64'd1 << (man_bits(fmt) - 1)), what);
+        expect_element(high, 16 / bytes, fmt, fp_const(fmt, FK_ONE) + (64'd1 << man_bits(fmt)),
+                       what);
+        expect_status(high, ST_ERR_POISON);
+        expect_count_step(REG_CNT_DRAIN, drains, crowded ? 2 : 1, what);
+        if (crowded) begin
+          expect_group_drains(0, 1, 8, 0, {what, ", opening"});
+          $display("fl_tb: %s, group lines drained %s", what, group_drained(0, 1, 8));
+        end
+        $display("fl_tb: %s, refused add at (%0d, %0d), opening at (%0d, %0d) %0d cycles behind, DRAIN flags 0x%02h",
+                 what, refused.rsp.epoch, refused.rsp.cidx, adds[0].rsp.epoch, adds[0].rsp.cidx,
+                 adds[0].t_sent - refused.t_sent, drain.rsp.flags);
+        recall_line(line);
+        wait_home_quiet();
+      end
+      foreach (header_gaps[gap])
+        $display("fl_tb: opening header %0d cycles after the refused one: %0d", gap,
+                 header_gaps[gap]);
+      if (header_gaps.size() == 0) env.error("cover: no opening header followed a refused one");
+      foreach (header_gaps[gap])
+        if (gap > 4)
+          env.error($sformatf("cover: an opening header came %0d cycles after the refused one",
+                              gap));
+      set_ftz(4'b0000);
+      check_sticky('{1, 2});
+      recall_every_line();
+      expect_drain_flags(env.model.drain_flags_expected(), "after the refused adds back to back");
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "acc_rows_pow2": test_acc_rows_pow2();
         "acc_rows_slots": test_acc_rows_slots();
         "acc_rows_interleave": test_acc_rows_interleave();
+        "acc_rows_refused_two_pass": test_acc_rows_refused_two_pass();
+        "acc_rows_refused_other_key": test_acc_rows_refused_other_key();
+        "acc_rows_refused_back_to_back": test_acc_rows_refused_back_to_back();
         default: super.run_test(name);
       endcase
     endtask
