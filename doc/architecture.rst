@@ -1310,8 +1310,10 @@ keeps a copy of each line slot's poison from the home interface's fill. The
 manager decides when the request comes in, before any slot is bound. An
 accumulate add issued to a line slot marked refused and not in accumulate
 mode goes out with ``acc`` cleared, so the line buffer and the manager treat
-it as an ordinary FP add. The mark is cleared by the next issue to the line
-slot and by its next fill.
+it as an ordinary FP add. The mark is cleared a cycle after the next issue
+to the line slot, and when the line slot is stopped for release. The
+manager registers the fill before it updates its copy, and a request in the
+cycle after the grant takes the poison from that register.
 
 .. list-table:: Manager and trackers
    :header-rows: 1

@@ -103,6 +103,12 @@ module fl_acc_slots
   acc_key_t [NUM_SLOT-1:0] prep_key_q;
   acc_key_t [NUM_SLOT-1:0] prep_key_d;
   line_poison_t [NUM_SLOT-1:0] poison_q;
+  logic fill_valid_q;
+  slot_idx_t fill_slot_q;
+  line_poison_t fill_poison_q;
+  logic issue_valid_q;
+  slot_idx_t issue_slot_q;
+  line_poison_t [NUM_SLOT-1:0] slot_poison;
   logic [NUM_SLOT-1:0] refused_q;
   logic [NUM_SLOT-1:0] refused_d;
 
@@ -420,6 +426,15 @@ module fl_acc_slots
       endcase
     end
 
+    // The mark goes a cycle after the refused add issues, and with the line.
+    // Taking the issue from a flop keeps the tracker pick out of the mark,
+    // and the stale cycle is harmless, because the next head of the line
+    // waits out the gap behind an FP op anyway.
+    if (issue_valid_q) begin
+      refused_d[issue_slot_q] = 1'b0;
+    end
+    refused_d &= ~hif_acc_stop_i;
+
     // New requests from the trackers
     // An opening for an add that touches a poisoned chunk only drains the
     // line if another key has it open, and marks the line slot refused. The
@@ -428,20 +443,12 @@ module fl_acc_slots
       if (trk_acc_prep_valid_i && (trk_acc_prep_i.slot == SLOT_W'(s))) begin
         logic refused;
         refused = (trk_acc_prep_i.kind == PREP_OPEN) &&
-            ((trk_acc_prep_i.chunks & poison_q[s]) != '0);
+            ((trk_acc_prep_i.chunks & slot_poison[s]) != '0);
         prep_valid_d[s] = 1'b1;
         prep_kind_d[s] = refused ? PREP_DRAIN : trk_acc_prep_i.kind;
         prep_key_d[s] = trk_acc_prep_i.key;
         refused_d[s] = refused;
       end
-    end
-
-    // The refused add clears its mark when it issues
-    if (trk_acc_issue_valid_i) begin
-      refused_d[trk_acc_issue_slot_i] = 1'b0;
-    end
-    if (hif_acc_fill_valid_i) begin
-      refused_d[hif_acc_fill_slot_i] = 1'b0;
     end
 
     // Records for the holds, before the action
@@ -569,11 +576,33 @@ module fl_acc_slots
   end
 
   // Poison of each owned line, as granted
+  // The fill comes late in the cycle, so we register it first and pass it
+  // on for a request that comes in the cycle after the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_slot_q <= '0;
+      fill_poison_q <= '0;
       poison_q <= '0;
-    end else if (hif_acc_fill_valid_i) begin
-      poison_q[hif_acc_fill_slot_i] <= hif_acc_fill_poison_i;
+      issue_valid_q <= 1'b0;
+      issue_slot_q <= '0;
+    end else begin
+      fill_valid_q <= hif_acc_fill_valid_i;
+      if (hif_acc_fill_valid_i) begin
+        fill_slot_q   <= hif_acc_fill_slot_i;
+        fill_poison_q <= hif_acc_fill_poison_i;
+      end
+      if (fill_valid_q) begin
+        poison_q[fill_slot_q] <= fill_poison_q;
+      end
+      issue_valid_q <= trk_acc_issue_valid_i;
+      issue_slot_q  <= trk_acc_issue_slot_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      slot_poison[s] = (fill_valid_q && (fill_slot_q == SLOT_W'(s))) ? fill_poison_q : poison_q[s];
     end
   end
 
