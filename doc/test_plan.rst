@@ -769,21 +769,16 @@ above the smallest normal and element 2 to half the smallest normal, and the
 DRAIN returns no flag. Every sum is exact, so the rounding mode does not
 matter, and the reference model checks every other byte.
 
-These three tests and ``acc_recall_refused_add`` were run with seeds 1 and 2
-on the RTL of commit d278376, with ``python3 dv/run_tests.py --only
-refused_``. ``acc_rows_refused_two_pass`` failed with both seeds and is
-listed in ``dv/tests/known_failures.txt``. In every round the opening
-flushed, or did not, as FTZ stood when the two-pass add was refused, and in
-every crowded round the refused add drained line 0 of the group and raised
-CNT_DRAIN. The other six runs passed. In ``acc_rows_refused_other_key`` the
-refused add drained the line at the index before its own in every round, the
-eighth line found a free slot and the opening that followed drained line 0.
-In ``acc_rows_refused_back_to_back`` the opening header came one cycle after
-the refused one in all 18 rounds. An opening at the refused add reads the
-same FTZ and drains the same victim as one at the add behind it, so that test
-cannot tell the two apart. ``acc_recall_refused_add`` saw no drain counted
-for any recall that followed a refused add, and each clean opening read the
-new FTZ. ``make test`` and the other rows were not run with these tests.
+On the RTL of commit d278376, before the manager refused such openings,
+``acc_rows_refused_two_pass`` fails with both seeds: every opening flushed,
+or did not, as FTZ stood when the two-pass add was refused, and in every
+crowded round the refused add drained line 0 of the group. The other three
+tests pass there too, because a refused add of another key already drained
+its line as specified, an opening at the refused add reads the same FTZ and
+drains the same victim as one at the add right behind it, and a spurious
+opening that a recall drains touches nothing. All four pass with seeds 1
+and 2 on the current RTL. In ``acc_rows_refused_back_to_back`` the opening
+header comes one cycle after the refused one in all 18 rounds.
 
 Targets
 -------
