@@ -241,6 +241,11 @@ as well and are not repeated there.
        ``acc_rows_interleave`` (see Partial rows of accumulate lines),
        ``unit.line_buffer``: open_beside_release
      - ``fl_acc_manager_chk.sv``
+   * - An accumulate add answered ST_ERR_POISON opens nothing
+     - ``unit.acc_manager`` (refused openings in the random part and three
+       directed cases), ``acc_rand_mix``, ``acc_mode_changes`` (see Refused
+       accumulate openings)
+     - ``fl_acc_manager_chk.sv``, ``fl_tracker_chk.sv``
    * - Recalls of accumulate lines beside adds, openings, slot evictions,
        READ and DRAIN
      - ``acc_recall_after_add``, ``acc_recall_at_open``,
@@ -677,6 +682,75 @@ too. The reference model computes every expected value.
        ``acc_rand_mix`` and ``acc_cidx_wrap``, so this test is listed for
        variant F only.
 
+Refused accumulate openings
+---------------------------
+
+An accumulate add that meets a poisoned chunk of a line not in accumulate
+mode must not open it. The tracker sends the chunks of the add with its
+opening request, and the manager compares them with its own copy of the
+line's poison, taken from the grant. A refused opening takes no accumulate
+slot, latches no FTZ bit and chooses no victim. A line open with another key
+is still drained. The manager marks the line slot refused, and the add then
+issues with ``acc`` 0 as an ordinary FP add, which the line buffer answers
+ST_ERR_POISON.
+
+``unit.acc_manager`` fills every line slot at the start and again after each
+recall, with one poisoned chunk on lines 0 and 1. One add in three to these
+lines touches that chunk, and so does one READ or integer op in four. The
+tracker model sends the chunks of each add with its opening and issues the
+add with ``acc`` 0 once its line slot shows the refusal and is not in
+accumulate mode. The reference leaves everything unchanged for such an add.
+A poisoned add to a line already in accumulate mode is skipped as before, and
+a poisoned READ there must send its snapshot flags to DRAIN_FLAGS. From the
+refusal to the issue of its add, the line must not open and no opening pass
+may read it. An add may go out with ``acc`` 0 only after a refusal and only
+when it meets the poison. A seed that refuses no opening fails, as does one
+without a poisoned two-pass add or a poisoned READ in accumulate mode.
+
+Three directed cases then poison chunk 7 of line 0 and ask for the opening
+of an add to bytes 56 to 63: with accumulate slots free, with all eight taken
+by lines 2 to 9, and with line 0 open in another format. The refusal must
+show in the cycle after the request. No pass may be injected, no other line
+may change mode and no accumulate slot may be taken, except that the line
+open in another format is drained exactly once. The add then issues with
+``acc`` 0 and must clear the refusal in the next cycle. Between the last two
+cases a clean opening of line 0 must drain a victim, so the case with all
+slots taken would show a wrong victim choice.
+
+The manager checker asserts that its poison copy agrees with the line
+buffer's poison bit on the first pass of every add in RD
+(``a_poison_copy_agrees``), that a line slot marked refused is granted no
+opening or victim choice (``a_refused_opens_nothing``), and that a mark is
+set only by an opening whose chunks meet the copy
+(``a_refused_by_opening``). The tracker checker asserts that an accumulate
+add goes out with ``acc`` 0 only when its line slot is refused and not in
+accumulate mode (``a_plain_add_refused``), and that every accumulate add to a
+line not in accumulate mode goes out that way (``a_add_off_mode_plain``).
+
+We planted five faults by hand, each alone, in a scratch copy of
+``fl_acc_slots.sv``, and each failed all three seeds of ``unit.acc_manager``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Caught by
+   * - No opening is ever refused
+     - The reference (a line opened for a poisoned add)
+   * - A refused opening is kept as an opening
+     - ``a_refused_opens_nothing``
+   * - The poison copy is taken one chunk off
+     - ``a_poison_copy_agrees`` and the reference
+   * - The issue does not clear the refusal
+     - The tracker model (an add issued with ``acc`` 0 without a refusal)
+   * - Any request kind that meets the poison is refused
+     - ``a_refused_by_opening``
+
+An accumulate add sent out with ``acc`` 0 to a line in accumulate mode,
+planted in ``fl_trk_pick.sv``, failed ``a_plain_add_refused`` in the three
+seeds of ``unit.tracker``.
+
 Targets
 -------
 
@@ -1099,6 +1173,10 @@ was reached.
      - Releases of other lines that leave C within 8 cycles after a recall
        acknowledge, over four trials
      - 4
+   * - ``unit.acc_manager``
+     - Poisoned two-pass adds, poisoned READs in accumulate mode, and
+       refused openings whose adds issue with ``acc`` 0
+     - 1 each
    * - ``recall_storm_c_held``
      - Stretches of C held that end with several recalls open, releases that
        leave within 8 cycles after the last acknowledge of such a stretch,
@@ -1374,6 +1452,23 @@ READ whose byte mask also took ``mask``. The decode before DR-33 also failed
      - none
      - ``a_no_grant_twice``, ``a_drain_settled``,
        ``a_open_finds_free_slot``, ``a_frame_spacing``
+   * - The accumulate manager's copy of the grant poison agrees with the
+       line buffer on the first pass of every add, a line slot marked
+       refused opens nothing and chooses no victim, and only an opening that
+       meets the poison marks it
+     - ``fl_acc_manager``
+     - simulation only
+     - none
+     - none
+     - ``a_poison_copy_agrees``, ``a_refused_opens_nothing``,
+       ``a_refused_by_opening``
+   * - An accumulate add goes out as an ordinary FP add exactly when its
+       line slot is refused and not in accumulate mode
+     - ``fl_tracker``
+     - simulation only
+     - none
+     - none
+     - ``a_plain_add_refused``, ``a_add_off_mode_plain``
    * - The beat buffer's count matches a plain queue of the beats pushed,
        the first beat is the oldest beat held and the second beat the next
        one
@@ -2384,8 +2479,32 @@ line or the next least recently used one when the recall starts within a
 few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 (line 1) until the recall acknowledge has left C.
 
+No top-level test aims at an accumulate add refused before its line opens.
+``acc_poison``, ``dr23_poison_hot_acc`` and ``acc_rows_pow2`` open their
+lines with a clean add first, so their poisoned adds never reach an opening.
+The manager checker's cover ``c_refused_opening`` counted 108, 52 and 304
+refusals in seeds 1, 3 and 4 of ``acc_rand_mix`` and none in seed 2, and one
+in ``acc_mode_changes``. The case is otherwise reached only in
+``unit.acc_manager``.
+
 What was run
 ============
+
+The refusal of accumulate openings for poison (see Refused accumulate
+openings) was run with the RTL of commit 298ed32 and without a whole run of
+``.ci/run``. ``unit.acc_manager``, ``unit.tracker`` and the variant F top
+level were built with ``make JOBS=2``. ``unit.acc_manager`` passed its three
+seeds with 63, 74 and 52 refused openings, of which 10, 10 and 2 found the
+line open with another key and 19, 20 and 10 found no accumulate slot free.
+``unit.tracker`` passed all 36 results. In variant F, ``dv/run_tests.py
+--only`` was given the names of ``acc_rand_mix``, ``acc_poison``,
+``dr23_poison_hot_acc``, ``acc_rows_pow2``, ``acc_rows_slots``,
+``acc_mode_changes``, ``acc_example``, ``acc_end_events``,
+``acc_nine_lines``, ``acc_ftz``, ``acc_recall_at_open``,
+``dr22_first_add_recall``, ``acc_edge_streams``, ``acc_dr05_slot_rotation``
+and ``meet_poison_chunks``, and all 26 runs passed. ``check_log.py`` found no
+mismatch in the 558,022 checks of their FP logs. Variant I, ``make test`` and
+the rest of the list were not run.
 
 The send-back of barrier closes that find no wake room, and the tests of
 barrier requests that close nothing, were run on commit 45283af without a

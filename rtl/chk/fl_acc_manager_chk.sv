@@ -19,6 +19,8 @@ module fl_acc_manager_chk
     input logic                       trk_acc_issue_valid_i,
     input issue_t                     trk_acc_issue_i,
     input logic        [         1:0] trk_acc_issue_halves_i,
+    input operand_t                   trk_acc_operand_i,
+    input logic                       lb_acc_poisoned_i,
     input logic                       acc_lb_inject_valid_o,
     input acc_inject_t                acc_lb_inject_o,
     input logic        [NUM_FP_LANE-1:0] acc_lb_fp_valid_o,
@@ -31,34 +33,36 @@ module fl_acc_manager_chk
     input fp_flags_t                  acc_csr_drain_flags_o,
 
     // Internal state
-    input acc_idx_t    [NUM_SLOT-1:0] slot_acc_q,
-    input logic        [NUM_SLOT-1:0] carry_q,
-    input acc_state_e  [ NUM_ACC-1:0] state_q,
-    input slot_idx_t   [ NUM_ACC-1:0] line_q,
-    input logic        [NUM_SLOT-1:0] add_slot_rd,
-    input logic        [NUM_SLOT-1:0] hif_acc_stop_q,
-    input logic        [NUM_SLOT-1:0] hif_acc_recall_q,
-    input logic        [NUM_SLOT-1:0] prep_valid_q,
-    input logic        [NUM_SLOT-1:0] pick_grant,
-    input acc_action_e [NUM_SLOT-1:0] want,
-    input logic        [NUM_SLOT-1:0] grant_open,
-    input logic        [NUM_SLOT-1:0] grant_victim,
-    input acc_idx_t                   victim_idx,
-    input logic                       frame_start,
-    input acc_frame_t  [         1:0] frame_q,
-    input logic                       frame_latest_q,
-    input logic        [ NUM_ACC-1:0] lru_candidate,
-    input logic        [ NUM_ACC-1:0] lru_oldest,
-    input logic                       rd_valid,
-    input acc_pass_t                  rd_pass,
-    input half_units_t                slots_units_rd,
-    input logic                       slots_poisoned_rd,
-    input half_units_t                datapath_units_rd,
-    input logic                       datapath_poisoned_rd,
-    input logic                       wb_valid,
-    input acc_pass_t                  wb_pass,
-    input logic                       f1_valid_q,
-    input acc_pass_t                  f1_pass
+    input acc_idx_t     [NUM_SLOT-1:0] slot_acc_q,
+    input logic         [NUM_SLOT-1:0] carry_q,
+    input acc_state_e   [ NUM_ACC-1:0] state_q,
+    input slot_idx_t    [ NUM_ACC-1:0] line_q,
+    input logic         [NUM_SLOT-1:0] add_slot_rd,
+    input logic         [NUM_SLOT-1:0] hif_acc_stop_q,
+    input logic         [NUM_SLOT-1:0] hif_acc_recall_q,
+    input logic         [NUM_SLOT-1:0] prep_valid_q,
+    input line_poison_t [NUM_SLOT-1:0] poison_q,
+    input logic         [NUM_SLOT-1:0] refused_q,
+    input logic         [NUM_SLOT-1:0] pick_grant,
+    input acc_action_e  [NUM_SLOT-1:0] want,
+    input logic         [NUM_SLOT-1:0] grant_open,
+    input logic         [NUM_SLOT-1:0] grant_victim,
+    input acc_idx_t                    victim_idx,
+    input logic                        frame_start,
+    input acc_frame_t   [         1:0] frame_q,
+    input logic                        frame_latest_q,
+    input logic         [ NUM_ACC-1:0] lru_candidate,
+    input logic         [ NUM_ACC-1:0] lru_oldest,
+    input logic                        rd_valid,
+    input acc_pass_t                   rd_pass,
+    input half_units_t                 slots_units_rd,
+    input logic                        slots_poisoned_rd,
+    input half_units_t                 datapath_units_rd,
+    input logic                        datapath_poisoned_rd,
+    input logic                        wb_valid,
+    input acc_pass_t                   wb_pass,
+    input logic                        f1_valid_q,
+    input acc_pass_t                   f1_pass
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -153,6 +157,43 @@ module fl_acc_manager_chk
   assert property (rd_valid && (rd_pass.kind == PASS_ADD) |->
                    (slots_units_rd == datapath_units_rd) &&
                    (slots_poisoned_rd == datapath_poisoned_rd));
+
+  // Adds refused for poison
+  // The slot block decides a refusal from its own copy of the grant poison,
+  // long before the line buffer sees the add in RD, so the two must agree on
+  // every first pass. A refused line slot must not open or choose a victim,
+  // and only an opening that meets the poison copy may mark it.
+  logic poison_copy_hit_rd;
+  logic [NUM_SLOT-1:0] refusable_q;
+  logic [NUM_SLOT-1:0] refused_last_q;
+  logic [NUM_SLOT-1:0] refused_new;
+
+  assign poison_copy_hit_rd = (acc_chunks(trk_acc_operand_i.mask) & poison_q[rd_pass.slot]) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refusable_q <= '0;
+      refused_last_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        refusable_q[s] <= trk_acc_prep_valid_i && (trk_acc_prep_i.slot == SLOT_W'(s)) &&
+            (trk_acc_prep_i.kind == PREP_OPEN) && ((trk_acc_prep_i.chunks & poison_q[s]) != '0);
+      end
+      refused_last_q <= refused_q;
+    end
+  end
+
+  assign refused_new = refused_q & ~refused_last_q;
+
+  a_poison_copy_agrees :
+  assert property (rd_valid && (rd_pass.kind == PASS_ADD) && !rd_pass.second_of_two |->
+                   (lb_acc_poisoned_i == poison_copy_hit_rd));
+
+  a_refused_opens_nothing :
+  assert property (((grant_open | grant_victim) & refused_q) == '0);
+
+  a_refused_by_opening :
+  assert property ((refused_new & ~refusable_q) == '0);
 
   a_lru_has_oldest :
   assert property ((lru_candidate != '0) |-> (lru_oldest != '0));
@@ -419,6 +460,12 @@ module fl_acc_manager_chk
 
   c_victim_in_first_stop_cycle :
   cover property ((grant_victim != '0) && hif_acc_stop_i[line_q[victim_idx]]);
+
+  c_refused_opening :
+  cover property (refused_new != '0);
+
+  c_refused_in_mode :
+  cover property ((refused_new & acc_trk_slot_mode_o) != '0);
 
   c_all_slots_busy :
   cover property ($countones(acc_trk_slot_mode_o) == NUM_ACC);

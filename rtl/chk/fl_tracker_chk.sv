@@ -42,7 +42,9 @@ module fl_tracker_chk
     input logic [NUM_TRK-1:0] eligible,
     input logic [NUM_TRK-1:0] prep_need,
     input logic [NUM_TRK-1:0] two_pass,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_mode_i,
     input logic [NUM_SLOT-1:0] acc_trk_slot_hold_i,
+    input logic [NUM_SLOT-1:0] acc_trk_slot_refused_i,
     input logic acc_trk_is_busy_i,
     input logic acc_trk_next_busy_i,
     input logic [NUM_TRK-1:0] chain_wait_q,
@@ -256,6 +258,28 @@ module fl_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_lb_issue_valid_o && !trk_lb_issue_o.err_home && !lineless_q[issue_trk] |->
                    !prep_need[issue_trk] && !acc_trk_slot_hold_i[trk_lb_issue_o.slot]);
+
+  // An accumulate add whose opening was refused for poison goes out as an
+  // ordinary FP add, and no other accumulate add does
+  logic issue_held_acc_add;
+
+  assign issue_held_acc_add = trk_lb_issue_valid_o && desc_q[issue_trk].acc &&
+      (desc_q[issue_trk].opcode == OP_FADD);
+
+  a_plain_add_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_held_acc_add && !trk_lb_issue_o.desc.acc |->
+                   acc_trk_slot_refused_i[trk_lb_issue_o.slot] &&
+                   !acc_trk_slot_mode_i[trk_lb_issue_o.slot]);
+
+  a_add_off_mode_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_held_acc_add && !trk_lb_issue_o.err_home &&
+                   !acc_trk_slot_mode_i[trk_lb_issue_o.slot] |-> !trk_lb_issue_o.desc.acc);
+
+  c_plain_add_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  issue_held_acc_add && !trk_lb_issue_o.desc.acc);
 
   // An add answered ERR_HOME touches no line and sends the manager nothing, so it
   // has no second pass and may issue whatever the next IS holds.

@@ -31,7 +31,8 @@ module fl_acc_manager_tb;
 
   localparam int unsigned LINES = 10;
   localparam int unsigned STEPS = 3000;
-  // Lines 0 and 1 hold a poisoned chunk, and one add in three to them touches it
+  // Lines 0 and 1 hold a poisoned chunk. One add in three to them touches it,
+  // and one READ or integer op in four.
   localparam int unsigned POISON_LINES = 2;
 
   typedef enum int {
@@ -51,7 +52,6 @@ module fl_acc_manager_tb;
   // Reference state of one line
   typedef struct {
     bit              mode;
-    bit              live;
     acc_key_t        key;
     bit              ftz;
     int              n;
@@ -71,6 +71,7 @@ module fl_acc_manager_tb;
   acc_key_t [NUM_SLOT-1:0] key;
   logic [NUM_SLOT-1:0] snap;
   logic [NUM_SLOT-1:0] hold;
+  logic [NUM_SLOT-1:0] refused;
   logic is_busy;
   logic next_busy;
   logic prep_valid;
@@ -102,6 +103,9 @@ module fl_acc_manager_tb;
   logic drain_event;
   logic issue_poisoned;
   logic poisoned_rd;
+  logic fill_valid;
+  slot_idx_t fill_slot;
+  line_poison_t fill_poison;
 
   fl_acc_manager u_dut (
       .clk_i                      (clk),
@@ -114,7 +118,7 @@ module fl_acc_manager_tb;
       .acc_trk_slot_key_o         (key),
       .acc_trk_slot_snap_o        (snap),
       .acc_trk_slot_hold_o        (hold),
-      .acc_trk_slot_refused_o     (),
+      .acc_trk_slot_refused_o     (refused),
       .acc_trk_is_busy_o          (is_busy),
       .acc_trk_next_busy_o        (next_busy),
       .trk_acc_prep_valid_i       (prep_valid),
@@ -138,9 +142,9 @@ module fl_acc_manager_tb;
       .fp_acc_result_i            (fp_result),
       .fp_acc_flags_i             (fp_flags),
       .acc_lb_wb_o                (wb),
-      .hif_acc_fill_valid_i       (1'b0),
-      .hif_acc_fill_slot_i        ('0),
-      .hif_acc_fill_poison_i      ('0),
+      .hif_acc_fill_valid_i       (fill_valid),
+      .hif_acc_fill_slot_i        (fill_slot),
+      .hif_acc_fill_poison_i      (fill_poison),
       .hif_acc_stop_i             (stop),
       .hif_acc_recall_i           (stop | recalled),
       .acc_hif_slot_hold_o        (release_hold)
@@ -162,6 +166,7 @@ module fl_acc_manager_tb;
 
   // Line RAM and trackers, modelled
   line_data_t ram[LINES];
+  line_poison_t poison[LINES];
   ref_line_t model[LINES];
   op_t queue[LINES][$];
   int inflight[LINES];
@@ -185,6 +190,17 @@ module fl_acc_manager_tb;
   int open_max[OPEN_CLASSES] = '{default: 0};
   int step_count = 0;
   int poisoned_two_pass = 0;
+  int poisoned_reads = 0;
+
+  // Openings refused for poison in the random part, and the adds that then
+  // issue as ordinary FP adds
+  int refusals = 0;
+  int refusals_other_key = 0;
+  int refusals_no_free_slot = 0;
+  int plain_adds = 0;
+  bit refusal_open[LINES];
+  logic [NUM_SLOT-1:0] refused_last = '0;
+  logic [NUM_SLOT-1:0] mode_last = '0;
   fp_flags_t drain_flags_seen = '0;
   fp_flags_t drain_flags_want = '0;
 
@@ -218,7 +234,6 @@ module fl_acc_manager_tb;
 
   function automatic void ref_open(int l, acc_key_t k);
     model[l].mode = 1'b1;
-    model[l].live = 1'b0;
     model[l].key = k;
     model[l].ftz = ftz_bits[k.fmt];
     model[l].n = 0;
@@ -252,7 +267,6 @@ module fl_acc_manager_tb;
       end
     end
     model[l].n++;
-    model[l].live = 1'b1;
     return flags;
   endfunction
 
@@ -368,11 +382,48 @@ module fl_acc_manager_tb;
     return op;
   endfunction
 
+  localparam int unsigned CHUNK_BYTES = CHUNK_W / 8;
+
+  function automatic line_poison_t mask_chunks(byte_mask_t mask);
+    line_poison_t chunks;
+    for (int c = 0; c < LINE_POISON_W; c++) chunks[c] = |mask[CHUNK_BYTES*c+:CHUNK_BYTES];
+    return chunks;
+  endfunction
+
+  // The line buffer finds an op poisoned when its bytes meet a poisoned chunk.
+  // DRAIN has no target bytes.
+  function automatic bit touches_poison(int l, op_t op);
+    return (op.kind != K_DRAIN) && ((mask_chunks(op.mask) & poison[l]) != '0);
+  endfunction
+
+  // Whole chunks are set or cleared, so the mask stays uniform within every element
+  function automatic op_t aim_poison(int l, op_t op);
+    automatic int hit[$];
+    if (poison[l] == '0 || op.kind == K_DRAIN) return op;
+    for (int c = 0; c < LINE_POISON_W; c++) if (poison[l][c]) hit.push_back(c);
+    if ($urandom_range(0, (op.kind == K_ADD) ? 2 : 3) == 0) begin
+      op.mask[CHUNK_BYTES*hit[$urandom_range(0, hit.size()-1)]+:CHUNK_BYTES] = '1;
+      return op;
+    end
+    foreach (hit[i]) op.mask[CHUNK_BYTES*hit[i]+:CHUNK_BYTES] = '0;
+    if (op.mask == '0) begin
+      for (int c = 0; c < LINE_POISON_W; c++) begin
+        if (!poison[l][c]) begin
+          op.mask[CHUNK_BYTES*c+:CHUNK_BYTES] = '1;
+          break;
+        end
+      end
+    end
+    return op;
+  endfunction
+
+  // An add to a line not in accumulate mode needs no opening once its line
+  // slot shows the refusal, and then goes out as an ordinary FP add
   function automatic acc_prep_e prep_need(int l, op_t op, output bit need);
     need = 1'b0;
     unique case (op.kind)
       K_ADD: begin
-        need = !mode[l] || (key[l] != op.key);
+        need = mode[l] ? (key[l] != op.key) : !refused[l];
         return PREP_OPEN;
       end
       K_READ: begin
@@ -411,6 +462,24 @@ module fl_acc_manager_tb;
       automatic bit prep_done = 0;
       automatic bit issued = 0;
       automatic int start = $urandom_range(0, LINES - 1);
+
+      // Refusals. From the refusal to the issue of its add the line must not
+      // open, and no opening pass may read it.
+      for (int l = 0; l < LINES; l++) begin
+        if (refused[l] && !refused_last[l]) begin
+          refusals++;
+          refusal_open[l] = 1'b1;
+          if (mode[l]) refusals_other_key++;
+          if (free_slots() == 0) refusals_no_free_slot++;
+        end
+        if (refusal_open[l]) begin
+          if (mode[l] && !mode_last[l]) error($sformatf("line %0d opened after a refusal", l));
+          if (inject_valid && inject.read_line && inject.slot == SLOT_W'(l)) begin
+            error($sformatf("line %0d read by an opening pass after a refusal", l));
+          end
+        end
+      end
+
       for (int k = 0; k < LINES; k++) begin
         automatic int l = (start + k) % LINES;
         bit need;
@@ -422,7 +491,12 @@ module fl_acc_manager_tb;
             prep_done = 1;
             last_prep[l] = cycle;
             prep_valid <= 1'b1;
-            prep <= '{slot: SLOT_W'(l), kind: kind, key: queue[l][0].key, chunks: '0};
+            prep <= '{
+                slot: SLOT_W'(l),
+                kind: kind,
+                key: queue[l][0].key,
+                chunks: mask_chunks(queue[l][0].mask)
+            };
             if (kind == PREP_OPEN && open_start[l] < 0) begin
               open_start[l] = cycle;
               open_class[l] = 2;
@@ -433,8 +507,8 @@ module fl_acc_manager_tb;
           end
         end else if (!issued && !is_busy && $urandom_range(0, 3) != 0) begin
           automatic op_t op = queue[l][0];
-          automatic bit poisoned = (op.kind == K_ADD) && (l < POISON_LINES) &&
-              ($urandom_range(0, 2) == 0);
+          automatic bit poisoned = touches_poison(l, op);
+          automatic bit plain = (op.kind == K_ADD) && !mode[l];
           logic [1:0] h;
           h = {op.mask[63:32] != '0, op.mask[31:0] != '0};
           if (op.kind == K_ADD && h == 2'b11 && next_busy) continue;
@@ -455,48 +529,72 @@ module fl_acc_manager_tb;
           issue.slot <= SLOT_W'(l);
           issue.desc.opcode <= (op.kind == K_ADD) ? OP_FADD : (op.kind == K_READ) ? OP_READ :
               (op.kind == K_DRAIN) ? OP_DRAIN : OP_ADD;
-          issue.desc.acc <= (op.kind == K_ADD);
+          issue.desc.acc <= (op.kind == K_ADD) && !plain;
           issue.desc.fmt <= op.key.fmt;
           issue.desc.rm <= op.key.rm;
           halves <= (op.kind == K_ADD) ? h : 2'b00;
           operand_pending = '{data: op.data, mask: op.mask};
-          apply_issue(l, op, h, poisoned);
+          if (plain) begin
+            if (!refusal_open[l]) begin
+              error($sformatf("line %0d add issued plain without a refusal", l));
+            end
+            if (!poisoned) error($sformatf("line %0d refused an add clear of its poison", l));
+            refusal_open[l] = 1'b0;
+            plain_adds++;
+          end
+          apply_issue(l, op, h, poisoned, plain);
         end
       end
     end
+    refused_last = refused;
+    mode_last = mode;
   end
 
-  // The reference sees every request at its issue, in issue order
-  // A line whose adds were all refused is freed without a drain, so the
-  // reference leaves accumulate mode when the next request of another kind issues.
-  task automatic apply_issue(int l, op_t op, logic [1:0] h, bit poisoned);
+  // The reference sees every request at its issue, in issue order. An add
+  // that goes out as an ordinary FP add is the line buffer's alone and
+  // changes nothing here.
+  task automatic apply_issue(int l, op_t op, logic [1:0] h, bit poisoned, bit plain);
     expect_t ex = '{default: 0};
     int wb_cycle;
     if ($test$plusargs("trace")) begin
-      $display("%0d issue line %0d kind %0d key %p mask %h model mode %b n %0d", cycle, l, op.kind,
-               op.key, op.mask, model[l].mode, model[l].n);
+      $display("%0d issue line %0d kind %0d key %p mask %h model mode %b n %0d plain %b", cycle, l,
+               op.kind, op.key, op.mask, model[l].mode, model[l].n, plain);
     end
-    if ((op.kind != K_ADD) && model[l].mode && !model[l].live) model[l].mode = 0;
     unique case (op.kind)
       K_ADD: begin
-        if (!model[l].mode || (!model[l].live && (model[l].key != op.key))) ref_open(l, op.key);
-        else if (model[l].key != op.key)
-          error($sformatf("line %0d add with another key in mode", l));
-        ex.flags_valid = 1;
-        ex.flags = poisoned ? '0 : ref_add(l, op.data, op.mask);
-        if (poisoned && (h == 2'b11)) poisoned_two_pass++;
-        wb_cycle = cycle + 6 + ((h == 2'b11) ? 1 : 0);
+        if (plain) begin
+          if (model[l].mode) error($sformatf("line %0d plain add in mode", l));
+          wb_cycle = cycle + 6;
+        end else begin
+          if (!model[l].mode) begin
+            if (poisoned) error($sformatf("line %0d opened for an add that meets its poison", l));
+            ref_open(l, op.key);
+          end else if (model[l].key != op.key) begin
+            error($sformatf("line %0d add with another key in mode", l));
+          end
+          ex.flags_valid = 1;
+          ex.flags = poisoned ? '0 : ref_add(l, op.data, op.mask);
+          if (poisoned && (h == 2'b11)) poisoned_two_pass++;
+          wb_cycle = cycle + 6 + ((h == 2'b11) ? 1 : 0);
+        end
         wb_taken[cycle+6] = 1;
         busy_until[l] = (wb_cycle > busy_until[l]) ? wb_cycle : busy_until[l];
       end
       K_READ: begin
         line_data_t image;
+        fp_flags_t flags;
         ex.check_line = 1;
         ex.line = l;
         if (model[l].mode) begin
+          // A poisoned READ still takes its snapshot, but its flags go to DRAIN_FLAGS
+          flags = ref_combine(l, image);
           ex.flags_valid = 1;
-          ex.flags = ref_combine(l, image);
+          ex.flags = poisoned ? '0 : flags;
           ex.image = image;
+          if (poisoned) begin
+            drain_flags_want |= flags;
+            poisoned_reads++;
+          end
         end else begin
           ex.image = model[l].line;
         end
@@ -657,7 +755,6 @@ module fl_acc_manager_tb;
     stop[l] = 1'b1;
     while (release_hold[l] || slot_busy[l] || busy_until[l] >= cycle) @(posedge clk);
     if (cycle - start > recall_worst) recall_worst = cycle - start;
-    if (model[l].mode && !model[l].live) model[l].mode = 0;
     if (model[l].mode) error($sformatf("line %0d released in accumulate mode", l));
     checks++;
     if (ram[l] !== model[l].line) error($sformatf("line %0d released data differs", l));
@@ -669,6 +766,18 @@ module fl_acc_manager_tb;
     @(negedge clk);
     stop[l] = 1'b0;
     stopping[l] = 1'b0;
+    refusal_open[l] = 1'b0;
+    fill(l);
+  endtask
+
+  // The home grants a line into its slot again with the same poison, which
+  // also clears a refusal left from the line before
+  task automatic fill(int l);
+    fill_valid = 1'b1;
+    fill_slot = SLOT_W'(l);
+    fill_poison = poison[l];
+    @(negedge clk);
+    fill_valid = 1'b0;
   endtask
 
   // Directed stop cases
@@ -698,28 +807,36 @@ module fl_acc_manager_tb;
     end
   endtask
 
-  task automatic directed_prep(int l, acc_prep_e kind, acc_key_t k);
+  task automatic directed_prep(int l, acc_prep_e kind, acc_key_t k, line_poison_t chunks = '0);
     prep_valid = 1'b1;
-    prep = '{slot: SLOT_W'(l), kind: kind, key: k, chunks: '0};
+    prep = '{slot: SLOT_W'(l), kind: kind, key: k, chunks: chunks};
   endtask
 
-  task automatic directed_add(int l, acc_key_t k, bit both_halves);
+  function automatic byte_mask_t directed_mask(bit both_halves);
+    return both_halves ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_0000_00FF;
+  endfunction
+
+  task automatic directed_issue_add(int l, acc_key_t k, byte_mask_t mask, bit plain);
     automatic op_t op = random_op(k);
     logic [1:0] h;
     op.kind = K_ADD;
-    op.mask = both_halves ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_0000_00FF;
-    h = both_halves ? 2'b11 : 2'b01;
-    if (is_busy || (both_halves && next_busy)) error("directed: add into a taken IS cycle");
+    op.mask = mask;
+    h = {mask[63:32] != '0, mask[31:0] != '0};
+    if (is_busy || (h == 2'b11 && next_busy)) error("directed: add into a taken IS cycle");
     issue_valid = 1'b1;
-    issue_poisoned = 1'b0;
+    issue_poisoned = touches_poison(l, op);
     issue.slot = SLOT_W'(l);
     issue.desc.opcode = OP_FADD;
-    issue.desc.acc = 1'b1;
+    issue.desc.acc = !plain;
     issue.desc.fmt = k.fmt;
     issue.desc.rm = k.rm;
     halves = h;
     operand_pending = '{data: op.data, mask: op.mask};
-    apply_issue(l, op, h, 1'b0);
+    apply_issue(l, op, h, issue_poisoned, plain);
+  endtask
+
+  task automatic directed_add(int l, acc_key_t k, bit both_halves);
+    directed_issue_add(l, k, directed_mask(both_halves), 1'b0);
   endtask
 
   task automatic directed_idle();
@@ -731,7 +848,7 @@ module fl_acc_manager_tb;
   endtask
 
   task automatic directed_open(int l, acc_key_t k, bit both_halves);
-    directed_prep(l, PREP_OPEN, k);
+    directed_prep(l, PREP_OPEN, k, mask_chunks(directed_mask(both_halves)));
     next_cycle();
     directed_idle();
     for (int c = 0; !mode[l] || hold[l] || is_busy || next_busy; c++) begin
@@ -764,6 +881,97 @@ module fl_acc_manager_tb;
     if (ram[l] !== model[l].line) error($sformatf("directed: line %0d released data differs", l));
     stop[l] = 1'b0;
     while (hold[l]) next_cycle();
+  endtask
+
+  function automatic int free_slots();
+    int count = 0;
+    for (int a = 0; a < NUM_ACC; a++) count += (u_dut.u_slots.state_q[a] == ACC_FREE);
+    return count;
+  endfunction
+
+  // One opening refused for poison, asked for in cycle 0 with the chunks of
+  // mask. The refusal shows in cycle 1. A line open with another key is
+  // drained once, and otherwise no pass is injected at all. No other line
+  // changes mode, no accumulate slot is taken, and the add then issues as an
+  // ordinary FP add and clears the refusal in the next cycle.
+  task automatic refused_open(int l, acc_key_t k, byte_mask_t mask);
+    automatic logic [NUM_SLOT-1:0] others = ~(NUM_SLOT'(1) << l);
+    automatic logic [NUM_SLOT-1:0] mode_before = mode;
+    automatic bit was_open = mode[l];
+    automatic int free_before = free_slots();
+    automatic int drains = 0;
+    automatic int issued = -1;
+    directed_prep(l, PREP_OPEN, k, mask_chunks(mask));
+    for (int c = 0; c <= 40; c++) begin
+      checks++;
+      if ((issued < 0) && (refused[l] != (c >= 1))) begin
+        error($sformatf("refusal: line %0d refused %b in cycle %0d", l, refused[l], c));
+      end
+      if ((issued >= 0) && (c > issued) && refused[l]) begin
+        error($sformatf("refusal: line %0d still refused after its add", l));
+      end
+      if (inject_valid && (!was_open || inject.read_line || (inject.slot != SLOT_W'(l)))) begin
+        error($sformatf("refusal: pass on line %0d in cycle %0d", inject.slot, c));
+      end
+      if ((mode & others) != (mode_before & others)) begin
+        error($sformatf("refusal: lines in mode %b, before %b", mode, mode_before));
+      end
+      if (mode[l] && (!was_open || drains != 0)) error($sformatf("refusal: line %0d opened", l));
+      if (!was_open && free_slots() != free_before) error("refusal: an accumulate slot was taken");
+      if (wb.drain_commit) begin
+        drains++;
+        if (wb.slot != SLOT_W'(l)) error($sformatf("refusal: line %0d drained", wb.slot));
+      end
+      if (issued < 0 && c >= 2 && !mode[l] && !hold[l] && !is_busy) begin
+        directed_issue_add(l, k, mask, 1'b1);
+        issued = c;
+      end
+      next_cycle();
+      directed_idle();
+    end
+    checks++;
+    if (issued < 0) error($sformatf("refusal: the add to line %0d never issued", l));
+    if (drains != int'(was_open)) error($sformatf("refusal: %0d drains of line %0d", drains, l));
+    if (free_slots() != free_before + int'(was_open)) error("refusal: accumulate slots changed");
+  endtask
+
+  // Refused openings
+  // Line 0 holds a poisoned chunk 7, so a scalar add to bytes 0 to 7 is clean
+  // and one to bytes 56 to 63 is refused. The refusal is tried with free
+  // accumulate slots, with all eight taken, and on line 0 open with another
+  // key. Between the last two a clean opening of line 0 must drain a victim,
+  // so the full case would have shown a wrong victim choice.
+  task automatic directed_refusals();
+    automatic acc_key_t k = '{fmt: FMT_FP32, rm: RM_RNE};
+    automatic acc_key_t other = '{fmt: FMT_FP16, rm: RM_RDN};
+    automatic byte_mask_t hit = 64'hFF00_0000_0000_0000;
+    directed = 1;
+    next_cycle();
+    directed_idle();
+    wait_quiet();
+
+    refused_open(0, k, hit);
+    wait_quiet();
+
+    for (int l = 2; l <= 9; l++) directed_open(l, k, 1'b0);
+    wait_quiet();
+    refused_open(0, k, hit);
+    wait_quiet();
+
+    directed_open(0, k, 1'b0);
+    wait_quiet();
+    checks++;
+    if (!mode[0] || $countones(mode) != NUM_ACC) begin
+      error($sformatf("refusal: a clean opening of line 0 gave lines in mode %b", mode));
+    end
+    refused_open(0, other, hit);
+    wait_quiet();
+
+    for (int l = 0; l <= 9; l++) stop[l] = 1'b1;
+    for (int l = 0; l <= 9; l++) lower_stop(l);
+    wait_quiet();
+    directed = 0;
+    $display("acc_manager: refused openings with free slots, with none and on a line open with another key");
   endtask
 
   // Decision timing
@@ -1347,8 +1555,13 @@ module fl_acc_manager_tb;
     issue_valid = 1'b0;
     issue_poisoned = 1'b0;
     poisoned_rd = 1'b0;
+    fill_valid = 1'b0;
+    fill_slot = '0;
+    fill_poison = '0;
     for (int l = 0; l < LINES; l++) begin
       for (int b = 0; b < LINE_BYTES / 4; b++) ram[l][32*b+:32] = $urandom;
+      poison[l] = '0;
+      if (l < POISON_LINES) poison[l][$urandom_range(0, LINE_POISON_W - 1)] = 1'b1;
       model[l].line = ram[l];
       model[l].mode = 0;
       inflight[l]   = 0;
@@ -1359,6 +1572,8 @@ module fl_acc_manager_tb;
     slot_busy = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
+    for (int l = 0; l < LINES; l++) fill(l);
     for (int s = 0; s < STEPS; s++) begin
       automatic int l = $urandom_range(0, LINES - 1);
       if ($urandom_range(0, 59) == 0) begin
@@ -1368,7 +1583,7 @@ module fl_acc_manager_tb;
         automatic acc_key_t k = random_key();
         if (queue[l].size() > 0 && $urandom_range(0, 7) != 0) k = queue[l][$].key;
         else if (model[l].mode && $urandom_range(0, 3) != 0) k = model[l].key;
-        queue[l].push_back(random_op(k));
+        queue[l].push_back(aim_poison(l, random_op(k)));
       end
       step_count = s;
       while (queue[l].size() > 6) @(posedge clk);
@@ -1378,6 +1593,18 @@ module fl_acc_manager_tb;
       queue[l].push_back('{kind: K_DRAIN, key: '0, data: '0, mask: '0});
     end
     repeat (2000) @(posedge clk);
+
+    // The directed cases start from clean lines, but for chunk 7 of line 0
+    // in the refusal cases
+    @(negedge clk);
+    poison[0] = 8'h80;
+    poison[1] = '0;
+    fill(0);
+    fill(1);
+    directed_refusals();
+    @(negedge clk);
+    poison[0] = '0;
+    fill(0);
     directed_decision_timing();
     directed_stops();
     directed_late_open();
@@ -1395,9 +1622,14 @@ module fl_acc_manager_tb;
     end
     if (drain_flags_seen !== drain_flags_want) error("DRAIN_FLAGS differ");
     if (poisoned_two_pass == 0) error("cover: no poisoned two-pass add");
+    if (poisoned_reads == 0) error("cover: no poisoned READ in accumulate mode");
+    if (refusals == 0 || plain_adds == 0) error("cover: no refused opening");
     $display("acc_manager: %0d checks, %0d errors, recall drain at most %0d cycles (seed %0d)",
              checks, errors, recall_worst, seed);
-    $display("acc_manager: %0d poisoned two-pass adds", poisoned_two_pass);
+    $display("acc_manager: %0d poisoned two-pass adds, %0d poisoned READs in accumulate mode",
+             poisoned_two_pass, poisoned_reads);
+    $display("acc_manager: %0d refused openings, %0d on a line open with another key, %0d with no free accumulate slot, %0d adds issued as ordinary FP adds",
+             refusals, refusals_other_key, refusals_no_free_slot, plain_adds);
     for (int c = 0; c < OPEN_CLASSES; c++) begin
       if (open_count[c] != 0) begin
         $display("acc_manager: %0d openings with %s, %0d to %0d cycles, %0d on average",
