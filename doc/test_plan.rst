@@ -816,7 +816,7 @@ by lines 2 to 9, and with line 0 open in another format. The refusal must
 show in the cycle after the request. No pass may be injected, no other line
 may change mode and no accumulate slot may be taken, except that the line
 open in another format is drained exactly once. The add then issues with
-``acc`` 0 and must clear the refusal in the next cycle. Between the last two
+``acc`` 0, and the refusal must be gone two cycles later. Between the last two
 cases a clean opening of line 0 must drain a victim, so the case with all
 slots taken would show a wrong victim choice.
 
@@ -831,7 +831,10 @@ accumulate mode (``a_plain_add_refused``), and that every accumulate add to a
 line not in accumulate mode goes out that way (``a_add_off_mode_plain``).
 
 We planted five faults by hand, each alone, in a scratch copy of
-``fl_acc_slots.sv``, and each failed all three seeds of ``unit.acc_manager``.
+``fl_acc_slots.sv`` as it stood at commit 298ed32, where the issue cleared
+the refusal in its own cycle and the fill went straight into the poison
+copy. Each failed all three seeds of ``unit.acc_manager``. They were not
+planted again in the current version.
 
 .. list-table::
    :header-rows: 1

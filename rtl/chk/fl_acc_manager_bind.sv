@@ -33,7 +33,7 @@ bind fl_acc_manager fl_acc_manager_chk u_acc_manager_chk (
     .hif_acc_stop_q             (u_slots.hif_acc_stop_q),
     .hif_acc_recall_q           (u_slots.hif_acc_recall_q),
     .prep_valid_q               (u_slots.prep_valid_q),
-    .poison_q                   (u_slots.poison_q),
+    .slot_poison                (u_slots.slot_poison),
     .refused_q                  (u_slots.refused_q),
     .pick_grant                 (u_slots.pick_grant),
     .want                       (u_slots.want),

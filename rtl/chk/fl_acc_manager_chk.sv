@@ -41,7 +41,7 @@ module fl_acc_manager_chk
     input logic         [NUM_SLOT-1:0] hif_acc_stop_q,
     input logic         [NUM_SLOT-1:0] hif_acc_recall_q,
     input logic         [NUM_SLOT-1:0] prep_valid_q,
-    input line_poison_t [NUM_SLOT-1:0] poison_q,
+    input line_poison_t [NUM_SLOT-1:0] slot_poison,
     input logic         [NUM_SLOT-1:0] refused_q,
     input logic         [NUM_SLOT-1:0] pick_grant,
     input acc_action_e  [NUM_SLOT-1:0] want,
@@ -168,7 +168,7 @@ module fl_acc_manager_chk
   logic [NUM_SLOT-1:0] refused_last_q;
   logic [NUM_SLOT-1:0] refused_new;
 
-  assign poison_copy_hit_rd = (acc_chunks(trk_acc_operand_i.mask) & poison_q[rd_pass.slot]) != '0;
+  assign poison_copy_hit_rd = (acc_chunks(trk_acc_operand_i.mask) & slot_poison[rd_pass.slot]) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +177,7 @@ module fl_acc_manager_chk
     end else begin
       for (int unsigned s = 0; s < NUM_SLOT; s++) begin
         refusable_q[s] <= trk_acc_prep_valid_i && (trk_acc_prep_i.slot == SLOT_W'(s)) &&
-            (trk_acc_prep_i.kind == PREP_OPEN) && ((trk_acc_prep_i.chunks & poison_q[s]) != '0);
+            (trk_acc_prep_i.kind == PREP_OPEN) && ((trk_acc_prep_i.chunks & slot_poison[s]) != '0);
       end
       refused_last_q <= refused_q;
     end

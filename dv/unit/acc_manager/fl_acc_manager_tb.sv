@@ -200,6 +200,7 @@ module fl_acc_manager_tb;
   int plain_adds = 0;
   bit refusal_open[LINES];
   logic [NUM_SLOT-1:0] refused_last = '0;
+  int plain_issue[LINES] = '{default: -100};
   logic [NUM_SLOT-1:0] mode_last = '0;
   fp_flags_t drain_flags_seen = '0;
   fp_flags_t drain_flags_want = '0;
@@ -485,6 +486,9 @@ module fl_acc_manager_tb;
         bit need;
         acc_prep_e kind;
         if (queue[l].size() == 0 || stopping[l] || hold[l]) continue;
+        // The trackers hold every op behind an FP op on its line for the
+        // depth gap, which also covers the cycle the refusal takes to clear
+        if (cycle - plain_issue[l] <= int'(FP_WB_DEPTH - INT_WB_DEPTH)) continue;
         kind = prep_need(l, queue[l][0], need);
         if (need) begin
           if (!prep_done && (cycle - last_prep[l] > 1)) begin
@@ -540,6 +544,7 @@ module fl_acc_manager_tb;
             end
             if (!poisoned) error($sformatf("line %0d refused an add clear of its poison", l));
             refusal_open[l] = 1'b0;
+            plain_issue[l] = cycle;
             plain_adds++;
           end
           apply_issue(l, op, h, poisoned, plain);
@@ -770,8 +775,7 @@ module fl_acc_manager_tb;
     fill(l);
   endtask
 
-  // The home grants a line into its slot again with the same poison, which
-  // also clears a refusal left from the line before
+  // The home grants a line into its slot again with the same poison
   task automatic fill(int l);
     fill_valid = 1'b1;
     fill_slot = SLOT_W'(l);
@@ -893,7 +897,7 @@ module fl_acc_manager_tb;
   // mask. The refusal shows in cycle 1. A line open with another key is
   // drained once, and otherwise no pass is injected at all. No other line
   // changes mode, no accumulate slot is taken, and the add then issues as an
-  // ordinary FP add and clears the refusal in the next cycle.
+  // ordinary FP add and clears the refusal a cycle after that.
   task automatic refused_open(int l, acc_key_t k, byte_mask_t mask);
     automatic logic [NUM_SLOT-1:0] others = ~(NUM_SLOT'(1) << l);
     automatic logic [NUM_SLOT-1:0] mode_before = mode;
@@ -907,7 +911,7 @@ module fl_acc_manager_tb;
       if ((issued < 0) && (refused[l] != (c >= 1))) begin
         error($sformatf("refusal: line %0d refused %b in cycle %0d", l, refused[l], c));
       end
-      if ((issued >= 0) && (c > issued) && refused[l]) begin
+      if ((issued >= 0) && (c > issued + 1) && refused[l]) begin
         error($sformatf("refusal: line %0d still refused after its add", l));
       end
       if (inject_valid && (!was_open || inject.read_line || (inject.slot != SLOT_W'(l)))) begin
