@@ -1661,7 +1661,7 @@ tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces, and the tops of the layout runs inside
 units, for the port budgets. Both variants below were synthesized from the
 current RTL on two cores of a machine shared with other runs. Variant F
-took 27 minutes (25 for synthesis) and variant I 12 minutes.
+took 30 minutes and variant I 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1680,23 +1680,23 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - 12,967
      - 0
      - 11,419.1
-     - 83,868
+     - 83,306
      - 12,967
      - 0
    * - Tracker
-     - 189,455
-     - 13,702
+     - 199,848
+     - 14,214
      - 9
-     - 24,221.8
-     - 144,721
+     - 25,277.7
+     - 142,769
      - 13,574
      - 9
    * - of which the pick
-     - 96,768
+     - 105,030
      - 4,144
      - 0
-     - 10,646.7
-     - 53,051
+     - 11,396.1
+     - 51,224
      - 4,144
      - 0
    * - of which the search
@@ -1708,27 +1708,27 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - 0
      - 0
    * - Home interface
-     - 54,997
+     - 54,418
      - 8,603
      - 0
-     - 7,490.6
-     - 55,038
+     - 7,428.5
+     - 54,297
      - 8,571
      - 0
    * - Line buffer
-     - 221,324
+     - 221,343
      - 15,321
      - 16
-     - 28,830.8
-     - 68,882
+     - 28,835.9
+     - 68,631
      - 6,997
      - 16
    * - of which the integer ALU
-     - 21,025
+     - 21,049
      - 0
      - 0
-     - 2,091.0
-     - 21,231
+     - 2,096.9
+     - 20,980
      - 0
      - 0
    * - of which the FP datapath
@@ -1740,10 +1740,10 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - --
      - --
    * - Accumulate manager
-     - 46,947
-     - 5,126
+     - 48,076
+     - 5,434
      - 32
-     - 13,303.5
+     - 13,493.5
      - --
      - --
      - --
@@ -1756,11 +1756,11 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - 1,727
      - 3
    * - Monitors
-     - 33,122
+     - 33,254
      - 4,172
      - 1
-     - 7,186.4
-     - 33,180
+     - 7,214.4
+     - 33,080
      - 4,172
      - 1
    * - Egress
@@ -1768,7 +1768,7 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - 2,647
      - 9
      - 4,063.6
-     - 12,998
+     - 13,131
      - 2,647
      - 9
    * - Registers
@@ -1788,11 +1788,11 @@ took 27 minutes (25 for synthesis) and variant I 12 minutes.
      - 2
      - 0
    * - Total
-     - 662,598
-     - 66,013
+     - 673,692
+     - 66,833
      - 70
-     - 102,784.9
-     - 410,240
+     - 104,001.8
+     - 406,767
      - 51,082
      - 38
 
@@ -1800,19 +1800,21 @@ The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is +22.4 ps in variant F and +540.3 ps in variant I,
-so both meet 2.5 ns before placement. In variant F the ten worst paths run
-between the two kept blocks of the accumulate manager, from the slot
-block's ``frame_rd_valid_q`` and ``slot_rd_q`` into the datapath block's F1
-holding registers, lane control copies and operand valids (+22.4 ps to
-+214.0 ps). On the worst path one INVx1 in the slot block drives 43 loads
-in the datapath block and takes 1,078 ps, almost half of the path, because
-synthesis does not buffer a net across a kept boundary. The port budget step puts a buffer at
-every such boundary (see Port budgets), and meets these paths.
+The worst setup slack is -85.2 ps in variant F and +483.5 ps in variant I,
+so variant I meets 2.5 ns before placement and variant F does not. In
+variant F the ten worst paths run between the two kept blocks of the
+accumulate manager, from the slot block's ``frame_rd_valid_q`` and
+``slot_rd_q`` into the datapath block's F1 holding registers, lane control
+copies and operand valids (-85.2 ps to +288.3 ps). On the worst path one
+INVx1 in the slot block drives bit 7 of ``rd_pass_o`` into 35 loads of the
+datapath block and takes 1,053 ps, almost half of the path, because
+synthesis does not buffer a net across a kept boundary. The three paths
+with negative slack all go through that net. The port budget step puts a
+buffer at every such boundary (see Port budgets), and meets these paths.
 
 The pick still selects the accumulate state of a line slot for each of the 64
-trackers every cycle, which is why it is 96,768 cells in variant F against
-53,051 in variant I, where that state is constant.
+trackers every cycle, which is why it is 105,030 cells in variant F against
+51,224 in variant I, where that state is constant.
 
 The manager alone was synthesized before and after the change of its
 decision with ``make synth SYN_DESIGN=fl_acc_manager SYN_VARIANT=F``.
@@ -1842,11 +1844,11 @@ so it reaches only flops, its own and, through one gate, the age matrix of
 the recall and eviction drains. No path from it is among the ten worst of
 the whole-block run of variant F.
 
-The worst paths of variant I start at the tracker's ordered predecessor
-pointers (``stream_pred_q``) and valids. They run into the line buffer's
-slot busy bits and in-flight counts (+540.3 ps and +547.0 ps), the acquire
-table of the home interface (+575.9 ps), the tracker's own slot records
-(+586.3 ps) and the line buffer's EX register (+591.4 ps).
+The worst paths of variant I start at the tracker's valids and ordered
+predecessor pointers (``valid_q``, ``stream_pred_q``). They run into the
+acquire table of the home interface (+483.5 ps and +578.9 ps), the line
+buffer's slot busy bits and in-flight counts (+531.0 ps and +544.2 ps) and
+its EX register (+641.1 ps).
 
 Hold at the fast corner is -1.9 ps in both variants, on
 flops that drive a RAM macro pin with no gate between. In variant F these
