@@ -2041,24 +2041,26 @@ negative slack. Paths with negative slack in the budget timing itself cannot
 meet any budgets, and the budget step lists them with the runs they pass.
 
 The current full-size table was made from the variant F synthesis of the
-current RTL (see Synthesis). It has 22,577 rows for 35,519 port bits on 59
-run instances, and 22,167 rows have a timed path. Both
+current RTL (see Synthesis). It has 22,527 rows for 35,627 port bits on 59
+run instances, and 22,117 rows have a timed path. Both
 ``fl_ingress_credit_return`` instances are flattened into ingress by that
 synthesis, so the ``ingress_credit`` run takes 500 ps on every port and has
-no module to check. The budget step took about 3 minutes (1 for the bits, 2
-for the timing with 30,416 boundary buffers). Under the allowance, the
-buffers, the 4 fF and the derate the whole block has -209.1 ps of worst
-setup slack, on 1,894 endpoints in seven run sequences. All of them start at
-one of two flops:
+no module to check. The budget step took under 2 minutes (20 s for the bits,
+84 s for the timing with 30,470 boundary buffers). Under the allowance, the
+buffers, the 4 fF and the derate the whole block has -169.5 ps of worst
+setup slack, on 1,902 endpoints in eight run sequences. All of them start at
+one of three flops:
 
 * ``acc_trk_slot_mode_o`` of ``acc_slots``, through the tracker and the line
-  buffer into the slot state's ``slot_busy_o`` flops (-209.1 ps), the
-  manager's ``drain_slot_rd_o`` flops (-156.8 ps) and the home interface
-  (-49.1 ps),
+  buffer into the slot state's ``slot_busy_o`` flops (-169.5 ps), the
+  manager's ``drain_slot_rd_o`` flops (-150.8 ps) and the home interface
+  (-9.6 ps),
+* ``bar_trk_ready_o`` of ``barrier``, through the same issue pick into the
+  slot state's ``slot_busy_o`` flops (-159.9 ps),
 * ``wb_valid_o`` of ``acc_datapath``, through the manager, the line buffer's
   WB and the home interface into the slot state's ``slot_cidx_o`` flops
-  (-143.2 ps), a line RAM write enable (-117.4 ps), the monitor (-72.0 ps)
-  and the tracker (-14.8 ps).
+  (-145.9 ps), the monitor (-124.0 ps), a line RAM write enable (-120.0 ps)
+  and the tracker (-17.2 ps).
 
 ``make synth-budget-check`` was run on the same netlist and table for the 15
 full-size run tops with a module of their own. Nine pass. Of the FP lanes
@@ -2072,16 +2074,16 @@ and slices only the first instance was timed.
      - Worst setup slack
      - Worst path
    * - ``acc_datapath``
-     - -68.8 ps
+     - -69.8 ps
      - ``wb_valid_o`` flop to ``wb_line_write_o``
    * - ``acc_manager``
-     - -222.8 ps
+     - -341.1 ps
      - ``frame_rd_valid_q`` of ``acc_slots`` to ``f1_held_q`` of ``acc_datapath``
    * - ``acc_slots``
-     - -101.9 ps
+     - -81.5 ps
      - ``acc_trk_slot_mode_o`` flop to its port
    * - ``barrier``
-     - -75.2 ps
+     - -81.2 ps
      - ``bar_trk_ready_o`` flop to its port
    * - ``csr``
      - +19.5 ps
@@ -2102,13 +2104,13 @@ and slices only the first instance was timed.
      - +239.2 ps
      - ``pop_count_i[0]`` to ``odd_q``
    * - ``int_alu``
-     - +35.9 ps
+     - +35.1 ps
      - ``alu_line_i[201]`` to ``alu_result_o[172]``
    * - ``lb_response``
      - +31.4 ps
      - ``ex_desc_i[52]`` to ``ex_wb_o[100]``
    * - ``lb_slot_state``
-     - -59.7 ps
+     - -40.7 ps
      - ``issue_valid_i`` to ``slot_busy_o`` (flop)
    * - ``lb_wb``
      - +21.4 ps
@@ -2121,15 +2123,15 @@ Every failure but one lies on the infeasible paths above. Their bits have
 negative slack in the table, so each run on them is short by about half of
 that slack. These paths need a registered boundary in the RTL. The
 ``acc_manager`` failure lies inside the run, from ``frame_rd_valid_q`` of
-``acc_slots`` into 447 flops of ``acc_datapath``. The budget timing, which
+``acc_slots`` into 757 flops of ``acc_datapath``. The budget timing, which
 puts a BUFx2 in front of the datapath's loads, meets this path, and in
 layout the two are separate blocks with buffers of their own. It has not
 been looked into further.
 
 The reduced table was made from ``make synth SYN_SIZES=reduced`` of the same
-RTL. It has 3,001 rows for 7,805 port bits, and 2,971 rows have a timed
+RTL. It has 3,133 rows for 7,817 port bits, and 3,103 rows have a timed
 path. Under the allowance, the buffers, the 4 fF and the derate that netlist
-has no negative slack. The budget step took about 1.5 minutes. All six
+has no negative slack. The budget step took about a minute. All six
 reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
 
 .. list-table:: Reduced run tops timed alone against the table
@@ -2143,8 +2145,8 @@ reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
      - +18.9 ps
      - ``home_hif_b_i[42]`` to ``hif_home_b_ready_o``
    * - ``ingress``
-     - +373.2 ps
-     - ``trk_ing_free_count_i[1]`` to ``ing_trk_alloc_valid_o``
+     - +375.8 ps
+     - ``trk_ing_free_count_i[0]`` to ``ing_trk_alloc_valid_o``
    * - ``ingress_decode``
      - +31.4 ps
      - ``req_i[167]`` to ``alloc_o[189]``
@@ -2155,8 +2157,8 @@ reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
      - +27.0 ps
      - ``egr_mon_wake_ready_i`` to ``mon_csr_wake_o``
    * - ``tracker``
-     - +22.5 ps
-     - ``hif_trk_slot_owned_i[1]`` to ``trk_bar_opcode_o[3]``
+     - +33.8 ps
+     - ``hif_trk_slot_owned_i[1]`` to ``trk_lb_pick_valid_o``
 
 The README's Layout table gives the layout runs made with these tables.
 
