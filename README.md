@@ -153,23 +153,27 @@ more than the cycle. Unit inputs are driven by a BUFx2 and unit outputs drive
 4 fF. The minimum delays are 30 ps on inputs and -20 ps on outputs, and the
 fabric and home ports of the top keep 500 ps maximum. Two families of paths
 have negative slack in that timing at full size, so no budgets can meet them
-(-209.1 ps from the accumulate slot block's `acc_trk_slot_mode_o` through the
-tracker and the line buffer into the slot state, and -143.2 ps from the
+(-169.5 ps from the accumulate slot block's `acc_trk_slot_mode_o`, and
+-159.9 ps from the barrier's `bar_trk_ready_o`, through the tracker's issue
+pick and the line buffer into the slot state, and -145.9 ps from the
 accumulate datapath's `wb_valid_o` through the WB stage, the line buffer and
 the home interface into the slot state). `make synth-budget-check` times the
 synthesized module of each run top against its rows with the same derate: 9
 of the 15 full-size tops pass and all 6 reduced tops. The Architecture
 document's Port budgets section gives the rule and these figures.
 
-The runs below were made from commit b6676e1, whose RTL and tables are the
-current ones.
+The `tracker` run below was made from the current RTL and tables, and the
+`acc_slots` run has not been made from them. The other runs were made from commit b6676e1 with the tables of that
+commit. The RTL of their units has not changed since, but the tables were
+made again from the synthesis of the current RTL, and their rows moved by up
+to 121 ps (none for the FP runs). Those runs were not made again.
 
 | run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|
-| `make pnr-tracker` | fl_tracker (reduced) | 13,680 | +22.9 ps | +19.1 ps | 0 | 0 | pass |
+| `make pnr-tracker` | fl_tracker (reduced) | 13,578 | +17.0 ps | +16.5 ps | 0 | 0 | pass |
 | `make pnr-home_if` | fl_home_if (reduced) | 17,834 | -22.9 ps | +16.0 ps | 0 | 0 | fails on `home_hif_b_i` to `hif_mon_notice_line_o` (6 endpoints) |
 | `make pnr-egress` | fl_egress (full) | 18,134 | +54.1 ps | +9.4 ps | 0 | 0 | pass |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 28,183 | -106.4 ps | +24.9 ps | 0 | 0 | fails on its flops into `acc_trk_slot_hold_o` and `acc_trk_slot_snap_o`, which reach the tracker's issue pick like the first family above |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | | | | | | not made from the current RTL. At b6676e1 it failed with -106.4 ps on its flops into `acc_trk_slot_hold_o` and `acc_trk_slot_snap_o` |
 | `make pnr-barrier` | fl_barrier (full) | 9,548 | -45.7 ps | +2.9 ps | 0 | 0 | fails on its flop into `bar_trk_room_o`, which reaches the tracker's issue pick like the first family above |
 | `make pnr-int_alu` | fl_int_alu (full, block) | 24,501 | -225.6 ps | +58.0 ps | 0 | 0 | fails on 513 paths from `alu_line_i` to `alu_result_o` through the 128-bit add, which `make synth-budget-check` met with +35.9 ps under the 1.10 derate before placement |
 | `make pnr-monitor` | fl_monitor (reduced) | 25,446 | +21.4 ps | +25.7 ps | 0 | 0 | pass |
@@ -242,7 +246,7 @@ instead.
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release, a response's full 3-cycle wait or a barrier request issued again after it was sent back (first reached at step 9; a run to depth 11 by hand found no counterexample). The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass, so release 1.0 is not named. With the port budgets per bit, 10 of the 19 runs made pass and 9 fail: `lb_wb` (-234.1 ps), `int_alu` (-225.6 ps), `lb_response` (-149.4 ps), `ingress_decode` (-122.3 ps), `acc_slots` (-106.4 ps), `barrier` (-45.7 ps), `fp_datapath` (-42.7 ps), `lb_slot_state` (-34.7 ps) and `home_if` (-22.9 ps). With the first table, one budget per bus, the best figures were +41.0 ps for `lb_slot_state` and -15.9 ps for `home_if`, and every other run made with it did worse than now, but that table charged each path from an input straight to an output the budgets of two other paths. `acc_datapath` was stopped in global routing (an estimate of -277.7 ps), `acc_manager` was not started, and `line_buffer` was still removing overflow in global routing, as in its earlier run. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` through the tracker's issue pick and the line buffer into the slot state (-209.1 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-143.2 ps). `acc_slots`, `barrier`, `lb_slot_state` and `acc_datapath` fail on these paths or on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. The units without flops (`int_alu`, `lb_response`, `ingress_decode`) and the WB stage lose more to placement and wires on paths from an input straight to an output than the 10% that the derate keeps for them, `home_if` misses on a path from the home's B port straight through to the monitor, and `fp_datapath` on the parent's wires from `lb_fp_a_i` into one lane |
+| `make pnr` does not pass, so release 1.0 is not named. With the port budgets per bit, 10 of the 18 runs made from the current RTL of their units pass and 8 fail: `lb_wb` (-234.1 ps), `int_alu` (-225.6 ps), `lb_response` (-149.4 ps), `ingress_decode` (-122.3 ps), `barrier` (-45.7 ps), `fp_datapath` (-42.7 ps), `lb_slot_state` (-34.7 ps) and `home_if` (-22.9 ps). With the first table, one budget per bus, the best figures were +41.0 ps for `lb_slot_state` and -15.9 ps for `home_if`, and every other run made with it did worse than now, but that table charged each path from an input straight to an output the budgets of two other paths. `acc_slots` has not been made from the current RTL (at b6676e1 it failed at -106.4 ps), `acc_datapath` was stopped in global routing (an estimate of -277.7 ps), `acc_manager` was not started, and `line_buffer` was still removing overflow in global routing, as in its earlier run. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` and the barrier's `bar_trk_ready_o` through the tracker's issue pick and the line buffer into the slot state (-169.5 ps and -159.9 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-145.9 ps). `acc_slots`, `barrier`, `lb_slot_state` and `acc_datapath` fail on these paths or on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. The units without flops (`int_alu`, `lb_response`, `ingress_decode`) and the WB stage lose more to placement and wires on paths from an input straight to an output than the 10% that the derate keeps for them, `home_if` misses on a path from the home's B port straight through to the monitor, and `fp_datapath` on the parent's wires from `lb_fp_a_i` into one lane |
 | The setup check of `make synth` fails in variant F by 85.2 ps, on three paths from the accumulate slot block's `frame_rd_valid_q` into the datapath block's F1 holding registers | One INVx1 in the slot block drives bit 7 of `rd_pass_o` into 35 loads of the datapath block and takes 1,053 ps, because synthesis does not buffer a net across a kept boundary. The budget timing, which puts a BUFx2 at every boundary, meets these paths, and in layout the two blocks are separate runs. A second flop for that bit was not tried |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
