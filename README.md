@@ -249,5 +249,5 @@ instead.
 | `make pnr` does not pass, so release 1.0 is not named. With the port budgets per bit, 10 of the 18 runs made from the current RTL of their units pass and 8 fail: `lb_wb` (-234.1 ps), `int_alu` (-225.6 ps), `lb_response` (-149.4 ps), `ingress_decode` (-122.3 ps), `barrier` (-45.7 ps), `fp_datapath` (-42.7 ps), `lb_slot_state` (-34.7 ps) and `home_if` (-22.9 ps). With the first table, one budget per bus, the best figures were +41.0 ps for `lb_slot_state` and -15.9 ps for `home_if`, and every other run made with it did worse than now, but that table charged each path from an input straight to an output the budgets of two other paths. `acc_slots` has not been made from the current RTL (at b6676e1 it failed at -106.4 ps), `acc_datapath` was stopped in global routing (an estimate of -277.7 ps), `acc_manager` was not started, and `line_buffer` was still removing overflow in global routing, as in its earlier run. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` and the barrier's `bar_trk_ready_o` through the tracker's issue pick and the line buffer into the slot state (-169.5 ps and -159.9 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-145.9 ps). `acc_slots`, `barrier`, `lb_slot_state` and `acc_datapath` fail on these paths or on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. The units without flops (`int_alu`, `lb_response`, `ingress_decode`) and the WB stage lose more to placement and wires on paths from an input straight to an output than the 10% that the derate keeps for them, `home_if` misses on a path from the home's B port straight through to the monitor, and `fp_datapath` on the parent's wires from `lb_fp_a_i` into one lane |
 | The setup check of `make synth` fails in variant F by 85.2 ps, on three paths from the accumulate slot block's `frame_rd_valid_q` into the datapath block's F1 holding registers | One INVx1 in the slot block drives bit 7 of `rd_pass_o` into 35 loads of the datapath block and takes 1,053 ps, because synthesis does not buffer a net across a kept boundary. The budget timing, which puts a BUFx2 at every boundary, meets these paths, and in layout the two blocks are separate runs. A second flop for that bit was not tried |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
-| `make gls-routed` was not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | The routed unit netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
+| `make gls-routed-barrier` and `gls-routed-egress` were not run on this machine, and of the 168 variant F rows on the reduced top only three had their FP results compared with RTL | Their routed netlists come from layout runs of another machine. The other rows were compared by their summary and result lines |
 | 22 of the 102 variant I rows fail on the reduced top, on gates and RTL alike, and pass on RTL at full size. Eleven are the rows that the Test Plan lists. Of the others, `hot_line_recall_rate` (five rows) needs requesters 40 to 55, `recall_worst_first_op` (two rows) ends at its watchdog with a line never recalled, `cas_sizes:1` gets ST_CAS_FAIL where its expected statuses assume no RETRY, and `recall_storm_c_held:1` to `:3` leave 625 to 938 requests open after 200,000 cycles (with three rounds instead of the default every request ends, at about 46 cycles a request and 396 RETRY for 480 requests). The variant F rows were last run on older RTL, when 20 of 168 failed the same way. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). With 8 trackers unordered requests are retried far more often. Whether the retry hold window of 64 cycles sets the pace of `recall_storm_c_held` there was not looked into. The product is built at full size only |
