@@ -303,6 +303,25 @@ as well and are not repeated there.
    * - Every opcode and form at random
      - ``mix_random_all``, ``mix_distinct_rate``, ``mix_reset``
      - All
+   * - Poisoned chunks on accumulate lines at random, with FTZ rewritten
+       between bursts
+     - ``mix_acc_poison``: twelve lines, three in five granted with one to
+       three poisoned chunks, take 30 bursts of accumulate adds in FP32,
+       FP16 and BF16 in every rounding mode (scalar and lane-wise, a share
+       aimed at poisoned chunks), READ, DRAIN, swaps of subnormal and small FP values, integer
+       and FP ops from three to six requesters, while the home recalls lines
+       now and then. FTZ is written between bursts, with the unit idle and
+       no recall under way. Some lines get an add refused for poison as
+       their last op before the write and an add of the same format and mode
+       after it, so a refused add that opened a line in normal mode shows
+       up under the old FTZ. STICKY is checked at every idle point. After
+       every sixth burst every line is recalled, DRAIN_FLAGS is checked, and
+       the home redraws the poison of a third of the lines. The test
+       requires refused adds on lines in normal mode, on open lines and in
+       another mode, an opening under another FTZ right after a refused add,
+       and slot evictions (a drain index before a READ, a DRAIN or an add in
+       the open format and mode).
+     - ``fl_acc_manager_chk.sv``, ``fl_line_buffer_chk.sv``
    * - Sync reference model self-check
      - ``sync_model_selftest`` (scripted histories, bad ones must be
        flagged)

@@ -669,11 +669,366 @@ package fl_mix_tests_pkg;
       finish_test();
     endtask
 
+    // Poisoned lines in accumulate mode
+
+    localparam int unsigned POISON_LINES = 12;
+
+    line_addr_t poison_lines[POISON_LINES];
+    fp_fmt_e poison_fmt[POISON_LINES];
+    round_mode_e poison_rm[POISON_LINES];
+
+    // Values near the bottom of the range, so that FTZ changes widened operands and the
+    // final rounding
+    function logic [63:0] low_value(fp_fmt_e fmt);
+      int unsigned m = man_bits(fmt);
+      logic [63:0] fraction = {$urandom(), $urandom()} & ((64'd1 << m) - 64'd1);
+      logic [63:0] v;
+      unique case ($urandom_range(0, 9))
+        0, 1, 2: v = fraction == '0 ? 64'd1 : fraction;
+        3: v = fp_const(fmt, $urandom_range(0, 1) ? FK_MIN_SUB : FK_MAX_SUB);
+        4: v = '0;
+        5: v = fp_const(fmt, FK_MIN_NORM);
+        6: v = (64'($urandom_range(1, 3)) << m) | fraction;
+        default: return fp_random(fmt);
+      endcase
+      if ($urandom_range(0, 1)) v ^= fp_sign(fmt);
+      return v & fp_keep(fmt);
+    endfunction
+
+    function line_data_t low_image(fp_fmt_e fmt);
+      line_data_t image;
+      int unsigned bytes = 1 << fp_size(fmt);
+      for (int i = 0; i < LINE_BYTES; i += bytes)
+        image = fl_ref_model::put_bytes(image, i, bytes, 128'(low_value(fmt)));
+      return image;
+    endfunction
+
+    // Poison the home will grant the line with, as far as the test knows
+    function line_poison_t poison_of(line_addr_t line);
+      line_poison_t poison = '0;
+      if (env.mem_poison.exists(line)) poison = env.mem_poison[line];
+      if (env.force_poison.exists(line)) poison |= env.force_poison[line];
+      return poison;
+    endfunction
+
+    static function byte_mask_t clean_bytes(line_poison_t poison);
+      byte_mask_t mask = '1;
+      for (int c = 0; c < LINE_POISON_W; c++) if (poison[c]) mask[c*8+:8] = '0;
+      return mask;
+    endfunction
+
+    // Zero to three poisoned chunks, none in two lines out of five
+    static function line_poison_t random_poison();
+      line_poison_t poison = '0;
+      if ($urandom_range(0, 4) < 2) return poison;
+      repeat ($urandom_range(1, 3)) poison[$urandom_range(0, LINE_POISON_W - 1)] = 1'b1;
+      return poison;
+    endfunction
+
+    // An accumulate add, in the line's own format and mode most of the time. A third of
+    // the scalar adds to a poisoned line aim at a poisoned chunk, and half of the lane-wise
+    // ones keep clear of them.
+    function fl_req poison_acc(int unsigned rid, int unsigned index, bit ordered);
+      line_addr_t line = poison_lines[index];
+      line_poison_t poison = poison_of(line);
+      fp_fmt_e fmt = poison_fmt[index];
+      round_mode_e rm = poison_rm[index];
+      int unsigned bytes;
+      fl_req r;
+
+      if ($urandom_range(0, 99) < 15) begin
+        fmt = fp_fmt_e'($urandom_range(1, 3));
+        rm = round_mode_e'($urandom_range(0, 4));
+      end
+      bytes = 1 << fp_size(fmt);
+
+      if ($urandom_range(0, 3) == 0) begin
+        byte_mask_t mask = random_element_mask(fp_size(fmt));
+        if ($urandom_range(0, 1) && (mask & clean_bytes(poison)) != '0)
+          mask &= clean_bytes(poison);
+        r = make_acc_vec(rid, fmt, rm, line, mask, low_image(fmt));
+      end else begin
+        int unsigned element = $urandom_range(0, LINE_BYTES / bytes - 1);
+        if (poison != '0 && $urandom_range(0, 2) == 0) begin
+          int unsigned chunk;
+          do chunk = $urandom_range(0, LINE_POISON_W - 1); while (!poison[chunk]);
+          element = (chunk * 8 + $urandom_range(0, 7)) / bytes;
+        end
+        r = make_acc(rid, fmt, rm, line, element, low_value(fmt));
+      end
+      r.flit.ordered = ordered;
+      r.flit.arg = $urandom();
+      return r;
+    endfunction
+
+    // A swap that writes FP values, mostly in the line's accumulate format
+    function fl_req fp_swap(int unsigned rid, int unsigned index, bit ordered);
+      fp_fmt_e fmt = poison_fmt[index];
+      size_e size = fp_size(fmt);
+      int unsigned bytes = 1 << size;
+      bit fetch = 1'($urandom_range(0, 1));
+      int unsigned offset;
+      if ($urandom_range(0, 9) < 3) begin
+        fmt = fp_fmt_e'($urandom_range(0, 3));
+        size = fp_size(fmt);
+        bytes = 1 << size;
+      end
+      offset = $urandom_range(0, LINE_BYTES / bytes - 1) * bytes;
+      if ($urandom_range(0, 1))
+        return make_vec(rid, OP_SWAP, fetch, size, poison_lines[index], random_element_mask(size),
+                        low_image(fmt), ordered);
+      return make_scalar(rid, OP_SWAP, fetch, size, {poison_lines[index], 6'(offset)},
+                         128'(low_value(fmt)), '0, ordered);
+    endfunction
+
+    // A scalar add in the line's own format and mode, on a clean element or on a poisoned
+    // chunk. Returns null when the line has no such element.
+    function fl_req aimed_acc(int unsigned rid, int unsigned index, bit clean);
+      line_poison_t poison = poison_of(poison_lines[index]);
+      fp_fmt_e fmt = poison_fmt[index];
+      int unsigned bytes = 1 << fp_size(fmt);
+      int unsigned elements[$];
+      for (int e = 0; e < LINE_BYTES / bytes; e++)
+        if (poison[e * bytes / 8] != clean) elements.push_back(e);
+      if (elements.size() == 0) return null;
+      return make_acc(rid, fmt, poison_rm[index], poison_lines[index],
+                      elements[$urandom_range(0, elements.size() - 1)], low_value(fmt));
+    endfunction
+
+    function fl_req poison_request(int unsigned rid, int unsigned index, int unsigned acc_pct);
+      bit ordered = $urandom_range(0, 4) == 0;
+      line_addr_t line = poison_lines[index];
+      int unsigned pick = $urandom_range(0, 99);
+      fl_req r;
+      if ($urandom_range(0, 99) < acc_pct) return poison_acc(rid, index, ordered);
+      if (pick < 15) r = random_int_op(rid, line, ordered, 0, 100);
+      else if (pick < 27) r = drain_request(rid, line, ordered);
+      else if (pick < 52) r = fp_swap(rid, index, ordered);
+      else if (pick < 80) r = random_int_op(rid, line, ordered, 25, 0);
+      else r = random_fp_op(rid, line, ordered);
+      return r;
+    endfunction
+
+    // Recalls every line, so that DRAIN_FLAGS has seen every drain. The home then changes
+    // the poison of some lines, as if other agents had written them meanwhile.
+    task poison_sweep();
+      logic [31:0] value;
+      recall_every_line();
+      read_reg(REG_DRAIN_FLAGS, value);
+      if (value !== env.model.reg_expected(REG_DRAIN_FLAGS))
+        env.error($sformatf("DRAIN_FLAGS reads 0x%02h, model 0x%02h", value,
+                            env.model.reg_expected(REG_DRAIN_FLAGS)));
+      if ($urandom_range(0, 1)) write_reg(REG_DRAIN_FLAGS, 32'h1F);
+
+      // New poison, and now and then a new format and mode for a line's adds
+      foreach (poison_lines[i]) begin
+        line_addr_t line = poison_lines[i];
+        if ($urandom_range(0, 2) == 0) begin
+          if (env.mem_poison.exists(line)) env.mem_poison[line] = random_poison();
+          else env.force_poison[line] = random_poison();
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          poison_fmt[i] = fp_fmt_e'($urandom_range(1, 3));
+          poison_rm[i] = round_mode_e'($urandom_range(0, 4));
+        end
+      end
+      env.home_quiet = 1'b0;
+    endtask
+
+    // Walks the replayed histories the way the model does, and counts the cases this test
+    // exists for. An add that opens a line right after refused adds of its format and mode
+    // is where a refused add that opened the line by mistake would show.
+    function void count_poison_cases(output int unsigned normal_refusals,
+                                     output int unsigned open_refusals,
+                                     output int unsigned mode_refusals,
+                                     output int unsigned read_refusals,
+                                     output int unsigned reopened, output int unsigned across_ftz,
+                                     output int unsigned slot_drains);
+      normal_refusals = 0;
+      open_refusals = 0;
+      mode_refusals = 0;
+      read_refusals = 0;
+      reopened = 0;
+      across_ftz = 0;
+      slot_drains = 0;
+      env.model.replay_all();
+      foreach (env.model.epochs[key]) begin
+        fl_epoch e = env.model.epochs[key];
+        bit open = 1'b0;
+        fp_fmt_e fmt = FMT_FP32;
+        round_mode_e rm = RM_RNE;
+        fl_req refused = null;
+        bit drained = 1'b0;
+        int last = -1;
+        foreach (e.ops[c]) if (c > last) last = c;
+
+        for (int c = 0; c <= last; c++) begin
+          fl_req r;
+          req_flit_t f;
+          bit acc_add;
+          bit same;
+
+          // A drain that the next op did not cause was a slot eviction
+          if (!e.ops.exists(c)) begin
+            if (open && e.ops.exists(c + 1)) begin
+              f = e.ops[c+1].flit;
+              if (f.opcode inside {OP_READ, OP_DRAIN} ||
+                  (fl_ref_model::is_acc_add(f) && f.fmt == fmt && f.rm == rm))
+                slot_drains++;
+            end
+            drained = open;
+            open = 1'b0;
+            refused = null;
+            continue;
+          end
+
+          r = e.ops[c];
+          f = r.flit;
+          acc_add = fl_ref_model::is_acc_add(f);
+          same = acc_add && open && f.fmt == fmt && f.rm == rm;
+
+          // A refused add in another mode drains the line first, so the index before it
+          // is missing
+          if (acc_add && r.rsp.status == ST_ERR_POISON) begin
+            if (drained && (f.fmt != fmt || f.rm != rm)) mode_refusals++;
+            else if (!open) normal_refusals++;
+            else if (same) open_refusals++;
+            if (!same) begin
+              open = 1'b0;
+              if (refused == null || refused.flit.fmt != f.fmt || refused.flit.rm != f.rm)
+                refused = r;
+            end
+          end else if (acc_add && r.rsp.status == ST_OK) begin
+            if (!open && refused != null && refused.flit.fmt == f.fmt &&
+                refused.flit.rm == f.rm) begin
+              reopened++;
+              if (r.ftz[f.fmt] != refused.ftz[f.fmt]) across_ftz++;
+            end
+            open = 1'b1;
+            fmt = f.fmt;
+            rm = f.rm;
+            refused = null;
+          end else if (f.opcode == OP_READ) begin
+            if (open && r.rsp.status == ST_ERR_POISON) read_refusals++;
+          end else begin
+            open = 1'b0;
+            refused = null;
+          end
+          drained = 1'b0;
+        end
+      end
+    endfunction
+
+    // Bursts over twelve lines, some granted with poisoned chunks, with accumulate adds,
+    // READ, DRAIN, swaps of small FP values, integer and FP ops from several requesters.
+    // FTZ changes only at idle points between bursts. Before each change some lines get a
+    // refused add as their last op, and after it an add in the same format and mode, so a
+    // refused add that opened its line would show under the old FTZ.
+    task test_mix_acc_poison();
+      int unsigned requesters = $urandom_range(3, 6);
+      int unsigned phases = 30;
+      int unsigned burst = 120;
+      int unsigned rids[$];
+      int unsigned tailed[$];
+      int unsigned normal_refusals;
+      int unsigned open_refusals;
+      int unsigned mode_refusals;
+      int unsigned read_refusals;
+      int unsigned reopened;
+      int unsigned across_ftz;
+      int unsigned slot_drains;
+
+      start_test();
+      require_accumulate();
+      note_sync_features();
+      foreach (poison_lines[i]) begin
+        poison_lines[i] = line_at(24000 + 3 * i);
+        poison_fmt[i] = fp_fmt_e'($urandom_range(1, 3));
+        poison_rm[i] = round_mode_e'($urandom_range(0, 4));
+        env.force_poison[poison_lines[i]] = random_poison();
+      end
+      for (int rid = 1; rid <= requesters; rid++) begin
+        void'(env.requester(rid));
+        rids.push_back(rid);
+      end
+      random_knobs();
+      env.home_latency_min = $urandom_range(20, 40);
+      env.home_latency_max = $urandom_range(env.home_latency_min, 120);
+      $display("fl_tb: %0d requesters, home %0d to %0d cycles", requesters,
+               env.home_latency_min, env.home_latency_max);
+
+      for (int phase = 0; phase < phases; phase++) begin
+        int unsigned acc_pct = $urandom_range(40, 85);
+        set_ftz(4'($urandom_range(0, 15)));
+        env.core_rate_permille = $urandom_range(0, 15);
+        env.recall_after_grant_pct = $urandom_range(0, 4);
+        $display("fl_tb: phase %0d at %0d, FTZ 0x%0h, %0d%% accumulate adds", phase, env.now,
+                 env.model.ftz, acc_pct);
+
+        // First adds after the change
+        foreach (tailed[i])
+          if ($urandom_range(0, 4) != 0) begin
+            fl_req r = aimed_acc(rids[$urandom_range(0, rids.size() - 1)], tailed[i], 1'b1);
+            if (r != null) void'(submit(r));
+          end
+
+        // Requests go out in groups, and the home now and then recalls one of the lines
+        for (int i = 0; i < int'(burst); i++) begin
+          int unsigned rid = rids[$urandom_range(0, rids.size() - 1)];
+          void'(submit(poison_request(rid, $urandom_range(0, POISON_LINES - 1), acc_pct)));
+          if (i % 20 == 19) begin
+            if ($urandom_range(0, 3) == 0)
+              env.recall_request[poison_lines[$urandom_range(0, POISON_LINES - 1)]] = 1'b1;
+            cycles($urandom_range(0, 80));
+          end
+        end
+        wait_idle();
+
+        // Refused adds last
+        tailed.delete();
+        foreach (poison_lines[i])
+          if ($urandom_range(0, 1)) begin
+            fl_req r = aimed_acc(rids[$urandom_range(0, rids.size() - 1)], i, 1'b0);
+            if (r != null) begin
+              void'(submit(r));
+              tailed.push_back(i);
+            end
+          end
+        wait_idle();
+
+        // FTZ is written with no recall or release under way either
+        env.core_rate_permille = 0;
+        env.recall_after_grant_pct = 0;
+        wait_home_quiet();
+        check_sticky(rids);
+        if ($urandom_range(0, 3) == 0)
+          clear_sticky(rids[$urandom_range(0, rids.size() - 1)], 5'h1F);
+        if (phase % 6 == 5 || phase == phases - 1) begin
+          poison_sweep();
+          check_sticky(rids);
+        end
+      end
+
+      count_poison_cases(normal_refusals, open_refusals, mode_refusals, read_refusals, reopened,
+                         across_ftz, slot_drains);
+      $display("fl_tb: refused adds: %0d on lines in normal mode, %0d on open lines, %0d in another mode",
+               normal_refusals, open_refusals, mode_refusals);
+      $display("fl_tb: %0d lines opened right after refused adds, %0d of them under another FTZ",
+               reopened, across_ftz);
+      $display("fl_tb: %0d refused READs of open lines, %0d slot evictions seen", read_refusals,
+               slot_drains);
+      if (normal_refusals == 0 || across_ftz == 0 || open_refusals == 0 || mode_refusals == 0)
+        env.error("cover: a kind of refused accumulate add never happened");
+      if (slot_drains == 0) env.error("cover: no slot eviction seen");
+      finish_test();
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "mix_distinct_rate": test_mix_distinct_rate();
         "mix_random_all": test_mix_random_all();
         "mix_reset": test_mix_reset();
+        "mix_acc_poison": test_mix_acc_poison();
         default: super.run_test(name);
       endcase
     endtask
