@@ -313,8 +313,8 @@ as well and are not repeated there.
        now and then. FTZ is written between bursts, with the unit idle and
        no recall under way. Some lines get an add refused for poison as
        their last op before the write and an add of the same format and mode
-       after it, so a refused add that opened a line in normal mode shows
-       up under the old FTZ. STICKY is checked at every idle point. After
+       after it, so a line opened at the refused add instead of the next
+       one would show the old FTZ. STICKY is checked at every idle point. After
        every sixth burst every line is recalled, DRAIN_FLAGS is checked, and
        the home redraws the poison of a third of the lines. The test
        requires refused adds on lines in normal mode, on open lines and in
@@ -2604,32 +2604,25 @@ line or the next least recently used one when the recall starts within a
 few cycles of the choice. ``acc_recall_lru_victim`` accepts the next line
 (line 1) until the recall acknowledge has left C.
 
-No top-level test aims at an accumulate add refused before its line opens.
-``acc_poison``, ``dr23_poison_hot_acc`` and ``acc_rows_pow2`` open their
-lines with a clean add first, so their poisoned adds never reach an opening.
-The manager checker's cover ``c_refused_opening`` counted 108, 52 and 304
-refusals in seeds 1, 3 and 4 of ``acc_rand_mix`` and none in seed 2, and one
-in ``acc_mode_changes``. The case is otherwise reached only in
-``unit.acc_manager``.
+A victim drained for an add refused before its line opens shows at the
+ports only through the drain index it leaves on the victim's line.
+``acc_edge_refused_open_victim`` and ``acc_rows_refused_two_pass`` check
+that index, but ``mix_acc_poison`` does not, because its model does not
+follow which line gives up its slot.
 
 What was run
 ============
 
 The refusal of accumulate openings for poison (see Refused accumulate
-openings) was run with the RTL of commit 298ed32 and without a whole run of
-``.ci/run``. ``unit.acc_manager``, ``unit.tracker`` and the variant F top
-level were built with ``make JOBS=2``. ``unit.acc_manager`` passed its three
-seeds with 63, 74 and 52 refused openings, of which 10, 10 and 2 found the
-line open with another key and 19, 20 and 10 found no accumulate slot free.
-``unit.tracker`` passed all 36 results. In variant F, ``dv/run_tests.py
---only`` was given the names of ``acc_rand_mix``, ``acc_poison``,
-``dr23_poison_hot_acc``, ``acc_rows_pow2``, ``acc_rows_slots``,
-``acc_mode_changes``, ``acc_example``, ``acc_end_events``,
-``acc_nine_lines``, ``acc_ftz``, ``acc_recall_at_open``,
-``dr22_first_add_recall``, ``acc_edge_streams``, ``acc_dr05_slot_rotation``
-and ``meet_poison_chunks``, and all 26 runs passed. ``check_log.py`` found no
-mismatch in the 558,022 checks of their FP logs. Variant I, ``make test`` and
-the rest of the list were not run.
+openings) was run on the current RTL before the whole run of ``.ci/run``
+in the README, with ``make JOBS=4 bins`` and ``python3 dv/run_tests.py
+--jobs 4`` over every row of both variants except ``mix_acc_poison``: 634
+passed, none known to fail, and ``check_log.py`` matched 2,798,901 FP
+results. ``unit.acc_manager`` had 66, 55 and 36 refused openings in its
+three seeds, of which 11, 12 and 8 found the line open with another key and
+14, 14 and 11 found no accumulate slot free. ``mix_acc_poison`` was run
+afterwards in its four seeds. ``make formal`` was run for the tracker
+proof and cover only, which passed.
 
 The send-back of barrier closes that find no wake room, and the tests of
 barrier requests that close nothing, were run on commit 45283af without a
