@@ -109,6 +109,7 @@ module fl_acc_slots
   logic issue_valid_q;
   slot_idx_t issue_slot_q;
   line_poison_t [NUM_SLOT-1:0] slot_poison;
+  logic [NUM_SLOT-1:0] prep_refused;
   logic [NUM_SLOT-1:0] refused_q;
   logic [NUM_SLOT-1:0] refused_d;
 
@@ -441,13 +442,10 @@ module fl_acc_slots
     // add then issues as an ordinary FP add and is answered ST_ERR_POISON.
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       if (trk_acc_prep_valid_i && (trk_acc_prep_i.slot == SLOT_W'(s))) begin
-        logic refused;
-        refused = (trk_acc_prep_i.kind == PREP_OPEN) &&
-            ((trk_acc_prep_i.chunks & slot_poison[s]) != '0);
         prep_valid_d[s] = 1'b1;
-        prep_kind_d[s] = refused ? PREP_DRAIN : trk_acc_prep_i.kind;
+        prep_kind_d[s] = prep_refused[s] ? PREP_DRAIN : trk_acc_prep_i.kind;
         prep_key_d[s] = trk_acc_prep_i.key;
-        refused_d[s] = refused;
+        refused_d[s] = prep_refused[s];
       end
     end
 
@@ -603,6 +601,8 @@ module fl_acc_slots
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       slot_poison[s] = (fill_valid_q && (fill_slot_q == SLOT_W'(s))) ? fill_poison_q : poison_q[s];
+      prep_refused[s] = (trk_acc_prep_i.kind == PREP_OPEN) &&
+          ((trk_acc_prep_i.chunks & slot_poison[s]) != '0);
     end
   end
 
