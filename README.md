@@ -162,8 +162,14 @@ synthesized module of each run top against its rows with the same derate: 9
 of the 15 full-size tops pass and all 6 reduced tops. The Architecture
 document's Port budgets section gives the rule and these figures.
 
-The `tracker` and `acc_slots` runs below were made from the current RTL and
-tables. The other runs were made from commit b6676e1 with the tables of that
+The `tracker` and `acc_slots` runs below were made from the current tables
+and the RTL of commit 3f5bc95. The current `fl_acc_slots.sv` works out the
+same refusal bit outside the per-slot loop, because `make elab` found a logic
+loop in the earlier form. Yosys `equiv_simple` and `equiv_induct` proved the
+two modules equivalent, but the synthesized netlist of the `acc_slots` run
+has 24,973 cells now against 24,603 then, and the run was not made again.
+The `make synth` figures above and the gate-level figures below come from
+the same commit. The other runs were made from commit b6676e1 with the tables of that
 commit. The RTL of their units has not changed since, but the tables were
 made again from the synthesis of the current RTL, and their rows moved by up
 to 121 ps (none for the FP runs). Those runs were not made again. The two
