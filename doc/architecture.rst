@@ -1661,7 +1661,7 @@ tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces, and the tops of the layout runs inside
 units, for the port budgets. Both variants below were synthesized from the
 current RTL on two cores of a machine shared with other runs. Variant F
-took 30 minutes and variant I 15 minutes.
+took 25 minutes with its port budgets, and variant I 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1740,10 +1740,10 @@ took 30 minutes and variant I 15 minutes.
      - --
      - --
    * - Accumulate manager
-     - 48,076
+     - 48,672
      - 5,434
      - 32
-     - 13,493.5
+     - 13,547.5
      - --
      - --
      - --
@@ -1756,10 +1756,10 @@ took 30 minutes and variant I 15 minutes.
      - 1,727
      - 3
    * - Monitors
-     - 33,254
+     - 33,111
      - 4,172
      - 1
-     - 7,214.4
+     - 7,192.4
      - 33,080
      - 4,172
      - 1
@@ -1788,10 +1788,10 @@ took 30 minutes and variant I 15 minutes.
      - 2
      - 0
    * - Total
-     - 673,692
+     - 674,145
      - 66,833
      - 70
-     - 104,001.8
+     - 104,033.8
      - 406,767
      - 51,082
      - 38
@@ -1800,17 +1800,17 @@ The line buffer counts its eight per-lane copies of the FP lane control (368
 cells and 88 flops), and the accumulate manager its own eight (320 cells and
 72 flops).
 
-The worst setup slack is -85.2 ps in variant F and +483.5 ps in variant I,
-so variant I meets 2.5 ns before placement and variant F does not. In
-variant F the ten worst paths run between the two kept blocks of the
-accumulate manager, from the slot block's ``frame_rd_valid_q`` and
-``slot_rd_q`` into the datapath block's F1 holding registers, lane control
-copies and operand valids (-85.2 ps to +288.3 ps). On the worst path one
-INVx1 in the slot block drives bit 7 of ``rd_pass_o`` into 35 loads of the
-datapath block and takes 1,053 ps, almost half of the path, because
-synthesis does not buffer a net across a kept boundary. The three paths
-with negative slack all go through that net. The port budget step puts a
-buffer at every such boundary (see Port budgets), and meets these paths.
+The worst setup slack is +161.2 ps in variant F and +483.5 ps in variant I,
+so both variants meet 2.5 ns before placement. In variant F the ten worst
+paths all start at bit 1 of the slot block's ``slot_rd_q`` in the
+accumulate manager. Eight of them end in the datapath block's lane control
+copies, F1 holding registers, operand valids and F1 registers (+161.2 ps
+to +274.3 ps), and two in the slot block's own slot outputs (+363.2 ps and
++411.4 ps). On the worst path one INVx1 in the slot block drives bit 13 of
+``rd_pass_o`` into 37 loads of the datapath block and takes 1,048 ps, because
+synthesis does not buffer a net across a kept boundary. The port budget
+step puts a buffer at every such boundary (see Port budgets), and in layout
+the two blocks are separate runs.
 
 The pick still selects the accumulate state of a line slot for each of the 64
 trackers every cycle, which is why it is 105,030 cells in variant F against
@@ -2041,25 +2041,26 @@ negative slack. Paths with negative slack in the budget timing itself cannot
 meet any budgets, and the budget step lists them with the runs they pass.
 
 The current full-size table was made from the variant F synthesis of the
-current RTL (see Synthesis). It has 22,527 rows for 35,627 port bits on 59
-run instances, and 22,117 rows have a timed path. Both
+current RTL (see Area and timing). It has 22,632 rows for 35,627 port bits on 59
+run instances, and 22,222 rows have a timed path. Both
 ``fl_ingress_credit_return`` instances are flattened into ingress by that
 synthesis, so the ``ingress_credit`` run takes 500 ps on every port and has
-no module to check. The budget step took under 2 minutes (20 s for the bits,
-84 s for the timing with 30,470 boundary buffers). Under the allowance, the
-buffers, the 4 fF and the derate the whole block has -169.5 ps of worst
-setup slack, on 1,902 endpoints in eight run sequences. All of them start at
-one of three flops:
+no module to check. The budget step took 3.4 minutes, of which its two
+scripts print 26 s for the bits and 82 s for the timing with 30,470
+boundary buffers. Under the allowance, the buffers, the 4 fF and the derate
+the whole block has -164.2 ps of worst setup slack, on 1,902 endpoints in
+eight run sequences. All of them start at one of three flops:
 
 * ``acc_trk_slot_mode_o`` of ``acc_slots``, through the tracker and the line
-  buffer into the slot state's ``slot_busy_o`` flops (-169.5 ps), the
-  manager's ``drain_slot_rd_o`` flops (-150.8 ps) and the home interface
-  (-9.6 ps),
+  buffer into the slot state's ``slot_busy_o`` flops (-164.2 ps), and
+  through the tracker into the manager's ``drain_slot_rd_o`` flops
+  (-145.4 ps),
 * ``bar_trk_ready_o`` of ``barrier``, through the same issue pick into the
-  slot state's ``slot_busy_o`` flops (-159.9 ps),
+  slot state's ``slot_busy_o`` flops (-159.9 ps) and the home interface
+  (-9.1 ps),
 * ``wb_valid_o`` of ``acc_datapath``, through the manager, the line buffer's
   WB and the home interface into the slot state's ``slot_cidx_o`` flops
-  (-145.9 ps), the monitor (-124.0 ps), a line RAM write enable (-120.0 ps)
+  (-145.9 ps), the monitor (-123.5 ps), a line RAM write enable (-120.0 ps)
   and the tracker (-17.2 ps).
 
 ``make synth-budget-check`` was run on the same netlist and table for the 15
@@ -2077,10 +2078,10 @@ and slices only the first instance was timed.
      - -69.8 ps
      - ``wb_valid_o`` flop to ``wb_line_write_o``
    * - ``acc_manager``
-     - -341.1 ps
-     - ``frame_rd_valid_q`` of ``acc_slots`` to ``f1_held_q`` of ``acc_datapath``
+     - -79.1 ps
+     - ``acc_trk_slot_mode_o`` flop of ``acc_slots`` to its port
    * - ``acc_slots``
-     - -81.5 ps
+     - -79.1 ps
      - ``acc_trk_slot_mode_o`` flop to its port
    * - ``barrier``
      - -81.2 ps
@@ -2110,7 +2111,7 @@ and slices only the first instance was timed.
      - +31.4 ps
      - ``ex_desc_i[52]`` to ``ex_wb_o[100]``
    * - ``lb_slot_state``
-     - -40.7 ps
+     - -37.7 ps
      - ``issue_valid_i`` to ``slot_busy_o`` (flop)
    * - ``lb_wb``
      - +21.4 ps
@@ -2119,17 +2120,19 @@ and slices only the first instance was timed.
      - -30.1 ps
      - ``hif_lb_fill_i[544]`` to ``slot_cidx_o`` of the slot state (flop)
 
-Every failure but one lies on the infeasible paths above. Their bits have
+The worst path of every failing run lies on the infeasible paths above.
+Their bits have
 negative slack in the table, so each run on them is short by about half of
-that slack. These paths need a registered boundary in the RTL. The
-``acc_manager`` failure lies inside the run, from ``frame_rd_valid_q`` of
-``acc_slots`` into 757 flops of ``acc_datapath``. The budget timing, which
-puts a BUFx2 in front of the datapath's loads, meets this path, and in
-layout the two are separate blocks with buffers of their own. It has not
-been looked into further.
+that slack. These paths need a registered boundary in the RTL.
+``acc_manager`` also fails inside the run, by -68.8 ps from ``slot_rd_q`` of
+``acc_slots`` into 383 flops of ``acc_datapath``, through the net that the
+Area and timing section describes. The budget timing, which puts a BUFx2 in front
+of the datapath's loads, meets this path, and in layout the two are
+separate blocks with buffers of their own. It has not been looked into
+further.
 
 The reduced table was made from ``make synth SYN_SIZES=reduced`` of the same
-RTL. It has 3,133 rows for 7,817 port bits, and 3,103 rows have a timed
+RTL. It has 3,143 rows for 7,817 port bits, and 3,113 rows have a timed
 path. Under the allowance, the buffers, the 4 fF and the derate that netlist
 has no negative slack. The budget step took about a minute. All six
 reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
@@ -2157,7 +2160,7 @@ reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
      - +27.0 ps
      - ``egr_mon_wake_ready_i`` to ``mon_csr_wake_o``
    * - ``tracker``
-     - +33.8 ps
+     - +46.8 ps
      - ``hif_trk_slot_owned_i[1]`` to ``trk_lb_pick_valid_o``
 
 The README's Layout table gives the layout runs made with these tables.

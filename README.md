@@ -118,21 +118,18 @@ that commit 36cdd1a removed. The last full run on two cores (commit
 `make synth` times the whole block with ideal clocks before placement (setup at
 the slow corner, hold at the fast one, ABC's area script), and in variant F
 writes the full-size port budgets of the layout runs. `syn/config.mk` keeps the
-boundaries of the units and of the layout run tops inside them. Variant I
-meets 2.5 ns on the current RTL, and variant F misses it by 85.2 ps on paths
-from the accumulate slot block into the datapath block, through an INVx1
-that drives 35 loads across the kept boundary, which synthesis does not
-buffer (see Known issues). The Architecture document's Area and timing
-section gives the figures by unit and the worst paths.
+boundaries of the units and of the layout run tops inside them. Both
+variants meet 2.5 ns on the current RTL. The Architecture document's Area
+and timing section gives the figures by unit and the worst paths.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | worst hold slack | run time | target |
 |---|---|---|---|---|---|---|---|---|
-| F | 673,692 | 66,833 | 70 | 104,002 µm² | -85.2 ps | -1.9 ps | 30 min | `make synth SYN_VARIANT=F` |
+| F | 674,145 | 66,833 | 70 | 104,034 µm² | +161.2 ps | -1.9 ps | 25 min | `make synth SYN_VARIANT=F` |
 | I | 406,767 | 51,082 | 38 | 67,076 µm² | +483.5 ps | -1.9 ps | 15 min | `make synth SYN_VARIANT=I` |
 
 `make synth SYN_SIZES=reduced` synthesizes variant F at the reduced sizes with
-the same boundaries for the port budgets of the runs at reduced sizes (11
-minutes on a shared machine).
+the same boundaries for the port budgets of the runs at reduced sizes (9
+minutes on a machine shared with other runs).
 
 ## Layout
 
@@ -156,7 +153,7 @@ more than the cycle. Unit inputs are driven by a BUFx2 and unit outputs drive
 4 fF. The minimum delays are 30 ps on inputs and -20 ps on outputs, and the
 fabric and home ports of the top keep 500 ps maximum. Two families of paths
 have negative slack in that timing at full size, so no budgets can meet them
-(-169.5 ps from the accumulate slot block's `acc_trk_slot_mode_o`, and
+(-164.2 ps from the accumulate slot block's `acc_trk_slot_mode_o`, and
 -159.9 ps from the barrier's `bar_trk_ready_o`, through the tracker's issue
 pick and the line buffer into the slot state, and -145.9 ps from the
 accumulate datapath's `wb_valid_o` through the WB stage, the line buffer and
@@ -165,42 +162,43 @@ synthesized module of each run top against its rows with the same derate: 9
 of the 15 full-size tops pass and all 6 reduced tops. The Architecture
 document's Port budgets section gives the rule and these figures.
 
-The `tracker` and `acc_slots` runs below were made from the current tables
-and the RTL of commit 3f5bc95. The current `fl_acc_slots.sv` works out the
-same refusal bit outside the per-slot loop, because `make elab` found a logic
-loop in the earlier form. Yosys `equiv_simple` and `equiv_induct` proved the
-two modules equivalent, but the synthesized netlist of the `acc_slots` run
-has 24,973 cells now against 24,603 then, and the run was not made again.
-The `make synth` figures above and the gate-level figures below come from
-the same commit. The other runs were made from commit b6676e1 with the tables of that
-commit. The RTL of their units has not changed since, but the tables were
-made again from the synthesis of the current RTL, and their rows moved by up
-to 121 ps (none for the FP runs). Those runs were not made again. The two
-new rows were read by `make pnr-check` with `PNR_RUNS` set to these two runs,
-and the others come from the reports of their runs on the machine that made
-them.
+No layout run was made from the current RTL and tables. The last column
+of the table below gives the commit of each run's RTL and tables. The
+`tracker` and `acc_slots` runs were made at commit 3f5bc95. Since then
+`fl_acc_slots.sv` works out the same refusal bit outside the per-slot loop,
+because `make elab` found a logic loop in the earlier form. Yosys
+`equiv_simple` and `equiv_induct` proved the two modules equivalent, but the
+synthesized netlist of the `acc_slots` run has 24,973 cells now against
+24,603 then. The tables were made again from the synthesis of the current
+RTL, and the rows of these two runs moved by up to 116 ps (`acc_slots`) and
+26 ps (`tracker`). The other runs were made at commit b6676e1. The RTL of
+their units has not changed since, but their rows have moved by up to 121
+ps (none for the FP runs, `ingress_beats` and `ingress_decode`). The
+`tracker` and `acc_slots` rows were read by `make pnr-check` with `PNR_RUNS`
+set to these two runs, and the others come from the reports of their runs
+on the machine that made them.
 
-| run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result |
-|---|---|---|---|---|---|---|---|
-| `make pnr-tracker` | fl_tracker (reduced) | 13,578 | +17.0 ps | +16.5 ps | 0 | 0 | pass |
-| `make pnr-home_if` | fl_home_if (reduced) | 17,834 | -22.9 ps | +16.0 ps | 0 | 0 | fails on `home_hif_b_i` to `hif_mon_notice_line_o` (6 endpoints) |
-| `make pnr-egress` | fl_egress (full) | 18,134 | +54.1 ps | +9.4 ps | 0 | 0 | pass |
-| `make pnr-acc_slots` | fl_acc_slots (full, block) | 30,207 | -108.1 ps | +20.0 ps | 0 | 0 | fails on 388 endpoints, worst from its flop `read_slot_rd_o` to `acc_trk_slot_snap_o`, which reaches the tracker's issue pick like the first family above (at b6676e1 it failed with -106.4 ps) |
-| `make pnr-barrier` | fl_barrier (full) | 9,548 | -45.7 ps | +2.9 ps | 0 | 0 | fails on its flop into `bar_trk_room_o`, which reaches the tracker's issue pick like the first family above |
-| `make pnr-int_alu` | fl_int_alu (full, block) | 24,501 | -225.6 ps | +58.0 ps | 0 | 0 | fails on 513 paths from `alu_line_i` to `alu_result_o` through the 128-bit add, which `make synth-budget-check` met with +35.9 ps under the 1.10 derate before placement |
-| `make pnr-monitor` | fl_monitor (reduced) | 25,446 | +21.4 ps | +25.7 ps | 0 | 0 | pass |
-| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,269 | +45.5 ps | +27.1 ps | 0 | 0 | pass |
-| `make pnr-lb_wb` | fl_lb_wb (full, block) | 22,822 | -234.1 ps | +28.9 ps | 0 | 0 | fails on 151 paths from `slot_epoch_i` and its neighbours straight to `lb_egr_rsp_o`, which `make synth-budget-check` met with +21.4 ps under the derate |
-| `make pnr-csr` | fl_csr (full) | 11,594 | +0.7 ps | +30.0 ps | 0 | 0 | pass |
-| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 12,082 | -34.7 ps | +22.7 ps | 0 | 0 | fails on 544 endpoints, from `issue_valid_i` and `fill_slot_i`, the ends of the two families above |
-| `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,430 | +75.7 ps | +50.0 ps | 0 | 0 | pass |
-| `make pnr-lb_response` | fl_lb_response (full, block) | 7,484 | -149.4 ps | +16.0 ps | 0 | 0 | fails on 491 paths from `ex_line_i` straight to `ex_rsp_data_o`, which `make synth-budget-check` met with +31.4 ps under the derate |
-| `make pnr-fp_unit` | fl_fp_unit (full) | 5,682 | +22.8 ps | +45.7 ps | 0 | 0 | pass |
-| `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,815 | +29.3 ps | +33.4 ps | 0 | 0 | pass |
-| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 7,505 | -122.3 ps | +16.0 ps | 0 | 0 | fails on 532 paths, all from inputs straight to outputs (the unit has no flops), worst `req_i` to `unsupported_o`, which `make synth-budget-check` met with +31.4 ps under the derate |
-| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 43 | +1386.5 ps | +26.1 ps | 0 | 0 | pass, with 500 ps on every port because synthesis flattens it into ingress |
-| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,320 | -42.7 ps | +28.2 ps | 0 | 0 | fails on 3 paths from `lb_fp_a_i` into the inputs of lane 4, where the lane's own budget leaves the parent's wires too little |
-| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 18,475 | +218.5 ps | +22.4 ps | 0 | 0 | pass |
+| run | top (sizes) | cells | WNS setup WC | WNS hold BC | DRC | unrouted | result | RTL and tables |
+|---|---|---|---|---|---|---|---|---|
+| `make pnr-tracker` | fl_tracker (reduced) | 13,578 | +17.0 ps | +16.5 ps | 0 | 0 | pass | 3f5bc95 |
+| `make pnr-home_if` | fl_home_if (reduced) | 17,834 | -22.9 ps | +16.0 ps | 0 | 0 | fails on `home_hif_b_i` to `hif_mon_notice_line_o` (6 endpoints) | b6676e1 |
+| `make pnr-egress` | fl_egress (full) | 18,134 | +54.1 ps | +9.4 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-acc_slots` | fl_acc_slots (full, block) | 30,207 | -108.1 ps | +20.0 ps | 0 | 0 | fails on 388 endpoints, worst from its flop `read_slot_rd_o` to `acc_trk_slot_snap_o`, which reaches the tracker's issue pick like the first family above (at b6676e1 it failed with -106.4 ps) | 3f5bc95 |
+| `make pnr-barrier` | fl_barrier (full) | 9,548 | -45.7 ps | +2.9 ps | 0 | 0 | fails on its flop into `bar_trk_room_o`, which reaches the tracker's issue pick like the first family above | b6676e1 |
+| `make pnr-int_alu` | fl_int_alu (full, block) | 24,501 | -225.6 ps | +58.0 ps | 0 | 0 | fails on 513 paths from `alu_line_i` to `alu_result_o` through the 128-bit add, which `make synth-budget-check` met with +35.9 ps under the 1.10 derate before placement with the table of that commit | b6676e1 |
+| `make pnr-monitor` | fl_monitor (reduced) | 25,446 | +21.4 ps | +25.7 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-ingress_beats` | fl_ingress_beat_buffer (full, block) | 24,269 | +45.5 ps | +27.1 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-lb_wb` | fl_lb_wb (full, block) | 22,822 | -234.1 ps | +28.9 ps | 0 | 0 | fails on 151 paths from `slot_epoch_i` and its neighbours straight to `lb_egr_rsp_o`, which `make synth-budget-check` met with +21.4 ps under the derate | b6676e1 |
+| `make pnr-csr` | fl_csr (full) | 11,594 | +0.7 ps | +30.0 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-lb_slot_state` | fl_lb_slot_state (full, block) | 12,082 | -34.7 ps | +22.7 ps | 0 | 0 | fails on 544 endpoints, from `issue_valid_i` and `fill_slot_i`, the ends of the two families above | b6676e1 |
+| `make pnr-fp_lane` | fl_fp_lane (full, block) | 11,430 | +75.7 ps | +50.0 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-lb_response` | fl_lb_response (full, block) | 7,484 | -149.4 ps | +16.0 ps | 0 | 0 | fails on 491 paths from `ex_line_i` straight to `ex_rsp_data_o`, which `make synth-budget-check` met with +31.4 ps under the derate | b6676e1 |
+| `make pnr-fp_unit` | fl_fp_unit (full) | 5,682 | +22.8 ps | +45.7 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-ingress_retry` | fl_ingress_retry (reduced) | 2,815 | +29.3 ps | +33.4 ps | 0 | 0 | pass | b6676e1 |
+| `make pnr-ingress_decode` | fl_ingress_decode (reduced) | 7,505 | -122.3 ps | +16.0 ps | 0 | 0 | fails on 532 paths, all from inputs straight to outputs (the unit has no flops), worst `req_i` to `unsupported_o`, which `make synth-budget-check` met with +31.4 ps under the derate | b6676e1 |
+| `make pnr-ingress_credit` | fl_ingress_credit_return (full) | 43 | +1386.5 ps | +26.1 ps | 0 | 0 | pass, with 500 ps on every port because synthesis flattens it into ingress | b6676e1 |
+| `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,320 | -42.7 ps | +28.2 ps | 0 | 0 | fails on 3 paths from `lb_fp_a_i` into the inputs of lane 4, where the lane's own budget leaves the parent's wires too little | b6676e1 |
+| `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 18,475 | +218.5 ps | +22.4 ps | 0 | 0 | pass | b6676e1 |
 
 `acc_datapath` was stopped in global routing, because its detailed route
 needs 17 to 20 GB and other runs shared the machine. The repair after global
@@ -226,17 +224,20 @@ requires every valid, ready and credit output (at the top also `irq_o`,
 `apb_pready_o` and `apb_pslverr_o`) to be known for 2,000 cycles after reset.
 `make gls-top-test` runs top-level tests under Verilator on the reduced top,
 rebuilt by Yosys from the Liberty cell functions, and `make gls-top-test-all`
-runs every top-level and register row of the variant there. The figures
-below come from the current RTL, except the `gls-top-test-all` row of
-variant I, which was run at commit 7eee47a.
+runs every top-level and register row of the variant there. The variant F
+rows of the reduced top were run at commit 7f02204, whose RTL is the
+current one. The other rows were run at commit 3f5bc95, except the
+`gls-top-test-all` row of variant I, which was run at commit 7eee47a. The
+RTL has changed since 3f5bc95 only in `fl_acc_slots.sv`, which those
+netlists do not contain.
 
 | netlist | target | result |
 |---|---|---|
 | fl_barrier, fl_egress and fl_tracker, synthesized (9,233, 15,655 and 10,021 cells) | `make gls-barrier gls-egress gls-tracker` | 5, 8 and 14 control outputs known |
 | reduced top of variant I, 179,395 cells, 28,815 flops, 18 macros | `make gls-top` | 13 control outputs known |
 | reduced top of variant I | `make gls-top-test`, `make gls-top-test-all` | `int_scalar` and `apb_regs` pass. At 7eee47a, of the 102 rows 80 passed and 22 failed, each printing the same lines as RTL at the same sizes, and all 22 pass on RTL at full size (see Known issues) |
-| reduced top of variant F, 363,172 cells, 50,341 flops, 18 macros | `make gls-top GLS_VARIANT=F` | 13 control outputs known |
-| reduced top of variant F | `make gls-top-test GLS_VARIANT=F` | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass. Their lines and FP logs were not compared with RTL at the same sizes on the current RTL (at 7eee47a they matched byte for byte) |
+| reduced top of variant F, 362,807 cells, 50,341 flops, 18 macros | `make gls-top GLS_VARIANT=F` | 13 control outputs known |
+| reduced top of variant F | `make gls-top-test GLS_VARIANT=F` | `int_scalar`, `fp_ops_sweep` and `acc_recall_sweep` pass. Their lines and FP logs were not compared with RTL at the same sizes (at 7eee47a they matched byte for byte) |
 
 `gls-top-test-all` of variant F was not run on the current RTL. The five
 `hot_line_recall_rate` rows need requesters 40 to 55, which the reduced sizes
@@ -258,8 +259,7 @@ instead.
 | Four proofs are bounded (tracker order at depth 9, home ownership 12, recall bound 32, egress 12) and miss some cases, such as a second acquire after a release, a response's full 3-cycle wait or a barrier request issued again after it was sent back (first reached at step 9; a run to depth 11 by hand found no counterexample). The recall acknowledge rule and four accumulate manager properties are checked in simulation only | abc pdr ran 10 to 15 minutes on the bounded proofs without an answer, k-induction of the tracker proof fails on the stream links and the issue history, and each further step costs two to three times the one before. The accumulate manager has no formal harness |
 | The Murphi models are cut down. The message model cannot show that a recall acknowledge always finds a place in the shared C queue. The pipeline model has no READ or error ops, accumulates on one line only, never lets another line's request take the accumulate pick and does not reach the pick's drop of a drain for an add in RD. Its counterexamples P11 to P13 have no top-level test, and P12 and P13 each need two rules switched off | Larger models ran past five minutes (`make model` took 39 s and 31 s at a load near 15, 288 s and 237 s before at a load near 28). P11 to P13 need the manager's internal cycles, and P11 is driven in `unit.acc_manager` |
 | The planted-fault table has 34 rows against 30 (17 in control logic), M37 to M39 are caught only by bound checker assertions, and M32 is proved equivalent only at the reduced sizes from an all-zero start | Rows can only be added, and the first draws gave 13 datapath rows, so four more were drawn. At full size eqy partitioned M32 for 16.5 minutes and proved 318 of 840 partitions in 14 more before it was stopped |
-| `make pnr` does not pass, so release 1.0 is not named. With the port budgets per bit, 10 of the 19 runs made pass and 9 fail: `lb_wb` (-234.1 ps), `int_alu` (-225.6 ps), `lb_response` (-149.4 ps), `ingress_decode` (-122.3 ps), `acc_slots` (-108.1 ps, and -106.4 ps at b6676e1), `barrier` (-45.7 ps), `fp_datapath` (-42.7 ps), `lb_slot_state` (-34.7 ps) and `home_if` (-22.9 ps). With the first table, one budget per bus, the best figures were +41.0 ps for `lb_slot_state` and -15.9 ps for `home_if`, and every other run made with it did worse than now, but that table charged each path from an input straight to an output the budgets of two other paths. `acc_datapath` was stopped in global routing (an estimate of -277.7 ps), `acc_manager` was not started, and `line_buffer` was still removing overflow in global routing, as in its earlier run. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` and the barrier's `bar_trk_ready_o` through the tracker's issue pick and the line buffer into the slot state (-169.5 ps and -159.9 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-145.9 ps). `acc_slots`, `barrier`, `lb_slot_state` and `acc_datapath` fail on these paths or on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. The units without flops (`int_alu`, `lb_response`, `ingress_decode`) and the WB stage lose more to placement and wires on paths from an input straight to an output than the 10% that the derate keeps for them, `home_if` misses on a path from the home's B port straight through to the monitor, and `fp_datapath` on the parent's wires from `lb_fp_a_i` into one lane |
-| The setup check of `make synth` fails in variant F by 85.2 ps, on three paths from the accumulate slot block's `frame_rd_valid_q` into the datapath block's F1 holding registers | One INVx1 in the slot block drives bit 7 of `rd_pass_o` into 35 loads of the datapath block and takes 1,053 ps, because synthesis does not buffer a net across a kept boundary. The budget timing, which puts a BUFx2 at every boundary, meets these paths, and in layout the two blocks are separate runs. A second flop for that bit was not tried |
+| `make pnr` does not pass, so release 1.0 is not named. With the port budgets per bit, 10 of the 19 runs made pass and 9 fail: `lb_wb` (-234.1 ps), `int_alu` (-225.6 ps), `lb_response` (-149.4 ps), `ingress_decode` (-122.3 ps), `acc_slots` (-108.1 ps, and -106.4 ps at b6676e1), `barrier` (-45.7 ps), `fp_datapath` (-42.7 ps), `lb_slot_state` (-34.7 ps) and `home_if` (-22.9 ps). With the first table, one budget per bus, the best figures were +41.0 ps for `lb_slot_state` and -15.9 ps for `home_if`, and every other run made with it did worse than now, but that table charged each path from an input straight to an output the budgets of two other paths. `acc_datapath` was stopped in global routing (an estimate of -277.7 ps), `acc_manager` was not started, and `line_buffer` was still removing overflow in global routing, as in its earlier run. The top level (reset synchronizer, ties and buffers) has no run | Two families of paths cannot meet any budgets with 100 ps per crossing and a 1.10 derate: the accumulate slot block's `acc_trk_slot_mode_o` and the barrier's `bar_trk_ready_o` through the tracker's issue pick and the line buffer into the slot state (-164.2 ps and -159.9 ps in the budget timing), and the accumulate datapath's `wb_valid_o` through the WB stage and the line buffer's bank write check into the home interface's grant choice and on into the slot state (-145.9 ps). `acc_slots`, `barrier`, `lb_slot_state` and `acc_datapath` fail on these paths or on flops that feed the same issue pick. Each chain needs a registered boundary in the RTL: the first in the issue path, whose cycles the 8- and 12-cycle fetch latencies leave no room to add to, and the second a bank write check worked out a cycle ahead. Neither was tried. The units without flops (`int_alu`, `lb_response`, `ingress_decode`) and the WB stage lose more to placement and wires on paths from an input straight to an output than the 10% that the derate keeps for them, `home_if` misses on a path from the home's B port straight through to the monitor, and `fp_datapath` on the parent's wires from `lb_fp_a_i` into one lane |
 | The hold check of `make synth` fails at the fast corner on flop-to-macro paths from ingress into the tracker's operand RAM | The clocks are still ideal there, so it is left to clock tree and hold repair. Every finished layout run with RAM macros ends with positive hold slack |
 | `make gls-routed-barrier` and `gls-routed-egress` were not run on this machine. Of the 168 variant F rows on the reduced top only three were run on the current RTL, and their FP results were not compared with RTL | Their routed netlists come from layout runs of another machine. At 7eee47a the same three rows matched RTL byte for byte, and the other rows were compared by their summary and result lines on older RTL |
 | 22 of the 102 variant I rows fail on the reduced top, on gates and RTL alike, and pass on RTL at full size. Eleven are the rows that the Test Plan lists. Of the others, `hot_line_recall_rate` (five rows) needs requesters 40 to 55, `recall_worst_first_op` (two rows) ends at its watchdog with a line never recalled, `cas_sizes:1` gets ST_CAS_FAIL where its expected statuses assume no RETRY, and `recall_storm_c_held:1` to `:3` leave 625 to 938 requests open after 200,000 cycles (with three rounds instead of the default every request ends, at about 46 cycles a request and 396 RETRY for 480 requests). The variant F rows were last run on older RTL, when 20 of 168 failed the same way. With 4 line slots every probe of `fp_dr17_int_beside_fp` waits for a grant of its line, so that test checks DR-17 at full size only | The tests assume the full sizes (64 trackers, 32 line slots, eight accumulate slots, 256 requesters, the 8-bit barrier field). With 8 trackers unordered requests are retried far more often. Whether the retry hold window of 64 cycles sets the pace of `recall_storm_c_held` there was not looked into. The product is built at full size only |
