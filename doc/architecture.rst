@@ -1660,8 +1660,10 @@ units keep their boundaries in synthesis, and so do the
 tracker's parts and the 32 FP slices, because ABC takes far longer on one
 large module than on its pieces, and the tops of the layout runs inside
 units, for the port budgets. Both variants below were synthesized from the
-current RTL on two cores of a machine shared with other runs. Variant F
-took 25 minutes with its port budgets, and variant I 15 minutes.
+current RTL on two cores of a machine shared with other runs, variant F at
+commit 7f02204 and variant I from the RTL of 3f5bc95, which differs only in
+``fl_acc_slots.sv``, which variant I does not contain. Variant F took 25
+minutes with its port budgets, and variant I 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1879,7 +1881,7 @@ Layout
 ------
 
 The block is laid out in runs of up to about 25,000 cells, because the whole
-of variant F (about 660,000 cells) does not fit this machine. Every run
+of variant F (about 670,000 cells) does not fit this machine. Every run
 takes the same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make
 synth``. Small units run whole at full size. The tracker, home interface
 and monitor run at the reduced sizes of ``fl_pkg`` (``FL_REDUCED_SIZES``: 8
@@ -2134,7 +2136,8 @@ further.
 The reduced table was made from ``make synth SYN_SIZES=reduced`` of the same
 RTL. It has 3,143 rows for 7,817 port bits, and 3,113 rows have a timed
 path. Under the allowance, the buffers, the 4 fF and the derate that netlist
-has no negative slack. The budget step took about a minute. All six
+has no negative slack. The budget step took 1.6 minutes, of which its two
+scripts print 11 s for the bits and 46 s for the timing. All six
 reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
 
 .. list-table:: Reduced run tops timed alone against the table
@@ -2163,7 +2166,8 @@ reduced run tops pass ``make synth-budget-check SYN_SIZES=reduced``.
      - +46.8 ps
      - ``hif_trk_slot_owned_i[1]`` to ``trk_lb_pick_valid_o``
 
-The README's Layout table gives the layout runs made with these tables.
+The README's Layout table gives the layout runs and the commit of the RTL
+and tables that each was made from.
 
 Blocks
 ~~~~~~

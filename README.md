@@ -119,7 +119,9 @@ that commit 36cdd1a removed. The last full run on two cores (commit
 the slow corner, hold at the fast one, ABC's area script), and in variant F
 writes the full-size port budgets of the layout runs. `syn/config.mk` keeps the
 boundaries of the units and of the layout run tops inside them. Both
-variants meet 2.5 ns on the current RTL. The Architecture document's Area
+variants meet 2.5 ns on the current RTL. Variant F was synthesized at
+commit 7f02204 and variant I from the RTL of 3f5bc95, which differs only in
+`fl_acc_slots.sv`, which variant I does not contain. The Architecture document's Area
 and timing section gives the figures by unit and the worst paths.
 
 | variant | cells | flops | macros | area | worst setup slack at 2.5 ns | worst hold slack | run time | target |
@@ -200,6 +202,7 @@ on the machine that made them.
 | `make pnr-fp_datapath` | fl_fp_datapath (full, 8 lane blocks) | 9,320 | -42.7 ps | +28.2 ps | 0 | 0 | fails on 3 paths from `lb_fp_a_i` into the inputs of lane 4, where the lane's own budget leaves the parent's wires too little | b6676e1 |
 | `make pnr-ingress` | fl_fabric_ingress (reduced, 1 block) | 18,475 | +218.5 ps | +22.4 ps | 0 | 0 | pass | b6676e1 |
 
+The runs below were made at commit b6676e1 and did not finish.
 `acc_datapath` was stopped in global routing, because its detailed route
 needs 17 to 20 GB and other runs shared the machine. The repair after global
 routing estimated -277.7 ps at `wb_line_write_o`. `acc_manager` needs that
@@ -241,9 +244,9 @@ netlists do not contain.
 
 `gls-top-test-all` of variant F was not run on the current RTL. The five
 `hot_line_recall_rate` rows need requesters 40 to 55, which the reduced sizes
-do not have. In the run above their submit loop ran without end and was
-stopped by a memory limit, and the test now fails at once with a message
-instead.
+do not have. In the last run of all variant F rows, on older RTL, their
+submit loop ran without end and was stopped by a memory limit, and the
+test now fails at once with a message instead.
 
 ## Known issues
 
