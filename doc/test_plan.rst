@@ -2842,13 +2842,15 @@ and the CPU seconds of the step's processes. Every job count follows
 ``nproc``, which honours the CPU affinity, so a run under ``taskset -c 6,7``
 behaves as on a 2-core machine.
 
-The last 2-core run was made on a clean clone of commit 16f1f45 with an
-empty HOME under ``taskset -c 0,1``, while layout runs used cores 2 to 7. It
-passed every step in 48 minutes 2 s. The foreground steps took 49 s
-(``make fpref``), 776 s (``make -j2 bins``), 699 s (``make test``) and
-1,345 s (``make mutants``), and lint, elaboration and the proofs ran beside
-them in 40 s, 38 s and 215 s. An unattended run on all eight cores of the
-same machine, on commit 7efe08b, took 11.2 minutes.
+The last 2-core run was made on a clean clone of commit bb137b2 with an
+empty HOME under ``taskset -c 0,1``, on a machine with no other build
+running. It passed every step in 60 minutes 11 s. The foreground steps took
+60 s (``make fpref``), 923 s (``make -j2 bins``), 931 s (``make test``) and
+1,677 s (``make mutants``), and lint, elaboration and the proofs ran beside
+them in 43 s, 48 s and 243 s. The last 8-core run, on a clean clone of
+commit 8858acb with the same RTL and tests, took 28.1 minutes (see the
+README). A 2-core run of commit 16f1f45, while layout runs used cores 2
+to 7, took 48 minutes 2 s.
 
 An earlier 2-core run, on commit 01a544a with lint, elaboration and the
 proofs beside the builds, took 43 minutes 21 s (see "What was run"). The
@@ -2939,7 +2941,7 @@ runs of ``make test`` from 269 s to 265 s with ``+max_cycles`` alone and to
 239 s with the times of an earlier run. With the times of the unpinned run
 described in "What was run", in which ``bar_generation_wrap`` took 192 s,
 the figures are 274 s, 199 s and 193 s. On 2 workers the order makes no
-difference. The last 8-core run, of commit 257d5ec on the machine loaded
+difference. The 8-core run of commit 257d5ec, on the machine loaded
 with layout runs, took 42.2 minutes, 15.6 of them in ``make bins``, 10.9 in
 ``make test`` and 10.9 in ``make mutants``.
 

@@ -97,8 +97,8 @@ both variants where the feature exists, or the result of `make accuracy`.
 | accumulate-mode scalar FP32 adds per cycle on one hot line | at least 0.9 | 0.991, and 0.497 lane-wise 64-byte requests (7.96 FP32 adds per cycle) | `acc_target_hot_line` |
 | median BF16 error of direct adds over accumulate mode, reductions of 64 to 4,096 terms | at least 4 | 82.5 over 10,000 (20.6 and 0.25 ulp), 89.0 over 512 | `make accuracy`, `make test` |
 
-In the last full run of `.ci/run` (commit 8858acb, on a clean clone with an
-empty HOME on all eight cores, beside a layout run for its first 17 minutes),
+In the last run of `.ci/run` on all eight cores (commit 8858acb, on a clean
+clone with an empty HOME, beside a layout run for its first 17 minutes),
 every step passed in 28.1 minutes. `make test` passed 638 runs with no known
 failure and `check_log.py` matched 2,980,091 FP results, `make coverage`
 counted 99.3% of the RTL's lines and 99.2% of its branches over both
@@ -108,10 +108,12 @@ mutants` caught 33 of the 34 planted faults with their tests and proved M32
 equivalent with eqy, waiving none. `make formal` passed all 14 runs. That
 run took `make bins` 5.3 minutes, `make test` 4.1 and `make mutants` 18.2,
 against the Test Plan's aim of 30 for the whole. On two cores (`taskset -c
-0,1`, commit 3f5bc95, beside layout runs) `make bins` took 12.1 minutes and
-`make test` 13.1, and that run stopped at `make elab` on the logic loop
-that commit 36cdd1a removed. The last full run on two cores (commit
-16f1f45) took 48.0 minutes. Later commits change documents only.
+0,1`, commit bb137b2, a clean clone with an empty HOME and no other build
+on the machine) every step passed in 60.2 minutes with the same counts,
+`make bins` taking 15.4 minutes, `make test` 15.5 and `make mutants` 28.0.
+Commit bb137b2 differs from 8858acb only in documents and in the port
+budget tables, which CI does not read, and later commits change documents
+only.
 
 ## Synthesis
 
